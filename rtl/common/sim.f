@@ -1,0 +1,1 @@
+rtl/common/sim/fakeregfile_128x64.sv

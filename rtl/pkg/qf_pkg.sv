@@ -1,0 +1,380 @@
+// Qufu-BTM shared definitions
+
+package qf_pkg;
+
+  // Channels and sample formats
+  localparam int unsigned NumChannels = 3;
+  localparam int unsigned AdcWidth = 12;
+  localparam int unsigned IqWidth = 16;
+  localparam int unsigned SoftWidth = 16;
+
+  // Clock schedule in 320 MHz cycles
+  localparam int unsigned CyclesPerAdcSample = 10;
+  localparam int unsigned DecimationFactor = 4;
+  localparam int unsigned CyclesPerIqSample = CyclesPerAdcSample * DecimationFactor;
+  localparam int unsigned SamplesPerBit = 16;
+  localparam int unsigned CyclesPerBit = CyclesPerIqSample * SamplesPerBit;
+  localparam int unsigned TicksPerCarrierPeriod = 80;
+
+  // Time base
+  localparam int unsigned TimeWidth = 64;
+  localparam int unsigned TimeFracWidth = 32;
+  localparam logic [31:0] NominalSecondTicks = 32'd320_000_000;
+
+  // Telegram layout on air
+  localparam int unsigned SyncBits = 32;
+  localparam int unsigned HeaderBits = 16;
+  localparam int unsigned DataBits = 944;
+  localparam int unsigned CrcBits = 32;
+  localparam int unsigned PayloadBits = HeaderBits + DataBits;
+  localparam int unsigned TelegramBits = SyncBits + PayloadBits + CrcBits;
+  localparam int unsigned PreambleBits = 56;
+  localparam logic [SyncBits-1:0] SyncWord = 32'hCF74284F;
+  localparam int unsigned SyncMaxErrors = 2;
+  localparam logic [31:0] CrcPolynomial = 32'h04C11DB7;
+  localparam logic [31:0] CrcInit = 32'hFFFFFFFF;
+  localparam logic [31:0] CrcFinalXor = 32'hFFFFFFFF;
+  localparam logic [3:0] SelfTestHeaderMark = 4'hF;
+
+  // Telegram storage in 64-bit words
+  localparam int unsigned WordWidth = 64;
+  localparam int unsigned PayloadWords = PayloadBits / WordWidth;
+  localparam int unsigned BankWords = PayloadWords + 1;
+  localparam int unsigned BankWordAddrWidth = $clog2(BankWords);
+  localparam int unsigned NumBanks = 2;
+
+  // Self-test DAC
+  localparam int unsigned DacUnits = 15;
+
+  // Record buffer
+  localparam int unsigned RecordSlots = 8;
+  localparam int unsigned SlotWords = 32;
+  localparam int unsigned RecordRamWords = RecordSlots * SlotWords;
+
+  // Fixed path latencies in cycles, see the interface specification
+  localparam int unsigned LatFrontEnd = 0;
+  localparam int unsigned LatCarrier = 0;
+  localparam int unsigned LatBoundary = 0;
+  localparam int unsigned LatEnvelope = 0;
+  localparam int unsigned LatPps = 3;
+  localparam int unsigned LatOdometer = 3;
+  localparam int unsigned LatCompensation = 2;
+
+  typedef logic [TimeWidth-1:0] qf_time_t;
+  typedef logic [NumChannels-1:0] qf_chan_mask_t;
+
+  // Configuration
+
+  typedef struct packed {
+    logic [15:0] gain;
+    logic [15:0] analog_delay;
+    logic [15:0] phase_delay;
+  } qf_chan_cfg_t;
+
+  typedef struct packed {
+    logic [3:0]  dc_shift;
+    logic [11:0] clip_limit;
+  } qf_fe_cfg_t;
+
+  typedef struct packed {
+    logic [4:0]  kp_acq_shift;
+    logic [4:0]  ki_acq_shift;
+    logic [4:0]  kp_trk_shift;
+    logic [4:0]  ki_trk_shift;
+    logic [3:0]  lock_window_log2;
+    logic [15:0] lock_enter_thresh;
+    logic [15:0] lock_exit_thresh;
+    logic [7:0]  lock_enter_hold;
+    logic [7:0]  lock_exit_hold;
+    logic [7:0]  gear_hold;
+    logic [3:0]  slip_window_log2;
+    logic [31:0] freq_clamp;
+  } qf_cr_cfg_t;
+
+  typedef struct packed {
+    logic [4:0]  kp_acq_shift;
+    logic [4:0]  ki_acq_shift;
+    logic [4:0]  kp_trk_shift;
+    logic [4:0]  ki_trk_shift;
+    logic [3:0]  step_shift;
+    logic [7:0]  window_half;
+    logic [5:0]  hist_crossings;
+    logic [3:0]  quality_window_log2;
+    logic [15:0] lock_thresh;
+    logic [7:0]  lock_hold;
+    logic [7:0]  gear_hold;
+  } qf_st_cfg_t;
+
+  typedef struct packed {
+    logic [15:0] window_cycles;
+    logic [15:0] join_tolerance;
+  } qf_vote_cfg_t;
+
+  typedef struct packed {
+    logic [31:0] entry_thresh;
+    logic [31:0] exit_thresh;
+    logic [7:0]  entry_hold;
+    logic [7:0]  exit_hold;
+    logic [23:0] stopped_limit;
+  } qf_pass_cfg_t;
+
+  typedef struct packed {
+    logic        pps_enable;
+    logic [31:0] nominal_second;
+    logic [4:0]  kp_shift;
+    logic [4:0]  ki_shift;
+  } qf_tb_cfg_t;
+
+  typedef struct packed {
+    logic [7:0] irq_enable;
+  } qf_host_cfg_t;
+
+  typedef struct packed {
+    qf_chan_mask_t                  chan_enable;
+    qf_chan_cfg_t [NumChannels-1:0] chan;
+    qf_fe_cfg_t                     fe;
+    qf_cr_cfg_t                     cr;
+    qf_st_cfg_t                     st;
+    qf_vote_cfg_t                   vote;
+    qf_pass_cfg_t                   pass;
+    qf_tb_cfg_t                     tb;
+    qf_host_cfg_t                   host;
+  } qf_cfg_t;
+
+  localparam qf_chan_cfg_t ChanCfgReset = '{gain: 16'h0100, analog_delay: 16'd0, phase_delay: 16'd0};
+
+  localparam qf_cfg_t CfgReset = '{
+      chan_enable: 3'b111,
+      chan: {ChanCfgReset, ChanCfgReset, ChanCfgReset},
+      fe: '{dc_shift: 4'd10, clip_limit: 12'd16},
+      cr: '{
+          kp_acq_shift: 5'd4,
+          ki_acq_shift: 5'd10,
+          kp_trk_shift: 5'd6,
+          ki_trk_shift: 5'd14,
+          lock_window_log2: 4'd4,
+          lock_enter_thresh: 16'h4000,
+          lock_exit_thresh: 16'h2000,
+          lock_enter_hold: 8'd2,
+          lock_exit_hold: 8'd4,
+          gear_hold: 8'd4,
+          slip_window_log2: 4'd4,
+          freq_clamp: 32'h0000_0000
+      },
+      st: '{
+          kp_acq_shift: 5'd2,
+          ki_acq_shift: 5'd8,
+          kp_trk_shift: 5'd4,
+          ki_trk_shift: 5'd12,
+          step_shift: 4'd2,
+          window_half: 8'd64,
+          hist_crossings: 6'd16,
+          quality_window_log2: 4'd4,
+          lock_thresh: 16'h0100,
+          lock_hold: 8'd4,
+          gear_hold: 8'd8
+      },
+      vote: '{window_cycles: 16'd3840, join_tolerance: 16'd2880},
+      pass: '{
+          entry_thresh: 32'h0010_0000,
+          exit_thresh: 32'h0008_0000,
+          entry_hold: 8'd4,
+          exit_hold: 8'd4,
+          stopped_limit: 24'd500_000
+      },
+      tb: '{pps_enable: 1'b1, nominal_second: NominalSecondTicks, kp_shift: 5'd4, ki_shift: 5'd10},
+      host: '{irq_enable: 8'h00}
+  };
+
+  // Unit data between stages
+
+  typedef struct packed {
+    logic                        valid;
+    logic signed [IqWidth-1:0]   i;
+    logic signed [IqWidth-1:0]   q;
+  } qf_iq_t;
+
+  typedef struct packed {
+    logic                        valid;
+    logic signed [IqWidth-1:0]   i;
+    logic signed [IqWidth-1:0]   q;
+    logic [15:0]                 phase;
+  } qf_ref_iq_t;
+
+  typedef struct packed {
+    logic                        valid;
+    logic signed [SoftWidth-1:0] level;
+    qf_time_t                    stamp;
+  } qf_bit_t;
+
+  typedef struct packed {
+    logic        valid;
+    logic        bank;
+    logic        crc_ok;
+    logic        repeat_match;
+    logic [1:0]  sync_errors;
+    logic [15:0] quality;
+    qf_time_t    stamp;
+  } qf_frame_done_t;
+
+  typedef struct packed {
+    logic                          enable;
+    logic                          bank;
+    logic [BankWordAddrWidth-1:0]  word;
+  } qf_bank_read_t;
+
+  typedef enum logic [1:0] {
+    PassEntry = 2'd0,
+    PassExit = 2'd1,
+    PassStopped = 2'd2
+  } qf_pass_event_e;
+
+  typedef struct packed {
+    logic           valid;
+    qf_pass_event_e kind;
+    logic           centre_valid;
+    qf_time_t       stamp;
+    logic [31:0]    centre_before;
+  } qf_pass_event_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 last;
+    logic [WordWidth-1:0] data;
+  } qf_rec_word_t;
+
+  typedef struct packed {
+    logic [31:0] count;
+    qf_time_t    stamp;
+  } qf_odo_t;
+
+  // Records on the stream
+
+  typedef enum logic [3:0] {
+    RecTelegram = 4'h1,
+    RecSelfTest = 4'h2,
+    RecPassEntry = 4'h3,
+    RecPassExit = 4'h4,
+    RecPassStopped = 4'h5
+  } qf_rec_type_e;
+
+  localparam int unsigned TelegramRecordWords = 10 + PayloadWords;
+  localparam int unsigned PassageRecordWords = 8;
+
+  typedef struct packed {
+    qf_rec_type_e  rec_type;
+    logic [5:0]    length;
+    logic [15:0]   seq_num;
+    logic [5:0]    flags;
+    qf_chan_mask_t member;
+    qf_chan_mask_t crc_ok;
+    qf_chan_mask_t agree;
+    qf_chan_mask_t repeat_match;
+    qf_chan_mask_t outlier;
+    logic [16:0]   reserved;
+  } qf_rec_header_t;
+
+  localparam int unsigned RecSequenceLsb = 38;
+
+  // Telegram record flags
+  localparam int unsigned FlagSelfTestOutside = 0;
+
+  // Passage record flags
+  localparam int unsigned FlagCentreValid = 0;
+
+  // Status
+
+  typedef struct packed {
+    logic [15:0]         strobe_early_count;
+    logic [AdcWidth-1:0] stuck_mask;
+    logic                frozen;
+    logic                clip_fault;
+    logic [15:0]         clip_count;
+    logic [15:0]         sat_count;
+    logic                ev_fault;
+  } qf_fe_status_t;
+
+  typedef struct packed {
+    logic        lock;
+    logic        tracking;
+    logic [15:0] lock_metric;
+    logic [31:0] freq_estimate;
+    logic [15:0] lock_loss_count;
+    logic [15:0] slip_count;
+    logic        ev_lock_loss;
+    logic        ev_slip;
+  } qf_cr_status_t;
+
+  typedef struct packed {
+    logic        lock;
+    logic        tracking;
+    logic [15:0] quality;
+    logic [15:0] lock_loss_count;
+    logic        ev_lock_loss;
+  } qf_st_status_t;
+
+  typedef enum logic [1:0] {
+    FrameHunt = 2'd0,
+    FrameUnconfirmed = 2'd1,
+    FrameConfirmed = 2'd2
+  } qf_frame_state_e;
+
+  typedef struct packed {
+    qf_frame_state_e state;
+    logic [15:0]     sync_count;
+    logic [15:0]     crc_ok_count;
+    logic [15:0]     crc_fail_count;
+    logic [15:0]     repeat_count;
+    logic            ev_crc_fail;
+  } qf_fr_status_t;
+
+  typedef struct packed {
+    logic [15:0]                  accepted_count;
+    logic [15:0]                  rejected_count;
+    logic [15:0]                  selftest_count;
+    logic [15:0]                  outlier_count;
+    logic [NumChannels-1:0][15:0] disagree_count;
+    logic                         ev_reject;
+    logic                         ev_selftest_outside;
+  } qf_vote_status_t;
+
+  typedef struct packed {
+    logic          active;
+    qf_chan_mask_t chan_open;
+    logic          stopped;
+    logic [15:0]   passage_count;
+    logic          ev_passage;
+  } qf_pass_status_t;
+
+  typedef struct packed {
+    logic        holdover;
+    logic        pps_valid;
+    logic [31:0] increment;
+    logic [15:0] outlier_count;
+    logic [15:0] missing_count;
+    logic [15:0] reseed_count;
+    logic        ev_pps_fault;
+  } qf_tb_status_t;
+
+  typedef struct packed {
+    qf_fe_status_t [NumChannels-1:0] fe;
+    qf_cr_status_t [NumChannels-1:0] cr;
+    qf_st_status_t [NumChannels-1:0] st;
+    qf_fr_status_t [NumChannels-1:0] fr;
+    qf_vote_status_t                 vote;
+    qf_pass_status_t                 pass;
+    qf_tb_status_t                   tb;
+  } qf_status_t;
+
+  // Interrupt causes
+  localparam int unsigned IrqRecord = 0;
+  localparam int unsigned IrqOverflow = 1;
+  localparam int unsigned IrqReject = 2;
+  localparam int unsigned IrqAdcFault = 3;
+  localparam int unsigned IrqLockLoss = 4;
+  localparam int unsigned IrqPps = 5;
+  localparam int unsigned IrqSelfTestOutside = 6;
+  localparam int unsigned IrqPassage = 7;
+  localparam int unsigned IrqCauses = 8;
+
+endpackage

@@ -1,0 +1,2 @@
+-f rtl/qf_top.f
+-f rtl/common/sim.f

@@ -1,0 +1,1 @@
+rtl/timebase/qf_event_comp.sv

@@ -1,0 +1,253 @@
+// Qufu-BTM receiver top level
+
+module qf_top
+  import qf_pkg::*;
+(
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    // ADC samples
+    input  logic                                 adc_strobe_i,
+    input  logic [NumChannels-1:0][AdcWidth-1:0] adc_data_i,
+    // Time references
+    input  logic                                 pps_i,
+    input  logic                                 odo_pulse_i,
+    // APB4 registers
+    input  logic                                 psel_i,
+    input  logic                                 penable_i,
+    input  logic                                 pwrite_i,
+    input  logic [11:0]                          paddr_i,
+    input  logic [31:0]                          pwdata_i,
+    input  logic [3:0]                           pstrb_i,
+    input  logic [2:0]                           pprot_i,
+    output logic                                 pready_o,
+    output logic [31:0]                          prdata_o,
+    output logic                                 pslverr_o,
+    // Record stream
+    output logic                                 tvalid_o,
+    input  logic                                 tready_i,
+    output logic [WordWidth-1:0]                 tdata_o,
+    output logic                                 tlast_o,
+    // Interrupt, self-test DAC and safe state
+    output logic                                 irq_o,
+    output logic                                 dac_en_o,
+    output logic [DacUnits-1:0]                  dac_unit_o,
+    output logic                                 safe_state_o
+);
+
+  logic rst_n;
+
+  qf_cfg_t cfg;
+  qf_status_t status;
+  qf_time_t time_now;
+  qf_odo_t odo;
+  logic passage_active;
+  qf_chan_mask_t chan_open;
+
+  qf_iq_t [NumChannels-1:0] fe_iq;
+  qf_ref_iq_t [NumChannels-1:0] cr_ref;
+  qf_bit_t [NumChannels-1:0] st_bit;
+  qf_frame_done_t [NumChannels-1:0] fr_done_raw;
+  qf_frame_done_t [NumChannels-1:0] fr_done;
+  qf_frame_done_t [NumChannels-1:0] sync_payload;
+  logic [NumChannels-1:0] sync_valid;
+  qf_time_t [NumChannels-1:0] sync_stamp;
+  qf_bank_read_t [NumChannels-1:0] bank_read;
+  logic [NumChannels-1:0][WordWidth-1:0] bank_read_data;
+  logic [NumChannels-1:0][NumBanks-1:0] bank_hold;
+  qf_pass_event_t [NumChannels-1:0] pass_event_raw;
+  qf_pass_event_t [NumChannels-1:0] pass_event;
+  qf_pass_event_t [NumChannels-1:0] pass_payload;
+  logic [NumChannels-1:0] pass_valid;
+  qf_time_t [NumChannels-1:0] pass_stamp;
+
+  qf_rec_word_t vote_rec;
+  logic vote_rec_ready;
+  qf_rec_word_t pass_rec;
+  logic pass_rec_ready;
+
+  // Reset release
+  qf_reset_sync u_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // Time base, 1PPS discipline and odometer
+  qf_timebase u_timebase (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .cfg_i      (cfg.tb),
+      .pps_i      (pps_i),
+      .odo_pulse_i(odo_pulse_i),
+      .time_o     (time_now),
+      .odo_o      (odo),
+      .status_o   (status.tb)
+  );
+
+  // Channel paths
+  for (genvar c = 0; c < NumChannels; c++) begin : g_chan
+    qf_chan_frontend u_frontend (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_n),
+        .cfg_i       (cfg.fe),
+        .chan_cfg_i  (cfg.chan[c]),
+        .adc_strobe_i(adc_strobe_i),
+        .adc_data_i  (adc_data_i[c]),
+        .iq_o        (fe_iq[c]),
+        .status_o    (status.fe[c])
+    );
+
+    qf_carrier_recovery u_carrier (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_n),
+        .cfg_i   (cfg.cr),
+        .iq_i    (fe_iq[c]),
+        .ref_o   (cr_ref[c]),
+        .status_o(status.cr[c])
+    );
+
+    qf_symbol_timing u_timing (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_n),
+        .cfg_i     (cfg.st),
+        .chan_cfg_i(cfg.chan[c]),
+        .time_i    (time_now),
+        .ref_i     (cr_ref[c]),
+        .bit_o     (st_bit[c]),
+        .status_o  (status.st[c])
+    );
+
+    qf_framer u_framer (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_n),
+        .bit_i      (st_bit[c]),
+        .hold_i     (bank_hold[c]),
+        .read_i     (bank_read[c]),
+        .read_data_o(bank_read_data[c]),
+        .done_o     (fr_done_raw[c]),
+        .status_o   (status.fr[c])
+    );
+
+    // Refer the sync stamp to the antenna plane
+    qf_event_comp #(
+        .payload_t  (qf_frame_done_t),
+        .PathLatency(LatBoundary)
+    ) u_sync_comp (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_n),
+        .analog_delay_i(cfg.chan[c].analog_delay),
+        .req_valid_i   (fr_done_raw[c].valid),
+        .req_stamp_i   (fr_done_raw[c].stamp),
+        .req_payload_i (fr_done_raw[c]),
+        .rsp_valid_o   (sync_valid[c]),
+        .rsp_stamp_o   (sync_stamp[c]),
+        .rsp_payload_o (sync_payload[c])
+    );
+
+    always_comb begin
+      fr_done[c] = sync_payload[c];
+      fr_done[c].valid = sync_valid[c];
+      fr_done[c].stamp = sync_stamp[c];
+    end
+
+    qf_passage_chan u_passage_chan (
+        .clk_i  (clk_i),
+        .rst_ni (rst_n),
+        .cfg_i  (cfg.pass),
+        .time_i (time_now),
+        .iq_i   (fe_iq[c]),
+        .open_o (chan_open[c]),
+        .event_o(pass_event_raw[c])
+    );
+
+    qf_event_comp #(
+        .payload_t  (qf_pass_event_t),
+        .PathLatency(LatEnvelope)
+    ) u_passage_comp (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_n),
+        .analog_delay_i(cfg.chan[c].analog_delay),
+        .req_valid_i   (pass_event_raw[c].valid),
+        .req_stamp_i   (pass_event_raw[c].stamp),
+        .req_payload_i (pass_event_raw[c]),
+        .rsp_valid_o   (pass_valid[c]),
+        .rsp_stamp_o   (pass_stamp[c]),
+        .rsp_payload_o (pass_payload[c])
+    );
+
+    always_comb begin
+      pass_event[c] = pass_payload[c];
+      pass_event[c].valid = pass_valid[c];
+      pass_event[c].stamp = pass_stamp[c];
+    end
+  end
+
+  // Telegram vote and record
+  qf_voter u_voter (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg.vote),
+      .chan_enable_i    (cfg.chan_enable),
+      .chan_healthy_i   ({NumChannels{1'b1}}),
+      .selftest_active_i(1'b0),
+      .odo_i            (odo),
+      .done_i           (fr_done),
+      .hold_o           (bank_hold),
+      .read_o           (bank_read),
+      .read_data_i      (bank_read_data),
+      .rec_o            (vote_rec),
+      .rec_ready_i      (vote_rec_ready),
+      .status_o         (status.vote)
+  );
+
+  // Passage fusion and record
+  qf_passage_fusion u_passage_fusion (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg.pass),
+      .chan_enable_i   (cfg.chan_enable),
+      .chan_open_i     (chan_open),
+      .event_i         (pass_event),
+      .odo_i           (odo),
+      .passage_active_o(passage_active),
+      .rec_o           (pass_rec),
+      .rec_ready_i     (pass_rec_ready),
+      .status_o        (status.pass)
+  );
+
+  // Registers, record buffer and stream
+  qf_host_if u_host (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .psel_i           (psel_i),
+      .penable_i        (penable_i),
+      .pwrite_i         (pwrite_i),
+      .paddr_i          (paddr_i),
+      .pwdata_i         (pwdata_i),
+      .pstrb_i          (pstrb_i),
+      .pprot_i          (pprot_i),
+      .pready_o         (pready_o),
+      .prdata_o         (prdata_o),
+      .pslverr_o        (pslverr_o),
+      .passage_active_i (passage_active),
+      .selftest_active_i(1'b0),
+      .time_i           (time_now),
+      .status_i         (status),
+      .vote_rec_i       (vote_rec),
+      .vote_rec_ready_o (vote_rec_ready),
+      .pass_rec_i       (pass_rec),
+      .pass_rec_ready_o (pass_rec_ready),
+      .tvalid_o         (tvalid_o),
+      .tready_i         (tready_i),
+      .tdata_o          (tdata_o),
+      .tlast_o          (tlast_o),
+      .irq_o            (irq_o),
+      .cfg_o            (cfg)
+  );
+
+  // Self-test injector and safety monitor are not built yet
+  assign dac_en_o = 1'b0;
+  assign dac_unit_o = '0;
+  assign safe_state_o = 1'b0;
+
+endmodule
