@@ -1,0 +1,843 @@
+// Register block testbench
+
+#include <algorithm>
+#include <cstdint>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vtb_apb_regs_top.h"
+#include "qf_regs.h"
+#include "tb_check.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kCfgBits = 540;
+constexpr int kStatusBits = 966;
+constexpr int kChannels = 3;
+
+// One register field as the header describes it
+struct Field {
+  const char* name;
+  uint32_t offset;
+  uint32_t lsb;
+  uint32_t width;
+  uint32_t access;
+  bool has_reset;
+  uint32_t reset;
+  int struct_width;  // width of the struct field, typed from the package
+  int struct_lsb;    // filled in from the package order
+};
+
+#define QF_FIELD(reg, field, offset, pkg_width)                                            \
+  Field {                                                                                  \
+    #reg "." #field, offset, QF_##reg##_##field##_LSB, QF_##reg##_##field##_WIDTH,         \
+        QF_##reg##_##field##_ACCESS, true, QF_##reg##_##field##_RESET, pkg_width, 0        \
+  }
+#define QF_LIVE(reg, field, offset, pkg_width)                                             \
+  Field {                                                                                  \
+    #reg "." #field, offset, QF_##reg##_##field##_LSB, QF_##reg##_##field##_WIDTH,         \
+        QF_##reg##_##field##_ACCESS, false, 0, pkg_width, 0                                \
+  }
+
+// Configuration fields in the package's declaration order, most significant first
+std::vector<Field> cfg_fields() {
+  std::vector<Field> list;
+  list.push_back(QF_FIELD(CHAN_ENABLE, MASK, QF_CHAN_ENABLE_OFFSET, 3));
+  for (int c = kChannels - 1; c >= 0; --c) {
+    list.push_back(QF_FIELD(CHAN_GAIN, GAIN, QF_CHAN_GAIN_OFFSET(c), 16));
+    list.push_back(QF_FIELD(CHAN_DELAY, ANALOG, QF_CHAN_DELAY_OFFSET(c), 16));
+    list.push_back(QF_FIELD(CHAN_DELAY, PHASE, QF_CHAN_DELAY_OFFSET(c), 16));
+  }
+  list.push_back(QF_FIELD(FE_CFG, DC_SHIFT, QF_FE_CFG_OFFSET, 4));
+  list.push_back(QF_FIELD(FE_CFG, CLIP_LIMIT, QF_FE_CFG_OFFSET, 12));
+  list.push_back(QF_FIELD(CR_GAIN, KP_ACQ_SHIFT, QF_CR_GAIN_OFFSET, 5));
+  list.push_back(QF_FIELD(CR_GAIN, KI_ACQ_SHIFT, QF_CR_GAIN_OFFSET, 5));
+  list.push_back(QF_FIELD(CR_GAIN, KP_TRK_SHIFT, QF_CR_GAIN_OFFSET, 5));
+  list.push_back(QF_FIELD(CR_GAIN, KI_TRK_SHIFT, QF_CR_GAIN_OFFSET, 5));
+  list.push_back(QF_FIELD(CR_WINDOW, LOCK_WINDOW_LOG2, QF_CR_WINDOW_OFFSET, 4));
+  list.push_back(QF_FIELD(CR_LOCK_THRESH, ENTER, QF_CR_LOCK_THRESH_OFFSET, 16));
+  list.push_back(QF_FIELD(CR_LOCK_THRESH, EXIT, QF_CR_LOCK_THRESH_OFFSET, 16));
+  list.push_back(QF_FIELD(CR_HOLD, LOCK_ENTER_HOLD, QF_CR_HOLD_OFFSET, 8));
+  list.push_back(QF_FIELD(CR_HOLD, LOCK_EXIT_HOLD, QF_CR_HOLD_OFFSET, 8));
+  list.push_back(QF_FIELD(CR_HOLD, GEAR_HOLD, QF_CR_HOLD_OFFSET, 8));
+  list.push_back(QF_FIELD(CR_WINDOW, SLIP_WINDOW_LOG2, QF_CR_WINDOW_OFFSET, 4));
+  list.push_back(QF_FIELD(CR_FREQ_CLAMP, VALUE, QF_CR_FREQ_CLAMP_OFFSET, 32));
+  list.push_back(QF_FIELD(ST_GAIN, KP_ACQ_SHIFT, QF_ST_GAIN_OFFSET, 5));
+  list.push_back(QF_FIELD(ST_GAIN, KI_ACQ_SHIFT, QF_ST_GAIN_OFFSET, 5));
+  list.push_back(QF_FIELD(ST_GAIN, KP_TRK_SHIFT, QF_ST_GAIN_OFFSET, 5));
+  list.push_back(QF_FIELD(ST_GAIN, KI_TRK_SHIFT, QF_ST_GAIN_OFFSET, 5));
+  list.push_back(QF_FIELD(ST_WINDOW, STEP_SHIFT, QF_ST_WINDOW_OFFSET, 4));
+  list.push_back(QF_FIELD(ST_WINDOW, WINDOW_HALF, QF_ST_WINDOW_OFFSET, 8));
+  list.push_back(QF_FIELD(ST_WINDOW, HIST_CROSSINGS, QF_ST_WINDOW_OFFSET, 6));
+  list.push_back(QF_FIELD(ST_WINDOW, QUALITY_WINDOW_LOG2, QF_ST_WINDOW_OFFSET, 4));
+  list.push_back(QF_FIELD(ST_LOCK, LOCK_THRESH, QF_ST_LOCK_OFFSET, 16));
+  list.push_back(QF_FIELD(ST_LOCK, LOCK_HOLD, QF_ST_LOCK_OFFSET, 8));
+  list.push_back(QF_FIELD(ST_LOCK, GEAR_HOLD, QF_ST_LOCK_OFFSET, 8));
+  list.push_back(QF_FIELD(VOTE_CFG, WINDOW_CYCLES, QF_VOTE_CFG_OFFSET, 16));
+  list.push_back(QF_FIELD(VOTE_CFG, JOIN_TOLERANCE, QF_VOTE_CFG_OFFSET, 16));
+  list.push_back(QF_FIELD(PASS_ENTRY_THRESH, VALUE, QF_PASS_ENTRY_THRESH_OFFSET, 32));
+  list.push_back(QF_FIELD(PASS_EXIT_THRESH, VALUE, QF_PASS_EXIT_THRESH_OFFSET, 32));
+  list.push_back(QF_FIELD(PASS_HOLD, ENTRY_HOLD, QF_PASS_HOLD_OFFSET, 8));
+  list.push_back(QF_FIELD(PASS_HOLD, EXIT_HOLD, QF_PASS_HOLD_OFFSET, 8));
+  list.push_back(QF_FIELD(PASS_STOPPED_LIMIT, VALUE, QF_PASS_STOPPED_LIMIT_OFFSET, 24));
+  list.push_back(QF_FIELD(TB_CTRL, PPS_ENABLE, QF_TB_CTRL_OFFSET, 1));
+  list.push_back(QF_FIELD(TB_NOMINAL_SECOND, VALUE, QF_TB_NOMINAL_SECOND_OFFSET, 32));
+  list.push_back(QF_FIELD(TB_CTRL, KP_SHIFT, QF_TB_CTRL_OFFSET, 5));
+  list.push_back(QF_FIELD(TB_CTRL, KI_SHIFT, QF_TB_CTRL_OFFSET, 5));
+  list.push_back(QF_FIELD(IRQ_ENABLE, ENABLE, QF_IRQ_ENABLE_OFFSET, 8));
+  return list;
+}
+
+// Status fields in the package's declaration order, most significant first
+std::vector<Field> status_fields() {
+  std::vector<Field> list;
+  for (int c = kChannels - 1; c >= 0; --c) {
+    list.push_back(QF_LIVE(FE_STROBE_EARLY, COUNT, QF_FE_STROBE_EARLY_OFFSET(c), 16));
+    list.push_back(QF_LIVE(FE_STATUS, STUCK_MASK, QF_FE_STATUS_OFFSET(c), 12));
+    list.push_back(QF_LIVE(FE_STATUS, FROZEN, QF_FE_STATUS_OFFSET(c), 1));
+    list.push_back(QF_LIVE(FE_STATUS, CLIP_FAULT, QF_FE_STATUS_OFFSET(c), 1));
+    list.push_back(QF_LIVE(FE_COUNT, CLIP, QF_FE_COUNT_OFFSET(c), 16));
+    list.push_back(QF_LIVE(FE_COUNT, SAT, QF_FE_COUNT_OFFSET(c), 16));
+    list.push_back(QF_LIVE(FE_STATUS, EV_FAULT, QF_FE_STATUS_OFFSET(c), 1));
+  }
+  for (int c = kChannels - 1; c >= 0; --c) {
+    list.push_back(QF_LIVE(CR_STATUS, LOCK, QF_CR_STATUS_OFFSET(c), 1));
+    list.push_back(QF_LIVE(CR_STATUS, TRACKING, QF_CR_STATUS_OFFSET(c), 1));
+    list.push_back(QF_LIVE(CR_STATUS, LOCK_METRIC, QF_CR_STATUS_OFFSET(c), 16));
+    list.push_back(QF_LIVE(CR_FREQ, ESTIMATE, QF_CR_FREQ_OFFSET(c), 32));
+    list.push_back(QF_LIVE(CR_COUNT, LOCK_LOSS, QF_CR_COUNT_OFFSET(c), 16));
+    list.push_back(QF_LIVE(CR_COUNT, SLIP, QF_CR_COUNT_OFFSET(c), 16));
+    list.push_back(QF_LIVE(CR_STATUS, EV_LOCK_LOSS, QF_CR_STATUS_OFFSET(c), 1));
+    list.push_back(QF_LIVE(CR_STATUS, EV_SLIP, QF_CR_STATUS_OFFSET(c), 1));
+  }
+  for (int c = kChannels - 1; c >= 0; --c) {
+    list.push_back(QF_LIVE(ST_STATUS, LOCK, QF_ST_STATUS_OFFSET(c), 1));
+    list.push_back(QF_LIVE(ST_STATUS, TRACKING, QF_ST_STATUS_OFFSET(c), 1));
+    list.push_back(QF_LIVE(ST_STATUS, QUALITY, QF_ST_STATUS_OFFSET(c), 16));
+    list.push_back(QF_LIVE(ST_COUNT, LOCK_LOSS, QF_ST_COUNT_OFFSET(c), 16));
+    list.push_back(QF_LIVE(ST_STATUS, EV_LOCK_LOSS, QF_ST_STATUS_OFFSET(c), 1));
+  }
+  for (int c = kChannels - 1; c >= 0; --c) {
+    list.push_back(QF_LIVE(FR_STATUS, STATE, QF_FR_STATUS_OFFSET(c), 2));
+    list.push_back(QF_LIVE(FR_STATUS, SYNC, QF_FR_STATUS_OFFSET(c), 16));
+    list.push_back(QF_LIVE(FR_CRC, OK, QF_FR_CRC_OFFSET(c), 16));
+    list.push_back(QF_LIVE(FR_CRC, FAIL, QF_FR_CRC_OFFSET(c), 16));
+    list.push_back(QF_LIVE(FR_REPEAT, COUNT, QF_FR_REPEAT_OFFSET(c), 16));
+    list.push_back(QF_LIVE(FR_STATUS, EV_CRC_FAIL, QF_FR_STATUS_OFFSET(c), 1));
+  }
+  list.push_back(QF_LIVE(VOTE_COUNT, ACCEPTED, QF_VOTE_COUNT_OFFSET, 16));
+  list.push_back(QF_LIVE(VOTE_COUNT, REJECTED, QF_VOTE_COUNT_OFFSET, 16));
+  list.push_back(QF_LIVE(VOTE_CLASS, SELFTEST, QF_VOTE_CLASS_OFFSET, 16));
+  list.push_back(QF_LIVE(VOTE_CLASS, OUTLIER, QF_VOTE_CLASS_OFFSET, 16));
+  for (int c = kChannels - 1; c >= 0; --c) {
+    list.push_back(QF_LIVE(VOTE_DISAGREE, COUNT, QF_VOTE_DISAGREE_OFFSET(c), 16));
+  }
+  list.push_back(QF_LIVE(VOTE_EVENTS, EV_REJECT, QF_VOTE_EVENTS_OFFSET, 1));
+  list.push_back(QF_LIVE(VOTE_EVENTS, EV_SELFTEST_OUTSIDE, QF_VOTE_EVENTS_OFFSET, 1));
+  list.push_back(QF_LIVE(PASS_STATUS, ACTIVE, QF_PASS_STATUS_OFFSET, 1));
+  list.push_back(QF_LIVE(PASS_STATUS, CHAN_OPEN, QF_PASS_STATUS_OFFSET, 3));
+  list.push_back(QF_LIVE(PASS_STATUS, STOPPED, QF_PASS_STATUS_OFFSET, 1));
+  list.push_back(QF_LIVE(PASS_STATUS, COUNT, QF_PASS_STATUS_OFFSET, 16));
+  list.push_back(QF_LIVE(PASS_STATUS, EV_PASSAGE, QF_PASS_STATUS_OFFSET, 1));
+  list.push_back(QF_LIVE(TB_STATUS, HOLDOVER, QF_TB_STATUS_OFFSET, 1));
+  list.push_back(QF_LIVE(TB_STATUS, PPS_VALID, QF_TB_STATUS_OFFSET, 1));
+  list.push_back(QF_LIVE(TB_INCREMENT, VALUE, QF_TB_INCREMENT_OFFSET, 32));
+  list.push_back(QF_LIVE(TB_PPS_COUNT, OUTLIER, QF_TB_PPS_COUNT_OFFSET, 16));
+  list.push_back(QF_LIVE(TB_PPS_COUNT, MISSING, QF_TB_PPS_COUNT_OFFSET, 16));
+  list.push_back(QF_LIVE(TB_RESEED, COUNT, QF_TB_RESEED_OFFSET, 16));
+  list.push_back(QF_LIVE(TB_STATUS, EV_PPS_FAULT, QF_TB_STATUS_OFFSET, 1));
+  return list;
+}
+
+// Host fields that the register block owns
+std::vector<Field> host_fields() {
+  return {
+      QF_FIELD(ID, VALUE, QF_ID_OFFSET, 32),
+      QF_FIELD(VERSION, MINOR, QF_VERSION_OFFSET, 16),
+      QF_FIELD(VERSION, MAJOR, QF_VERSION_OFFSET, 16),
+      QF_FIELD(CTRL, APPLY, QF_CTRL_OFFSET, 1),
+      QF_FIELD(CFG_STATUS, APPLY_PENDING, QF_CFG_STATUS_OFFSET, 1),
+      QF_FIELD(CFG_STATUS, MATCH, QF_CFG_STATUS_OFFSET, 1),
+      QF_FIELD(IRQ_STATUS, RECORD, QF_IRQ_STATUS_OFFSET, 1),
+      QF_FIELD(IRQ_STATUS, OVERFLOW, QF_IRQ_STATUS_OFFSET, 1),
+      QF_FIELD(IRQ_STATUS, REJECT, QF_IRQ_STATUS_OFFSET, 1),
+      QF_FIELD(IRQ_STATUS, ADC_FAULT, QF_IRQ_STATUS_OFFSET, 1),
+      QF_FIELD(IRQ_STATUS, LOCK_LOSS, QF_IRQ_STATUS_OFFSET, 1),
+      QF_FIELD(IRQ_STATUS, PPS, QF_IRQ_STATUS_OFFSET, 1),
+      QF_FIELD(IRQ_STATUS, SELFTEST_OUTSIDE, QF_IRQ_STATUS_OFFSET, 1),
+      QF_FIELD(IRQ_STATUS, PASSAGE, QF_IRQ_STATUS_OFFSET, 1),
+      QF_FIELD(BUF_STATUS, SLOTS, QF_BUF_STATUS_OFFSET, 4),
+      QF_FIELD(BUF_STATUS, OVERFLOW, QF_BUF_STATUS_OFFSET, 1),
+      QF_FIELD(BUF_STATUS, LOST, QF_BUF_STATUS_OFFSET, 16),
+      QF_FIELD(REC_SEQ, NEXT, QF_REC_SEQ_OFFSET, 16),
+      QF_FIELD(TIME_HI, VALUE, QF_TIME_HI_OFFSET, 32),
+  };
+}
+
+void place(std::vector<Field>& list, int total) {
+  int cursor = total;
+  for (auto& f : list) {
+    cursor -= f.struct_width;
+    f.struct_lsb = cursor;
+  }
+}
+
+uint32_t field_mask(const Field& f) {
+  return (f.width >= 32 ? 0xFFFFFFFFu : ((1u << f.width) - 1u)) << f.lsb;
+}
+
+uint32_t get_bits(const uint32_t* words, int lsb, int width) {
+  uint32_t value = 0;
+  for (int i = 0; i < width; ++i) {
+    int bit = lsb + i;
+    value |= ((words[bit / 32] >> (bit % 32)) & 1u) << i;
+  }
+  return value;
+}
+
+void set_bits(uint32_t* words, int lsb, int width, uint32_t value) {
+  for (int i = 0; i < width; ++i) {
+    int bit = lsb + i;
+    uint32_t one = 1u << (bit % 32);
+    if ((value >> i) & 1u) {
+      words[bit / 32] |= one;
+    } else {
+      words[bit / 32] &= ~one;
+    }
+  }
+}
+
+uint32_t strobe_mask(uint32_t strb) {
+  uint32_t mask = 0;
+  for (int b = 0; b < 4; ++b) {
+    if ((strb >> b) & 1u) mask |= 0xFFu << (8 * b);
+  }
+  return mask;
+}
+
+class Bench {
+ public:
+  Bench(int argc, char** argv) : rng_(qf::plusarg(argc, argv, "seed", 1)), check_("apb_regs") {
+    context_.commandArgs(argc, argv);
+    dut_ = new Vtb_apb_regs_top(&context_);
+    cfg_ = cfg_fields();
+    status_ = status_fields();
+    host_ = host_fields();
+    place(cfg_, kCfgBits);
+    place(status_, kStatusBits);
+    for (const auto& f : cfg_) {
+      cfg_regs_.insert(f.offset);
+      cfg_mask_[f.offset] |= field_mask(f);
+    }
+    for (const auto& f : status_) status_regs_.insert(f.offset);
+    idle();
+  }
+  ~Bench() {
+    dut_->final();
+    delete dut_;
+  }
+
+  qf::Checker& check() { return check_; }
+  std::mt19937_64& rng() { return rng_; }
+  Vtb_apb_regs_top* dut() { return dut_; }
+  const std::vector<Field>& cfg() const { return cfg_; }
+  const std::vector<Field>& status() const { return status_; }
+  const std::vector<Field>& host() const { return host_; }
+  const std::set<uint32_t>& cfg_regs() const { return cfg_regs_; }
+  const std::set<uint32_t>& status_regs() const { return status_regs_; }
+  uint32_t cfg_mask(uint32_t offset) { return cfg_mask_[offset]; }
+
+  void idle() {
+    dut_->psel_i = 0;
+    dut_->penable_i = 0;
+    dut_->pwrite_i = 0;
+    dut_->paddr_i = 0;
+    dut_->pwdata_i = 0;
+    dut_->pstrb_i = 0;
+    dut_->pprot_i = 0;
+  }
+
+  // Advance one clock, moving the time base on every cycle
+  void step() {
+    dut_->clk_i = 1;
+    dut_->eval();
+    dut_->clk_i = 0;
+    time_ += 1;
+    dut_->time_i = time_;
+    dut_->eval();
+    ++cycle_;
+  }
+
+  void set_time(uint64_t value) {
+    time_ = value;
+    dut_->time_i = time_;
+    dut_->eval();
+  }
+  uint64_t time() const { return time_; }
+
+  void reset(int cycles) {
+    idle();
+    dut_->rst_ni = 0;
+    dut_->eval();
+    for (int i = 0; i < cycles; ++i) {
+      check_.check(dut_->pready_o == 0, "pready low in reset");
+      step();
+    }
+    dut_->rst_ni = 1;
+    dut_->eval();
+  }
+
+  // Run one APB transfer, returning read data and error
+  bool transfer(bool write, uint32_t addr, uint32_t data, uint32_t strb, uint32_t* rdata,
+                uint32_t prot = 0) {
+    dut_->psel_i = 1;
+    dut_->penable_i = 0;
+    dut_->pwrite_i = write;
+    dut_->paddr_i = addr;
+    dut_->pwdata_i = data;
+    dut_->pstrb_i = write ? strb : 0;
+    dut_->pprot_i = prot;
+    dut_->eval();
+    step();
+    dut_->penable_i = 1;
+    dut_->eval();
+    int waits = 0;
+    while (!dut_->pready_o && waits < 4) {
+      step();
+      ++waits;
+    }
+    check_.check(waits == 0, "addr 0x%03x served with %d wait states", addr, waits);
+    if (rdata) *rdata = dut_->prdata_o;
+    bool error = dut_->pslverr_o;
+    step();
+    idle();
+    dut_->eval();
+    return error;
+  }
+
+  uint32_t read(uint32_t addr, bool expect_error = false) {
+    uint32_t value = 0;
+    bool error = transfer(false, addr, 0, 0, &value);
+    check_.check(error == expect_error, "read 0x%03x pslverr %d expected %d", addr, error,
+                 expect_error);
+    return value;
+  }
+
+  void write(uint32_t addr, uint32_t data, uint32_t strb = 0xF, bool expect_error = false) {
+    bool error = transfer(true, addr, data, strb, nullptr);
+    check_.check(error == expect_error, "write 0x%03x pslverr %d expected %d", addr, error,
+                 expect_error);
+  }
+
+  uint32_t cfg_field(const Field& f) const {
+    return get_bits(dut_->cfg_o.data(), f.struct_lsb, f.struct_width);
+  }
+
+  void drive_status(const std::vector<uint32_t>& words) {
+    for (size_t i = 0; i < words.size(); ++i) dut_->status_i[i] = words[i];
+    dut_->eval();
+  }
+
+ private:
+  VerilatedContext context_;
+  Vtb_apb_regs_top* dut_;
+  std::mt19937_64 rng_;
+  qf::Checker check_;
+  std::vector<Field> cfg_;
+  std::vector<Field> status_;
+  std::vector<Field> host_;
+  std::set<uint32_t> cfg_regs_;
+  std::set<uint32_t> status_regs_;
+  std::map<uint32_t, uint32_t> cfg_mask_;
+  uint64_t time_ = 0;
+  uint64_t cycle_ = 0;
+};
+
+// Expected register images of shadow and active configuration
+struct CfgModel {
+  std::map<uint32_t, uint32_t> shadow;
+  std::map<uint32_t, uint32_t> active;
+};
+
+void expect_cfg_o(Bench& bench, const CfgModel& model, const char* when) {
+  int bad = 0;
+  for (const auto& f : bench.cfg()) {
+    uint32_t expected = (model.active.at(f.offset) & field_mask(f)) >> f.lsb;
+    if (bench.cfg_field(f) != expected) ++bad;
+  }
+  bench.check().check(bad == 0, "%s: %d cfg_o fields differ from the applied registers", when, bad);
+}
+
+void expect_shadow(Bench& bench, const CfgModel& model, const char* when) {
+  for (uint32_t offset : bench.cfg_regs()) {
+    uint32_t value = bench.read(offset);
+    bench.check().check(value == model.shadow.at(offset), "%s: reg 0x%03x read 0x%08x expected 0x%08x",
+                        when, offset, value, model.shadow.at(offset));
+  }
+}
+
+bool cfg_equal(const CfgModel& model) {
+  for (const auto& item : model.shadow) {
+    if (model.active.at(item.first) != item.second) return false;
+  }
+  return true;
+}
+
+uint32_t cfg_status(Bench& bench) { return bench.read(QF_CFG_STATUS_OFFSET); }
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Bench bench(argc, argv);
+  qf::Checker& check = bench.check();
+  auto* dut = bench.dut();
+  auto& rng = bench.rng();
+
+  // Check that the header covers the package structs exactly
+  {
+    int cfg_total = 0;
+    for (const auto& f : bench.cfg()) {
+      cfg_total += f.struct_width;
+      check.check(static_cast<int>(f.width) == f.struct_width, "%s width %u, package %d", f.name,
+                  f.width, f.struct_width);
+      check.check(f.access == QF_ACCESS_RW, "%s is a configuration field but not RW", f.name);
+    }
+    check.check(cfg_total == kCfgBits, "configuration fields cover %d of %d bits", cfg_total, kCfgBits);
+    int status_total = 0;
+    for (const auto& f : bench.status()) {
+      status_total += f.struct_width;
+      check.check(static_cast<int>(f.width) == f.struct_width, "%s width %u, package %d", f.name,
+                  f.width, f.struct_width);
+    }
+    check.check(status_total == kStatusBits, "status fields cover %d of %d bits", status_total,
+                kStatusBits);
+  }
+
+  // Drive an access while in reset; nothing may be accepted
+  dut->clk_i = 0;
+  dut->rst_ni = 1;
+  dut->eval();
+  dut->rst_ni = 0;
+  dut->passage_active_i = 0;
+  dut->selftest_active_i = 0;
+  dut->slots_used_i = 0;
+  dut->seq_next_i = 0;
+  dut->ev_record_i = 0;
+  dut->ev_drop_i = 0;
+  bench.set_time(0x00000000FFFFFF00ull);
+  bench.drive_status(std::vector<uint32_t>(31, 0));
+  dut->eval();
+  check.progress("access during reset");
+  dut->psel_i = 1;
+  dut->pwrite_i = 1;
+  dut->paddr_i = QF_CR_FREQ_CLAMP_OFFSET;
+  dut->pwdata_i = 0x12345678;
+  dut->pstrb_i = 0xF;
+  for (int i = 0; i < 6; ++i) {
+    dut->penable_i = (i % 2);
+    dut->eval();
+    check.check(dut->pready_o == 0, "pready low in reset, cycle %d", i);
+    check.check(dut->pslverr_o == 0, "pslverr low in reset, cycle %d", i);
+    bench.step();
+  }
+  // A read already in its access phase as reset ends gets one wait state
+  dut->pwrite_i = 0;
+  dut->paddr_i = QF_VERSION_OFFSET;
+  dut->pstrb_i = 0;
+  dut->penable_i = 0;
+  dut->eval();
+  bench.step();
+  dut->penable_i = 1;
+  dut->rst_ni = 1;
+  dut->eval();
+  check.check(dut->pready_o == 0, "wait state in the first cycle after reset");
+  bench.step();
+  check.check(dut->pready_o == 1 && dut->pslverr_o == 0, "access completes in the second cycle");
+  check.check(dut->prdata_o == ((QF_VERSION_MAJOR_RESET << QF_VERSION_MAJOR_LSB) | QF_VERSION_MINOR_RESET),
+              "read spanning reset release returns 0x%08x", dut->prdata_o);
+  bench.step();
+  bench.idle();
+  dut->rst_ni = 0;
+  dut->eval();
+  bench.step();
+  dut->rst_ni = 1;
+  dut->eval();
+
+  // Access in the first cycle after reset: setup now, access next cycle
+  check.progress("access in the first cycle after reset");
+  uint32_t first = bench.read(QF_ID_OFFSET);
+  check.check(first == QF_ID_VALUE_RESET, "first read after reset 0x%08x", first);
+
+  // Reset values of every configuration field, through APB and at cfg_o
+  check.progress("reset values");
+  CfgModel model;
+  for (uint32_t offset : bench.cfg_regs()) {
+    model.shadow[offset] = 0;
+  }
+  for (const auto& f : bench.cfg()) {
+    model.shadow[f.offset] |= (f.reset << f.lsb) & field_mask(f);
+    check.check(bench.cfg_field(f) == f.reset, "%s at 0x%03x: cfg_o 0x%x, header reset 0x%x", f.name,
+                f.offset, bench.cfg_field(f), f.reset);
+  }
+  model.active = model.shadow;
+  expect_shadow(bench, model, "reset");
+  for (const auto& f : bench.host()) {
+    uint32_t value = (bench.read(f.offset) & field_mask(f)) >> f.lsb;
+    check.check(value == f.reset, "%s reset 0x%x, header 0x%x", f.name, value, f.reset);
+  }
+
+  // Every status field is readable where the header places it
+  check.progress("status fields");
+  for (int round = 0; round < 4; ++round) {
+    std::vector<uint32_t> words(31);
+    for (auto& w : words) w = static_cast<uint32_t>(rng());
+    words[30] &= (1u << (kStatusBits - 960)) - 1u;
+    if (round == 0) std::fill(words.begin(), words.end(), 0xFFFFFFFFu), words[30] = 0x3F;
+    bench.drive_status(words);
+    std::map<uint32_t, uint32_t> expected;
+    for (const auto& f : bench.status()) {
+      expected[f.offset] |= get_bits(words.data(), f.struct_lsb, f.struct_width) << f.lsb;
+    }
+    for (const auto& item : expected) {
+      uint32_t value = bench.read(item.first);
+      check.check(value == item.second, "status 0x%03x read 0x%08x expected 0x%08x", item.first, value,
+                  item.second);
+    }
+  }
+  bench.drive_status(std::vector<uint32_t>(31, 0));
+
+  // Host counters from the record path
+  for (int round = 0; round < 4; ++round) {
+    uint32_t slots = rng() % 9;
+    uint32_t seq = rng() & 0xFFFF;
+    dut->slots_used_i = slots;
+    dut->seq_next_i = seq;
+    uint32_t buf = bench.read(QF_BUF_STATUS_OFFSET);
+    check.check((buf & QF_BUF_STATUS_SLOTS_MASK) == slots, "BUF_STATUS.SLOTS %u expected %u",
+                buf & QF_BUF_STATUS_SLOTS_MASK, slots);
+    check.check(bench.read(QF_REC_SEQ_OFFSET) == seq, "REC_SEQ.NEXT");
+  }
+
+  // Full writes to every configuration register read back the shadow, cfg_o holds
+  check.progress("shadow writes and apply");
+  for (int round = 0; round < 3; ++round) {
+    for (uint32_t offset : bench.cfg_regs()) {
+      uint32_t data = static_cast<uint32_t>(rng());
+      bench.write(offset, data);
+      model.shadow[offset] = data & bench.cfg_mask(offset);
+    }
+    expect_shadow(bench, model, "full writes");
+    expect_cfg_o(bench, model, "before apply");
+    uint32_t status = cfg_status(bench);
+    check.check((status & QF_CFG_STATUS_MATCH_MASK) == (cfg_equal(model) ? QF_CFG_STATUS_MATCH_MASK : 0),
+                "CFG_STATUS.MATCH before apply");
+    bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
+    expect_cfg_o(bench, model, "apply written, transfer at the next edge");
+    bench.step();
+    model.active = model.shadow;
+    expect_cfg_o(bench, model, "after apply");
+    status = cfg_status(bench);
+    check.check(status == QF_CFG_STATUS_MATCH_MASK, "CFG_STATUS after apply 0x%x", status);
+  }
+
+  // Partial strobes write only the strobed bytes
+  check.progress("partial strobes");
+  std::vector<uint32_t> offsets(bench.cfg_regs().begin(), bench.cfg_regs().end());
+  for (int round = 0; round < 200; ++round) {
+    uint32_t offset = offsets[rng() % offsets.size()];
+    uint32_t data = static_cast<uint32_t>(rng());
+    uint32_t strb = rng() & 0xF;
+    bench.write(offset, data, strb);
+    uint32_t mask = strobe_mask(strb) & bench.cfg_mask(offset);
+    model.shadow[offset] = (model.shadow[offset] & ~mask) | (data & mask);
+    uint32_t value = bench.read(offset);
+    check.check(value == model.shadow[offset], "strobe 0x%x to 0x%03x read 0x%08x expected 0x%08x", strb,
+                offset, value, model.shadow[offset]);
+  }
+  bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
+  bench.step();
+  model.active = model.shadow;
+  expect_cfg_o(bench, model, "after strobe apply");
+
+  // Errors: unmapped, unaligned and read-only writes, with no effect
+  check.progress("pslverr cases");
+  std::set<uint32_t> mapped(bench.cfg_regs());
+  mapped.insert(bench.status_regs().begin(), bench.status_regs().end());
+  for (const auto& f : bench.host()) mapped.insert(f.offset);
+  mapped.insert(QF_TIME_LO_OFFSET);
+  int unmapped_checked = 0;
+  for (uint32_t addr = 0; addr < 0x1000; addr += 4) {
+    if (mapped.count(addr)) continue;
+    if (addr > 0x600 && (rng() % 16) != 0) continue;
+    bench.read(addr, true);
+    bench.write(addr, static_cast<uint32_t>(rng()), 0xF, true);
+    ++unmapped_checked;
+  }
+  check.check(unmapped_checked > 100, "checked %d unmapped addresses", unmapped_checked);
+  for (uint32_t offset : offsets) {
+    uint32_t skew = 1 + rng() % 3;
+    bench.read(offset + skew, true);
+    bench.write(offset + skew, static_cast<uint32_t>(rng()), 0xF, true);
+  }
+  const uint32_t read_only[] = {QF_ID_OFFSET, QF_VERSION_OFFSET, QF_CFG_STATUS_OFFSET, QF_REC_SEQ_OFFSET,
+                                QF_TIME_LO_OFFSET, QF_TIME_HI_OFFSET};
+  for (uint32_t offset : read_only) bench.write(offset, 0xFFFFFFFFu, 0xF, true);
+  for (uint32_t offset : bench.status_regs()) bench.write(offset, 0xFFFFFFFFu, 0xF, true);
+  expect_shadow(bench, model, "after error writes");
+  check.check(bench.read(QF_ID_OFFSET) == QF_ID_VALUE_RESET, "ID unchanged");
+  check.check(cfg_status(bench) == QF_CFG_STATUS_MATCH_MASK, "no apply from error writes");
+
+  // Protection attributes are ignored
+  {
+    uint32_t value = 0;
+    bool error = bench.transfer(true, QF_VOTE_CFG_OFFSET, 0xA5A55A5A, 0xF, nullptr, 7);
+    check.check(!error, "write with pprot 7 accepted");
+    model.shadow[QF_VOTE_CFG_OFFSET] = 0xA5A55A5A;
+    error = bench.transfer(false, QF_VOTE_CFG_OFFSET, 0, 0, &value, 5);
+    check.check(!error && value == 0xA5A55A5A, "read with pprot 5");
+  }
+
+  // Apply waits while a passage or self-test runs
+  check.progress("apply held by passage and self-test");
+  for (int round = 0; round < 6; ++round) {
+    uint32_t offset = offsets[rng() % offsets.size()];
+    uint32_t data = static_cast<uint32_t>(rng());
+    bench.write(offset, data);
+    model.shadow[offset] = data & bench.cfg_mask(offset);
+    bool passage = (round % 2) == 0;
+    dut->passage_active_i = passage;
+    dut->selftest_active_i = !passage;
+    dut->eval();
+    bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
+    for (int i = 0; i < 50; ++i) bench.step();
+    expect_cfg_o(bench, model, "held");
+    uint32_t status = cfg_status(bench);
+    check.check(status & QF_CFG_STATUS_APPLY_PENDING_MASK, "APPLY_PENDING while held");
+    check.check(bench.read(QF_CTRL_OFFSET) == QF_CTRL_APPLY_MASK, "CTRL.APPLY reads 1 while pending");
+
+    // Shadow writes while pending are taken by the later apply
+    data = static_cast<uint32_t>(rng());
+    bench.write(offset, data);
+    model.shadow[offset] = data & bench.cfg_mask(offset);
+
+    // Release the gate and expect the transfer at the next edge
+    dut->passage_active_i = 0;
+    dut->selftest_active_i = 0;
+    dut->eval();
+    bench.step();
+    model.active = model.shadow;
+    expect_cfg_o(bench, model, "released");
+    check.check(cfg_status(bench) == QF_CFG_STATUS_MATCH_MASK, "pending cleared after release");
+  }
+
+  // Apply meets a passage start in the same cycle: no transfer
+  check.progress("apply meets passage start");
+  {
+    uint32_t offset = QF_PASS_HOLD_OFFSET;
+    bench.write(offset, 0x0000BEEF);
+    model.shadow[offset] = 0x0000BEEF & bench.cfg_mask(offset);
+    // Write APPLY with the passage rising in the cycle after the write, where the transfer would be
+    dut->psel_i = 1;
+    dut->pwrite_i = 1;
+    dut->paddr_i = QF_CTRL_OFFSET;
+    dut->pwdata_i = QF_CTRL_APPLY_MASK;
+    dut->pstrb_i = 0xF;
+    dut->eval();
+    bench.step();
+    dut->penable_i = 1;
+    dut->eval();
+    bench.step();
+    bench.idle();
+    dut->passage_active_i = 1;
+    dut->eval();
+    bench.step();
+    expect_cfg_o(bench, model, "passage rose with pending apply");
+    for (int i = 0; i < 20; ++i) bench.step();
+    expect_cfg_o(bench, model, "passage active");
+    dut->passage_active_i = 0;
+    dut->eval();
+    bench.step();
+    model.active = model.shadow;
+    expect_cfg_o(bench, model, "passage ended");
+  }
+
+  // Interrupt causes: latch, W1C, and set winning over a clear in one cycle
+  check.progress("interrupt causes");
+  {
+    bench.write(QF_IRQ_ENABLE_OFFSET, 0xFF);
+    model.shadow[QF_IRQ_ENABLE_OFFSET] = 0xFF;
+    bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
+    model.active = model.shadow;
+    bench.write(QF_IRQ_STATUS_OFFSET, 0xFF);
+    bench.step();
+    check.check(bench.read(QF_IRQ_STATUS_OFFSET) == 0, "IRQ_STATUS clear");
+    check.check(dut->irq_o == 0, "irq low with no cause");
+
+    // Each cause from its source, one cycle pulses; status bit positions from the package
+    struct Cause {
+      uint32_t mask;
+      int status_bit;  // -1 for the record path inputs
+      int input;       // 1 record, 2 drop
+    };
+    std::vector<Cause> causes;
+    auto status_bit = [&](const char* name, int channel) {
+      int seen = 0;
+      for (const auto& f : bench.status()) {
+        if (std::string(f.name) == name) {
+          if (seen == kChannels - 1 - channel || channel < 0) return f.struct_lsb;
+          ++seen;
+        }
+      }
+      return -1;
+    };
+    causes.push_back({QF_IRQ_STATUS_RECORD_MASK, -1, 1});
+    causes.push_back({QF_IRQ_STATUS_OVERFLOW_MASK, -1, 2});
+    causes.push_back({QF_IRQ_STATUS_REJECT_MASK, status_bit("VOTE_EVENTS.EV_REJECT", -1), 0});
+    for (int c = 0; c < kChannels; ++c) {
+      causes.push_back({QF_IRQ_STATUS_ADC_FAULT_MASK, status_bit("FE_STATUS.EV_FAULT", c), 0});
+      causes.push_back({QF_IRQ_STATUS_LOCK_LOSS_MASK, status_bit("CR_STATUS.EV_LOCK_LOSS", c), 0});
+      causes.push_back({QF_IRQ_STATUS_LOCK_LOSS_MASK, status_bit("ST_STATUS.EV_LOCK_LOSS", c), 0});
+    }
+    causes.push_back({QF_IRQ_STATUS_PPS_MASK, status_bit("TB_STATUS.EV_PPS_FAULT", -1), 0});
+    causes.push_back(
+        {QF_IRQ_STATUS_SELFTEST_OUTSIDE_MASK, status_bit("VOTE_EVENTS.EV_SELFTEST_OUTSIDE", -1), 0});
+    causes.push_back({QF_IRQ_STATUS_PASSAGE_MASK, status_bit("PASS_STATUS.EV_PASSAGE", -1), 0});
+
+    auto pulse = [&](const Cause& cause, bool on) {
+      if (cause.input == 1) dut->ev_record_i = on;
+      if (cause.input == 2) dut->ev_drop_i = on;
+      if (cause.status_bit >= 0) {
+        std::vector<uint32_t> words(31, 0);
+        if (on) set_bits(words.data(), cause.status_bit, 1, 1);
+        bench.drive_status(words);
+      }
+      dut->eval();
+    };
+
+    uint32_t lost = 0;
+    for (const auto& cause : causes) {
+      check.check(cause.status_bit != -1 || cause.input != 0, "cause table entry found");
+      pulse(cause, true);
+      bench.step();
+      pulse(cause, false);
+      if (cause.input == 2) ++lost;
+      check.check(dut->irq_o == 0, "irq registered one cycle after the latch");
+      bench.step();
+      check.check(dut->irq_o == 1, "irq for cause 0x%02x", cause.mask);
+      uint32_t status = bench.read(QF_IRQ_STATUS_OFFSET);
+      check.check(status == cause.mask, "IRQ_STATUS 0x%02x expected 0x%02x", status, cause.mask);
+
+      // W1C of the bit in the same cycle as a new event of it: the event wins
+      dut->psel_i = 1;
+      dut->pwrite_i = 1;
+      dut->paddr_i = QF_IRQ_STATUS_OFFSET;
+      dut->pwdata_i = cause.mask;
+      dut->pstrb_i = 0xF;
+      dut->eval();
+      bench.step();
+      dut->penable_i = 1;
+      pulse(cause, true);
+      bench.step();
+      pulse(cause, false);
+      if (cause.input == 2) ++lost;
+      bench.idle();
+      dut->eval();
+      status = bench.read(QF_IRQ_STATUS_OFFSET);
+      check.check(status == cause.mask, "set wins over W1C: 0x%02x expected 0x%02x", status, cause.mask);
+
+      // A plain W1C clears it, irq falls
+      bench.write(QF_IRQ_STATUS_OFFSET, cause.mask);
+      check.check(bench.read(QF_IRQ_STATUS_OFFSET) == 0, "W1C clears 0x%02x", cause.mask);
+      bench.step();
+      check.check(dut->irq_o == 0, "irq low after clear of 0x%02x", cause.mask);
+    }
+
+    // Disabled causes latch but do not raise irq_o
+    bench.write(QF_IRQ_ENABLE_OFFSET, 0xFE);
+    bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
+    model.shadow[QF_IRQ_ENABLE_OFFSET] = 0xFE;
+    model.active = model.shadow;
+    pulse(causes[0], true);
+    bench.step();
+    pulse(causes[0], false);
+    for (int i = 0; i < 3; ++i) bench.step();
+    check.check(dut->irq_o == 0, "masked cause keeps irq low");
+    check.check(bench.read(QF_IRQ_STATUS_OFFSET) == QF_IRQ_STATUS_RECORD_MASK, "masked cause latched");
+    bench.write(QF_IRQ_STATUS_OFFSET, 0xFF, 0xE);
+    check.check(bench.read(QF_IRQ_STATUS_OFFSET) == QF_IRQ_STATUS_RECORD_MASK,
+                "W1C in an unstrobed byte has no effect");
+    bench.write(QF_IRQ_STATUS_OFFSET, 0xFF);
+
+    // Overflow flag and lost count in BUF_STATUS
+    uint32_t buf = bench.read(QF_BUF_STATUS_OFFSET);
+    check.check((buf & QF_BUF_STATUS_OVERFLOW_MASK) != 0, "BUF_STATUS.OVERFLOW latched");
+    check.check(((buf & QF_BUF_STATUS_LOST_MASK) >> QF_BUF_STATUS_LOST_LSB) == lost, "LOST %u expected %u",
+                (buf & QF_BUF_STATUS_LOST_MASK) >> QF_BUF_STATUS_LOST_LSB, lost);
+    bench.write(QF_BUF_STATUS_OFFSET, QF_BUF_STATUS_OVERFLOW_MASK | QF_BUF_STATUS_LOST_MASK);
+    buf = bench.read(QF_BUF_STATUS_OFFSET);
+    check.check((buf & QF_BUF_STATUS_OVERFLOW_MASK) == 0, "BUF_STATUS.OVERFLOW cleared");
+    check.check(((buf & QF_BUF_STATUS_LOST_MASK) >> QF_BUF_STATUS_LOST_LSB) == lost, "LOST is read-only");
+    for (int i = 0; i < 70000; ++i) {
+      dut->ev_drop_i = 1;
+      bench.step();
+    }
+    dut->ev_drop_i = 0;
+    buf = bench.read(QF_BUF_STATUS_OFFSET);
+    check.check((buf & QF_BUF_STATUS_LOST_MASK) == QF_BUF_STATUS_LOST_MASK, "LOST saturates");
+    bench.write(QF_IRQ_STATUS_OFFSET, 0xFF);
+  }
+
+  // 64-bit time read as a latched pair across a carry into the high word
+  check.progress("latched time reads");
+  for (int round = 0; round < 8; ++round) {
+    uint64_t start = (static_cast<uint64_t>(rng() & 0xFFFF) << 32) | (0xFFFFFFFFull - (rng() % 8));
+    bench.set_time(start);
+    uint64_t setup_time = bench.time();
+    uint32_t low = bench.read(QF_TIME_LO_OFFSET);
+    for (int i = 0; i < 20; ++i) bench.step();
+    uint32_t high = bench.read(QF_TIME_HI_OFFSET);
+    uint64_t value = (static_cast<uint64_t>(high) << 32) | low;
+    check.check(value == setup_time, "time pair 0x%016llx expected 0x%016llx",
+                static_cast<unsigned long long>(value), static_cast<unsigned long long>(setup_time));
+    uint32_t again = bench.read(QF_TIME_HI_OFFSET);
+    check.check(again == high, "TIME_HI holds until the next TIME_LO read");
+  }
+
+  // Reset in mid-APB: a write in its access phase is lost, the bus restarts cleanly
+  check.progress("reset in mid-transfer");
+  for (int phase = 0; phase < 2; ++phase) {
+    dut->psel_i = 1;
+    dut->pwrite_i = 1;
+    dut->paddr_i = QF_CR_FREQ_CLAMP_OFFSET;
+    dut->pwdata_i = 0xDEAD0000 + phase;
+    dut->pstrb_i = 0xF;
+    dut->penable_i = 0;
+    dut->eval();
+    if (phase == 1) {
+      bench.step();
+      dut->penable_i = 1;
+      dut->eval();
+    }
+    dut->rst_ni = 0;
+    dut->eval();
+    check.check(dut->pready_o == 0 && dut->pslverr_o == 0, "outputs low as reset asserts");
+    bench.step();
+    bench.reset(3);
+    for (const auto& f : bench.cfg()) {
+      model.shadow[f.offset] = 0;
+    }
+    for (const auto& f : bench.cfg()) model.shadow[f.offset] |= (f.reset << f.lsb) & field_mask(f);
+    model.active = model.shadow;
+    expect_cfg_o(bench, model, "after mid-transfer reset");
+    uint32_t value = bench.read(QF_CR_FREQ_CLAMP_OFFSET);
+    check.check(value == QF_CR_FREQ_CLAMP_VALUE_RESET, "write cut by reset left no trace: 0x%08x", value);
+    check.check(bench.read(QF_IRQ_STATUS_OFFSET) == 0, "IRQ_STATUS reset");
+    check.check(dut->irq_o == 0, "irq low after reset");
+  }
+
+  return check.finish();
+}
