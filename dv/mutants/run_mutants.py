@@ -1,0 +1,106 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the project and run the test that should catch it."""
+import argparse
+import concurrent.futures
+import pathlib
+import shutil
+import subprocess
+import sys
+import tempfile
+
+COPIED = ["Makefile", "rtl", "dv", "tools", "sw", "doc"]
+
+
+def load_rows(table):
+    lines = pathlib.Path(table).read_text().splitlines()
+    keys = lines[0].split("\t")
+    return [dict(zip(keys, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def load_waivers(path):
+    waivers = {}
+    if pathlib.Path(path).exists():
+        for line in pathlib.Path(path).read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, reason = line.split("\t", 1)
+                waivers[ident] = reason
+    return waivers
+
+
+def run_one(row, root, timeout):
+    work = pathlib.Path(tempfile.mkdtemp(prefix=f"qf_{row['id']}_"))
+    try:
+        for item in COPIED:
+            source = root / item
+            if source.is_dir():
+                shutil.copytree(source, work / item, ignore=shutil.ignore_patterns("build*"))
+            elif source.exists():
+                shutil.copy2(source, work / item)
+
+        # Apply the fault to the copy only
+        target = work / row["file"]
+        lines = target.read_text().splitlines(keepends=True)
+        index = int(row["line"]) - 1
+        if index >= len(lines) or lines[index].strip() != row["old"]:
+            return row, "line gone", ""
+        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + row["new"] + "\n"
+        target.write_text("".join(lines))
+
+        binary = "build/top/tb" if row["test"].startswith("top-") else \
+            f"build/unit/{row['test'].split('-', 1)[1]}/tb"
+        build = subprocess.run(["make", "-C", str(work), "BUILD=build", "JOBS=2", binary],
+                               capture_output=True, text=True, timeout=timeout)
+        if build.returncode != 0:
+            return row, "no build", build.stdout[-400:] + build.stderr[-400:]
+        test = subprocess.run(["make", "-C", str(work), "BUILD=build", row["test"]],
+                              capture_output=True, text=True, timeout=timeout)
+        return row, ("killed" if test.returncode != 0 else "survived"), test.stdout[-300:]
+    except subprocess.TimeoutExpired:
+        return row, "wall-clock time-out", ""
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
+    parser.add_argument("--units", default="", help="comma-separated units whose share runs")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    root = pathlib.Path.cwd()
+    rows = load_rows(args.table)
+    if args.units:
+        wanted = set(args.units.split(","))
+        rows = [r for r in rows if r["unit"] in wanted]
+    waivers = load_waivers(args.waivers)
+    if len(waivers) > 2:
+        print(f"mutants: {len(waivers)} waivers, at most two are allowed")
+        return 1
+    print(f"mutants: running {len(rows)} rows, {args.jobs} at a time", flush=True)
+
+    killed, failed = 0, 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, row, root, args.timeout) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, outcome, tail = future.result()
+            note = ""
+            if outcome == "killed":
+                killed += 1
+            elif outcome == "survived" and row["id"] in waivers:
+                killed += 1
+                note = f" (waived: {waivers[row['id']]})"
+            else:
+                failed += 1
+            print(f"  {row['id']} {row['file']}:{row['line']} {outcome}{note}", flush=True)
+            if outcome in ("no build", "line gone"):
+                print("    " + tail.replace("\n", "\n    "))
+    print(f"mutants: {killed} passed, {failed} failed")
+    return 0 if failed == 0 and rows else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
