@@ -1,0 +1,233 @@
+// Voter reference model, one group of completions at a time
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+namespace qf {
+
+constexpr int kChannels = 3;
+constexpr int kVoteBankWords = 16;
+constexpr int kRecordWords = 25;
+constexpr int kRecordMetaWords = 10;
+constexpr int kRecTelegram = 0x1;
+constexpr int kRecSelfTest = 0x2;
+
+struct VoteCompletion {
+  int bank = 0;
+  bool crc_ok = false;
+  bool repeat_match = false;
+  int sync_errors = 0;
+  uint16_t quality = 0;
+  uint64_t stamp = 0;
+  std::array<uint64_t, kVoteBankWords> words{};
+};
+
+struct VoteArrival {
+  uint64_t cycle = 0;
+  int channel = 0;
+  VoteCompletion completion;
+};
+
+struct VoteGroup {
+  unsigned joined = 0;
+  std::array<VoteCompletion, kChannels> completion{};
+  uint64_t open_cycle = 0;
+  uint64_t close_cycle = 0;  // the cycle in which the vote starts
+};
+
+struct VoteOutcome {
+  bool accepted = false;
+  unsigned member = 0;
+  unsigned outlier = 0;
+  unsigned agree = 0;
+  bool selftest_outside = false;
+  std::vector<uint64_t> record;
+};
+
+struct VoterStatus {
+  uint16_t accepted_count = 0;
+  uint16_t rejected_count = 0;
+  uint16_t selftest_count = 0;
+  uint16_t outlier_count = 0;
+  std::array<uint16_t, kChannels> disagree_count{};
+};
+
+// Modular order of stamps: a before b when a - b is negative
+inline bool stamp_before(uint64_t a, uint64_t b) { return static_cast<int64_t>(a - b) < 0; }
+
+// Median of three, mean of two rounded down, or the single stamp
+inline uint64_t stamp_centre(unsigned mask, const std::array<uint64_t, kChannels>& stamps) {
+  std::vector<uint64_t> chosen;
+  for (int c = 0; c < kChannels; ++c) {
+    if ((mask >> c) & 1u) chosen.push_back(stamps[c]);
+  }
+  if (chosen.size() == 3) {
+    for (int i = 0; i < 3; ++i) {
+      int before = 0;
+      int after = 0;
+      for (int j = 0; j < 3; ++j) {
+        if (j == i) continue;
+        if (stamp_before(chosen[j], chosen[i])) ++before;
+        if (stamp_before(chosen[i], chosen[j])) ++after;
+      }
+      if (before <= 1 && after <= 1) return chosen[i];
+    }
+  }
+  if (chosen.size() == 2) {
+    int64_t difference = static_cast<int64_t>(chosen[1] - chosen[0]);
+    return chosen[0] + static_cast<uint64_t>(difference >> 1);
+  }
+  return chosen.empty() ? 0 : chosen[0];
+}
+
+class VoterModel {
+ public:
+  void reset() { status_ = VoterStatus{}; }
+  const VoterStatus& status() const { return status_; }
+
+  // Group completions by the window rule; arrivals must be in cycle order
+  static VoteGroup form_group(const std::vector<VoteArrival>& arrivals, unsigned eligible, uint16_t window) {
+    VoteGroup group;
+    bool open = false;
+    bool all_joined = false;
+    uint64_t last_join = window > 1 ? window - 1 : 0;
+    for (const VoteArrival& a : arrivals) {
+      if (!((eligible >> a.channel) & 1u)) continue;
+      if (!open) {
+        open = true;
+        group.open_cycle = a.cycle;
+      }
+      if (a.cycle - group.open_cycle > last_join) break;
+      if (all_joined && a.cycle > group.close_cycle) break;
+      if ((group.joined >> a.channel) & 1u) continue;
+      group.joined |= 1u << a.channel;
+      group.completion[a.channel] = a.completion;
+      if ((group.joined & eligible) == eligible && !all_joined) {
+        all_joined = true;
+        group.close_cycle = a.cycle;
+      }
+    }
+    if (!all_joined) group.close_cycle = group.open_cycle + last_join;
+    return group;
+  }
+
+  VoteOutcome vote(const VoteGroup& group, uint16_t tolerance, bool selftest_active, uint32_t odo_count,
+                   uint64_t odo_stamp) {
+    VoteOutcome out;
+    std::array<uint64_t, kChannels> stamps{};
+    for (int c = 0; c < kChannels; ++c) stamps[c] = group.completion[c].stamp;
+
+    // Drop members too far from the centre
+    uint64_t centre = stamp_centre(group.joined, stamps);
+    for (int c = 0; c < kChannels; ++c) {
+      if (!((group.joined >> c) & 1u)) continue;
+      uint64_t distance = stamps[c] - centre;
+      if (static_cast<int64_t>(distance) < 0) distance = centre - stamps[c];
+      if (distance <= tolerance) {
+        out.member |= 1u << c;
+      } else {
+        out.outlier |= 1u << c;
+        if (status_.outlier_count != 0xFFFF) ++status_.outlier_count;
+      }
+    }
+
+    // Find two CRC-valid identical copies
+    auto same = [&](int a, int b) { return group.completion[a].words == group.completion[b].words; };
+    auto valid = [&](int c) { return ((out.member >> c) & 1u) && group.completion[c].crc_ok; };
+    int source = -1;
+    for (int a = 0; a < kChannels && source < 0; ++a) {
+      for (int b = a + 1; b < kChannels; ++b) {
+        if (valid(a) && valid(b) && same(a, b)) {
+          source = a;
+          break;
+        }
+      }
+    }
+    if (source < 0) {
+      if (status_.rejected_count != 0xFFFF) ++status_.rejected_count;
+      return out;
+    }
+    out.accepted = true;
+    for (int c = 0; c < kChannels; ++c) {
+      if (((out.member >> c) & 1u) && same(source, c)) out.agree |= 1u << c;
+    }
+
+    // Count each member's bits against the bitwise majority, ties to the lowest member
+    std::array<uint16_t, kChannels> disagree{};
+    int lowest = -1;
+    for (int c = 0; c < kChannels && lowest < 0; ++c) {
+      if ((out.member >> c) & 1u) lowest = c;
+    }
+    for (int w = 0; w < kVoteBankWords; ++w) {
+      uint64_t lane[kChannels];
+      for (int c = 0; c < kChannels; ++c) {
+        lane[c] = group.completion[((out.member >> c) & 1u) ? c : lowest].words[w];
+      }
+      uint64_t majority = (lane[0] & lane[1]) | (lane[0] & lane[2]) | (lane[1] & lane[2]);
+      for (int c = 0; c < kChannels; ++c) {
+        if ((out.member >> c) & 1u) disagree[c] += __builtin_popcountll(lane[c] ^ majority);
+      }
+    }
+
+    const auto& words = group.completion[source].words;
+    bool selftest = ((words[0] >> 60) & 0xF) == 0xF;
+    out.selftest_outside = selftest && !selftest_active;
+    if (status_.accepted_count != 0xFFFF) ++status_.accepted_count;
+    if (selftest && status_.selftest_count != 0xFFFF) ++status_.selftest_count;
+    for (int c = 0; c < kChannels; ++c) {
+      if (((out.member >> c) & 1u) && !((out.agree >> c) & 1u) && status_.disagree_count[c] != 0xFFFF) {
+        ++status_.disagree_count[c];
+      }
+    }
+
+    // Header word fields from the top: type, length, sequence, flags, member, crc, agree, repeat, outlier
+    unsigned crc_mask = 0;
+    unsigned repeat_mask = 0;
+    for (int c = 0; c < kChannels; ++c) {
+      if ((out.member >> c) & 1u) {
+        if (group.completion[c].crc_ok) crc_mask |= 1u << c;
+        if (group.completion[c].repeat_match) repeat_mask |= 1u << c;
+      }
+    }
+    uint64_t header = 0;
+    header |= static_cast<uint64_t>(selftest ? kRecSelfTest : kRecTelegram) << 60;
+    header |= static_cast<uint64_t>(kRecordWords) << 54;
+    header |= static_cast<uint64_t>(out.selftest_outside ? 1 : 0) << 32;
+    header |= static_cast<uint64_t>(out.member) << 29;
+    header |= static_cast<uint64_t>(crc_mask) << 26;
+    header |= static_cast<uint64_t>(out.agree) << 23;
+    header |= static_cast<uint64_t>(repeat_mask) << 20;
+    header |= static_cast<uint64_t>(out.outlier) << 17;
+
+    uint64_t crc_word = words[kVoteBankWords - 1] & 0xFFFFFFFF00000000ull;
+    uint64_t quality_word = 0;
+    uint64_t disagree_word = 0;
+    for (int c = 0; c < kChannels; ++c) {
+      bool joined = (group.joined >> c) & 1u;
+      if (joined) {
+        crc_word |= static_cast<uint64_t>(group.completion[c].sync_errors & 3) << (2 * c);
+        quality_word |= static_cast<uint64_t>(group.completion[c].quality) << (16 * c);
+      }
+      if ((out.member >> c) & 1u) disagree_word |= static_cast<uint64_t>(disagree[c]) << (16 * c);
+    }
+
+    out.record.push_back(header);
+    out.record.push_back(crc_word);
+    out.record.push_back(stamp_centre(out.agree, stamps));
+    for (int c = 0; c < kChannels; ++c) out.record.push_back(((group.joined >> c) & 1u) ? stamps[c] : 0);
+    out.record.push_back(quality_word);
+    out.record.push_back(disagree_word);
+    out.record.push_back(odo_count);
+    out.record.push_back(odo_stamp);
+    for (int w = 0; w < kVoteBankWords - 1; ++w) out.record.push_back(words[w]);
+    return out;
+  }
+
+ private:
+  VoterStatus status_;
+};
+
+}  // namespace qf

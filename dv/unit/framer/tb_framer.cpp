@@ -1,0 +1,433 @@
+// Framer testbench
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_framer_top.h"
+#include "framer_model.h"
+#include "tb_check.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kDoneLatency = 9;
+constexpr int kMinSpacing = 10;
+constexpr int kPreambleBits = 56;
+
+struct Telegram {
+  std::vector<uint8_t> bits;  // sync, payload and CRC in air order
+};
+
+// Build a telegram with a valid CRC, optionally planting a sync-like pattern in the data
+Telegram make_telegram(std::mt19937_64& rng, int plant_offset = -1, int plant_errors = 0,
+                       bool selftest = false) {
+  std::vector<uint8_t> payload(qf::kPayloadBits);
+  for (auto& b : payload) b = rng() & 1;
+  if (!selftest && payload[0] && payload[1] && payload[2] && payload[3]) payload[0] = 0;
+  if (plant_offset >= 0) {
+    uint32_t pattern = qf::kSyncWord;
+    for (int e = 0; e < plant_errors; ++e) pattern ^= 1u << (3 + 7 * e);
+    for (int i = 0; i < qf::kSyncBits; ++i) payload[plant_offset + i] = (pattern >> (31 - i)) & 1;
+  }
+  uint32_t crc = qf::crc32_bits(payload.data(), qf::kPayloadBits);
+  Telegram t;
+  for (int i = 0; i < qf::kSyncBits; ++i) t.bits.push_back((qf::kSyncWord >> (31 - i)) & 1);
+  t.bits.insert(t.bits.end(), payload.begin(), payload.end());
+  for (int i = 0; i < qf::kCrcBits; ++i) t.bits.push_back((crc >> (31 - i)) & 1);
+  return t;
+}
+
+struct Expected {
+  uint64_t due;
+  qf::FrameDone done;
+};
+
+class Bench {
+ public:
+  Bench(int argc, char** argv)
+      : checker_("framer"), rng_(qf::plusarg(argc, argv, "seed", 1)) {
+    context_.commandArgs(argc, argv);
+    dut_ = new Vtb_framer_top(&context_);
+  }
+  ~Bench() {
+    dut_->final();
+    delete dut_;
+  }
+
+  qf::Checker& checker() { return checker_; }
+  std::mt19937_64& rng() { return rng_; }
+
+  void reset(int cycles) {
+    dut_->rst_ni = 0;
+    idle_inputs();
+    for (int i = 0; i < cycles; ++i) tick();
+    dut_->rst_ni = 1;
+    model_.reset();
+    expected_.clear();
+    previous_sign_ = 1;
+    hold_ = 0;
+    hold_bits_ = 0;
+    hold_words_ = {};
+    pending_hold_.clear();
+    burst_word_ = -1;
+  }
+
+  // Send differential bits as soft levels, the sign flipping on every one
+  void send_bits(const std::vector<uint8_t>& bits, bool noisy = false) {
+    for (uint8_t b : bits) {
+      if (b) previous_sign_ = -previous_sign_;
+      int32_t magnitude;
+      if (noisy && (rng_() % 8) == 0) {
+        magnitude = static_cast<int32_t>(rng_() % 300);
+      } else {
+        magnitude = 1500 + static_cast<int32_t>(rng_() % 31268);
+      }
+      int32_t level = previous_sign_ * magnitude;
+      if (!noisy && (rng_() % 97) == 0) level = previous_sign_ < 0 ? -32768 : 32767;
+      send_level(static_cast<int16_t>(level));
+    }
+  }
+
+  void send_noise(int count) {
+    std::vector<uint8_t> bits(count);
+    for (auto& b : bits) b = rng_() & 1;
+    send_bits(bits, true);
+  }
+
+  void send_preamble() { send_bits(std::vector<uint8_t>(kPreambleBits, 1)); }
+
+  void set_spacing(int low, int high) {
+    spacing_low_ = low;
+    spacing_high_ = high;
+  }
+
+  void set_long_holds(bool enable) { long_holds_ = enable; }
+
+  // Let the last telegram close
+  void flush() {
+    for (int i = 0; i < 2 * kDoneLatency; ++i) idle_tick();
+  }
+
+  const std::vector<qf::FrameDone>& log() const { return log_; }
+  const qf::FramerModel& model() const { return model_; }
+  void clear_log() { log_.clear(); }
+  uint64_t stamp_of_next_bit() const { return stamp_ + stamp_step_; }
+  int state() const { return dut_->state_o; }
+
+ private:
+  void idle_inputs() {
+    dut_->bit_valid_i = 0;
+    dut_->read_enable_i = 0;
+    dut_->hold_i = hold_;
+  }
+
+  void send_level(int16_t level) {
+    int spacing = spacing_low_ + static_cast<int>(rng_() % (spacing_high_ - spacing_low_ + 1));
+    for (int i = 1; i < spacing; ++i) idle_tick();
+    check_status();
+
+    // Update the voter stand-in's hold at the bit
+    if (hold_ && --hold_bits_ <= 0) hold_ = 0;
+    if (!hold_ && !pending_hold_.empty()) {
+      const qf::FrameDone& d = pending_hold_.front();
+      hold_ = 1u << d.bank;
+      hold_words_ = d.words;
+      hold_bits_ = 1 + static_cast<int>(rng_() % 8);
+      if (long_holds_ && (rng_() % 3) == 0) hold_bits_ = 40 + static_cast<int>(rng_() % 200);
+      burst_word_ = 0;
+      burst_delay_ = static_cast<int>(rng_() % 4);
+    }
+    pending_hold_.clear();
+
+    stamp_ += stamp_step_ + (rng_() % 5);
+    dut_->bit_valid_i = 1;
+    dut_->bit_level_i = static_cast<uint16_t>(level);
+    dut_->bit_stamp_i = stamp_;
+    dut_->hold_i = hold_;
+    qf::FrameDone done;
+    if (model_.step(level, stamp_, hold_, &done)) {
+      expected_.push_back({cycle_ + kDoneLatency, done});
+    }
+    tick();
+    dut_->bit_valid_i = 0;
+  }
+
+  void idle_tick() {
+    dut_->bit_valid_i = 0;
+    dut_->read_enable_i = 0;
+    // Read the held bank in a burst, then now and then one word
+    if (hold_ && burst_word_ >= 0) {
+      if (burst_delay_ > 0) {
+        --burst_delay_;
+      } else {
+        drive_read(burst_word_);
+        if (++burst_word_ == qf::kBankWords) burst_word_ = -1;
+      }
+    } else if (hold_ && (rng_() % 5) == 0) {
+      drive_read(static_cast<int>(rng_() % qf::kBankWords));
+    }
+    tick();
+  }
+
+  void drive_read(int word) {
+    int bank = (hold_ & 2u) ? 1 : 0;
+    dut_->read_enable_i = 1;
+    dut_->read_bank_i = bank;
+    dut_->read_word_i = word;
+    read_expect_ = hold_words_[word];
+    read_due_ = cycle_ + 1;
+  }
+
+  void tick() {
+    dut_->clk_i = 0;
+    dut_->eval();
+    dut_->clk_i = 1;
+    dut_->eval();
+    ++cycle_;
+    dut_->clk_i = 0;
+    dut_->eval();
+    check_outputs();
+  }
+
+  void check_outputs() {
+    if (read_due_ == cycle_) {
+      checker_.check(dut_->read_data_o == read_expect_, "cycle %llu read data %016llx expected %016llx",
+                     ull(cycle_), ull(dut_->read_data_o), ull(read_expect_));
+    }
+    bool due = !expected_.empty() && expected_.front().due == cycle_;
+    if (due) {
+      const qf::FrameDone& e = expected_.front().done;
+      checker_.check(dut_->ev_crc_fail_o == !e.crc_ok, "cycle %llu crc fail event", ull(cycle_));
+      checker_.check(dut_->done_valid_o == e.stored, "cycle %llu done valid %d expected %d", ull(cycle_),
+                     dut_->done_valid_o, e.stored);
+      if (dut_->done_valid_o) {
+        checker_.check(dut_->done_bank_o == e.bank, "cycle %llu bank %d expected %d", ull(cycle_),
+                       dut_->done_bank_o, e.bank);
+        checker_.check(dut_->done_crc_ok_o == e.crc_ok, "cycle %llu crc_ok %d expected %d", ull(cycle_),
+                       dut_->done_crc_ok_o, e.crc_ok);
+        checker_.check(dut_->done_repeat_match_o == e.repeat_match, "cycle %llu repeat %d expected %d",
+                       ull(cycle_), dut_->done_repeat_match_o, e.repeat_match);
+        checker_.check(dut_->done_sync_errors_o == e.sync_errors, "cycle %llu sync errors %d expected %d",
+                       ull(cycle_), dut_->done_sync_errors_o, e.sync_errors);
+        checker_.check(dut_->done_quality_o == e.quality, "cycle %llu quality %u expected %u", ull(cycle_),
+                       dut_->done_quality_o, e.quality);
+        checker_.check(dut_->done_stamp_o == e.stamp, "cycle %llu stamp %llu expected %llu", ull(cycle_),
+                       ull(dut_->done_stamp_o), ull(e.stamp));
+        pending_hold_.push_back(e);
+      }
+      log_.push_back(e);
+      expected_.pop_front();
+    } else {
+      checker_.check(!dut_->done_valid_o, "cycle %llu unexpected done", ull(cycle_));
+      checker_.check(!dut_->ev_crc_fail_o, "cycle %llu unexpected crc fail event", ull(cycle_));
+    }
+  }
+
+  void check_status() {
+    const qf::FramerStatus& s = model_.status();
+    bool ok = dut_->state_o == s.state && dut_->sync_count_o == s.sync_count &&
+              dut_->crc_ok_count_o == s.crc_ok_count && dut_->crc_fail_count_o == s.crc_fail_count &&
+              dut_->repeat_count_o == s.repeat_count;
+    checker_.check(ok, "bit %llu status state %d/%d sync %u/%u ok %u/%u fail %u/%u repeat %u/%u",
+                   ull(model_.bits_seen()), dut_->state_o, s.state, dut_->sync_count_o, s.sync_count,
+                   dut_->crc_ok_count_o, s.crc_ok_count, dut_->crc_fail_count_o, s.crc_fail_count,
+                   dut_->repeat_count_o, s.repeat_count);
+  }
+
+  static unsigned long long ull(uint64_t v) { return static_cast<unsigned long long>(v); }
+
+  VerilatedContext context_;
+  Vtb_framer_top* dut_ = nullptr;
+  qf::Checker checker_;
+  std::mt19937_64 rng_;
+  qf::FramerModel model_;
+  uint64_t cycle_ = 0;
+  uint64_t stamp_ = 1000;
+  uint64_t stamp_step_ = 640;
+  int previous_sign_ = 1;
+  int spacing_low_ = kMinSpacing;
+  int spacing_high_ = 30;
+  bool long_holds_ = false;
+  std::deque<Expected> expected_;
+  std::vector<qf::FrameDone> log_;
+  std::vector<qf::FrameDone> pending_hold_;
+  unsigned hold_ = 0;
+  int hold_bits_ = 0;
+  std::array<uint64_t, qf::kBankWords> hold_words_{};
+  int burst_word_ = -1;
+  int burst_delay_ = 0;
+  uint64_t read_expect_ = 0;
+  uint64_t read_due_ = ~0ull;
+};
+
+std::vector<uint8_t> with_sync_errors(const Telegram& t, int errors) {
+  std::vector<uint8_t> bits = t.bits;
+  for (int e = 0; e < errors; ++e) bits[(5 + 11 * e) % qf::kSyncBits] ^= 1;
+  return bits;
+}
+
+std::vector<uint8_t> with_payload_error(const Telegram& t, int position) {
+  std::vector<uint8_t> bits = t.bits;
+  bits[qf::kSyncBits + position] ^= 1;
+  return bits;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Bench bench(argc, argv);
+  qf::Checker& checker = bench.checker();
+  std::mt19937_64& rng = bench.rng();
+  bench.reset(4);
+
+  // Clean passage: repeated telegram, repeat match from the second copy
+  checker.progress("clean passage");
+  bench.send_noise(300);
+  bench.send_preamble();
+  Telegram a = make_telegram(rng);
+  for (int i = 0; i < 4; ++i) bench.send_bits(a.bits);
+  bench.send_noise(40);
+  {
+    const auto& log = bench.log();
+    bool ok = log.size() == 4;
+    for (size_t i = 0; ok && i < log.size(); ++i) {
+      ok = log[i].crc_ok && log[i].sync_errors == 0 && log[i].repeat_match == (i > 0);
+    }
+    checker.check(ok, "clean passage gives four good telegrams, repeats from the second");
+    checker.check(bench.state() == qf::kFrameConfirmed, "clean passage ends confirmed");
+  }
+
+  // Sync errors within and beyond the limit while hunting
+  checker.progress("sync errors in hunt");
+  for (int errors = 0; errors <= 4; ++errors) {
+    bench.reset(3);
+    bench.clear_log();
+    bench.send_noise(80);
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.send_bits(with_sync_errors(t, errors));
+    bench.send_noise(40);
+    bool detected = !bench.log().empty();
+    checker.check(detected == (errors <= qf::kSyncMaxErrors), "hunt with %d sync errors detected %d", errors,
+                  detected);
+    if (detected) {
+      checker.check(bench.log()[0].sync_errors == errors && bench.log()[0].crc_ok,
+                    "hunt with %d sync errors reports them", errors);
+    }
+  }
+
+  // False sync inside the data, entry mid-telegram
+  checker.progress("sync-like pattern in the data, entry mid-telegram");
+  for (int errors = 0; errors <= 2; ++errors) {
+    bench.reset(3);
+    bench.clear_log();
+    Telegram t = make_telegram(rng, 300 + 100 * errors, errors);
+    std::vector<uint8_t> cut(t.bits.begin() + 150, t.bits.end());
+    bench.send_noise(50);
+    bench.send_bits(cut);
+    for (int i = 0; i < 5; ++i) bench.send_bits(t.bits);
+    bench.flush();
+    const auto& log = bench.log();
+    bool ok = log.size() == 5 && !log[0].crc_ok && log[0].sync_errors == errors;
+    for (size_t i = 1; ok && i < log.size(); ++i) ok = log[i].crc_ok && log[i].sync_errors == 0;
+    checker.check(ok, "planted pattern with %d errors: one failed capture, then the true phase (%zu dones)",
+                  errors, log.size());
+  }
+
+  // Coasting through two missing sync words, hunt after the third
+  checker.progress("coasting");
+  {
+    bench.reset(3);
+    bench.clear_log();
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.send_bits(t.bits);
+    bench.send_bits(with_sync_errors(t, 3));
+    bench.send_bits(with_sync_errors(t, 6));
+    bench.send_bits(with_sync_errors(t, 4));
+    bench.send_bits(t.bits);
+    bench.send_bits(t.bits);
+    bench.flush();
+    const auto& log = bench.log();
+    bool ok = log.size() == 5 && log[0].crc_ok && log[1].sync_errors == 3 && log[1].crc_ok &&
+              log[1].repeat_match && log[2].sync_errors == 3 && log[2].crc_ok && log[3].sync_errors == 0 &&
+              log[3].repeat_match && log[4].repeat_match;
+    checker.check(ok, "two coasted telegrams, the third missing sync drops to hunt (%zu dones)", log.size());
+  }
+
+  // Two CRC failures in a row at a confirmed phase
+  checker.progress("crc failures");
+  {
+    bench.reset(3);
+    bench.clear_log();
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.send_bits(t.bits);
+    bench.send_bits(with_payload_error(t, 17));
+    bench.send_bits(t.bits);
+    bench.flush();
+    int state_after_single = bench.state();
+    bench.send_bits(with_payload_error(t, 500));
+    bench.send_bits(with_payload_error(t, 959));
+    bench.flush();
+    int state_after_double = bench.state();
+    bench.send_bits(t.bits);
+    bench.send_bits(t.bits);
+    bench.flush();
+    const auto& log = bench.log();
+    checker.check(state_after_single == qf::kFrameConfirmed, "one failure keeps the phase");
+    checker.check(state_after_double == qf::kFrameHunt, "two failures in a row return to hunt");
+    bool ok = log.size() == 7 && !log[1].crc_ok && log[2].crc_ok && log[2].repeat_match && !log[3].crc_ok &&
+              !log[4].crc_ok && log[5].crc_ok && log[6].repeat_match;
+    checker.check(ok, "crc failure sequence (%zu dones)", log.size());
+  }
+
+  // Random traffic against the model: telegram changes, errors, long holds, resets
+  checker.progress("random traffic");
+  bench.set_long_holds(true);
+  for (int round = 0; round < 24; ++round) {
+    if (round % 6 == 5) {
+      checker.progress("reset in mid-traffic, round %d", round);
+      bench.reset(2 + static_cast<int>(rng() % 3));
+    }
+    bench.send_noise(static_cast<int>(rng() % 200));
+    if (rng() % 2) bench.send_preamble();
+    Telegram t = make_telegram(rng, (rng() % 3 == 0) ? static_cast<int>(rng() % 900) : -1,
+                               static_cast<int>(rng() % 3));
+    int copies = 2 + static_cast<int>(rng() % 5);
+    int start = (rng() % 3 == 0) ? static_cast<int>(rng() % 1000) : 0;
+    for (int i = 0; i < copies; ++i) {
+      std::vector<uint8_t> bits = t.bits;
+      int kind = static_cast<int>(rng() % 10);
+      if (kind == 0) bits = with_payload_error(t, static_cast<int>(rng() % 992));
+      if (kind == 1) bits = with_sync_errors(t, 1 + static_cast<int>(rng() % 5));
+      if (kind == 2) {
+        for (int e = 0; e < 6; ++e) bits[rng() % bits.size()] ^= 1;
+      }
+      if (i == 0 && start > 0) bits.erase(bits.begin(), bits.begin() + std::min<size_t>(start, bits.size()));
+      bench.send_bits(bits);
+    }
+  }
+
+  // Realistic bit spacing with long holds over the next capture
+  checker.progress("realistic bit spacing");
+  bench.set_spacing(600, 700);
+  {
+    Telegram t = make_telegram(rng);
+    bench.send_preamble();
+    for (int i = 0; i < 3; ++i) bench.send_bits(t.bits);
+    bench.flush();
+  }
+
+  // Make sure the random traffic reached the rarer paths
+  checker.check(bench.model().forced_count() > 0, "a held preferred bank forced a capture into the other");
+  checker.check(bench.model().coast_count() > 0, "random traffic coasted through a missing sync");
+  checker.progress("forced banks %llu, coasted captures %llu", (unsigned long long)bench.model().forced_count(),
+                   (unsigned long long)bench.model().coast_count());
+  return checker.finish();
+}

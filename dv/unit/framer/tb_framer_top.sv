@@ -1,0 +1,68 @@
+// Framer under test
+
+module tb_framer_top
+  import qf_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             bit_valid_i,
+    input  logic     [        SoftWidth-1:0] bit_level_i,
+    input  qf_time_t                         bit_stamp_i,
+    input  logic     [         NumBanks-1:0] hold_i,
+    input  logic                             read_enable_i,
+    input  logic                             read_bank_i,
+    input  logic     [BankWordAddrWidth-1:0] read_word_i,
+    output logic     [        WordWidth-1:0] read_data_o,
+    output logic                             done_valid_o,
+    output logic                             done_bank_o,
+    output logic                             done_crc_ok_o,
+    output logic                             done_repeat_match_o,
+    output logic     [                  1:0] done_sync_errors_o,
+    output logic     [                 15:0] done_quality_o,
+    output qf_time_t                         done_stamp_o,
+    output logic     [                  1:0] state_o,
+    output logic     [                 15:0] sync_count_o,
+    output logic     [                 15:0] crc_ok_count_o,
+    output logic     [                 15:0] crc_fail_count_o,
+    output logic     [                 15:0] repeat_count_o,
+    output logic                             ev_crc_fail_o
+);
+
+  qf_bit_t bit_in;
+  qf_bank_read_t read;
+  qf_frame_done_t done;
+  qf_fr_status_t status;
+
+  assign bit_in.valid = bit_valid_i;
+  assign bit_in.level = bit_level_i;
+  assign bit_in.stamp = bit_stamp_i;
+  assign read.enable = read_enable_i;
+  assign read.bank = read_bank_i;
+  assign read.word = read_word_i;
+
+  qf_framer u_dut (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .bit_i      (bit_in),
+      .hold_i     (hold_i),
+      .read_i     (read),
+      .read_data_o(read_data_o),
+      .done_o     (done),
+      .status_o   (status)
+  );
+
+  assign done_valid_o = done.valid;
+  assign done_bank_o = done.bank;
+  assign done_crc_ok_o = done.crc_ok;
+  assign done_repeat_match_o = done.repeat_match;
+  assign done_sync_errors_o = done.sync_errors;
+  assign done_quality_o = done.quality;
+  assign done_stamp_o = done.stamp;
+  assign state_o = status.state;
+  assign sync_count_o = status.sync_count;
+  assign crc_ok_count_o = status.crc_ok_count;
+  assign crc_fail_count_o = status.crc_fail_count;
+  assign repeat_count_o = status.repeat_count;
+  assign ev_crc_fail_o = status.ev_crc_fail;
+
+endmodule

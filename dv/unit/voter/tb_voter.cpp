@@ -1,0 +1,510 @@
+// Voter testbench with three framer stand-ins
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <random>
+#include <vector>
+
+#include "Vtb_voter_top.h"
+#include "framer_model.h"
+#include "tb_check.h"
+#include "verilated.h"
+#include "voter_model.h"
+
+namespace {
+
+using Words = std::array<uint64_t, qf::kVoteBankWords>;
+
+constexpr uint16_t kWindow = 3840;
+constexpr uint16_t kTolerance = 2880;
+constexpr int kVoteLimit = 4500;
+// Four bits at the slowest bit rate, 640 cycles per bit less 1250 ppm of rate
+constexpr uint64_t kFourBitSkew = 2563;
+
+unsigned long long ull(uint64_t v) { return static_cast<unsigned long long>(v); }
+
+Words make_telegram(std::mt19937_64& rng, bool selftest) {
+  std::vector<uint8_t> bits(qf::kPayloadBits);
+  for (auto& b : bits) b = rng() & 1;
+  for (int i = 0; i < 4; ++i) bits[i] = selftest ? 1 : bits[i];
+  if (!selftest && bits[0] && bits[1] && bits[2] && bits[3]) bits[1] = 0;
+  Words w{};
+  for (int i = 0; i < qf::kPayloadBits; ++i) w[i / 64] |= static_cast<uint64_t>(bits[i]) << (63 - i % 64);
+  w[15] = static_cast<uint64_t>(qf::crc32_bits(bits.data(), qf::kPayloadBits)) << 32;
+  return w;
+}
+
+Words corrupt(std::mt19937_64& rng, Words w, int flips) {
+  for (int i = 0; i < flips; ++i) {
+    int bit = static_cast<int>(rng() % 992);
+    w[bit / 64] ^= 1ull << (63 - bit % 64);
+  }
+  return w;
+}
+
+struct Plan {
+  std::vector<qf::VoteArrival> arrivals;  // cycles relative to the group start
+  unsigned enable = 7;
+  unsigned healthy = 7;
+  bool selftest_active = false;
+  int ready_percent = 100;
+  uint16_t window = kWindow;
+  uint16_t tolerance = kTolerance;
+};
+
+class Bench {
+ public:
+  Bench(int argc, char** argv) : checker_("voter"), rng_(qf::plusarg(argc, argv, "seed", 1)) {
+    context_.commandArgs(argc, argv);
+    dut_ = new Vtb_voter_top(&context_);
+  }
+  ~Bench() {
+    dut_->final();
+    delete dut_;
+  }
+
+  qf::Checker& checker() { return checker_; }
+  std::mt19937_64& rng() { return rng_; }
+
+  void reset(int cycles) {
+    dut_->rst_ni = 0;
+    dut_->done_valid_i = 0;
+    dut_->rec_ready_i = 0;
+    for (int i = 0; i < cycles; ++i) tick();
+    dut_->rst_ni = 1;
+    model_.reset();
+    checker_.check(dut_->hold_o == 0 && !dut_->rec_valid_o, "reset clears holds and the record output");
+    check_status();
+  }
+
+  // Completion fields for one channel, with the bank the stand-in framer writes next
+  qf::VoteArrival arrival(int channel, uint64_t offset, const Words& words, bool crc_ok, uint64_t stamp) {
+    qf::VoteArrival a;
+    a.cycle = offset;
+    a.channel = channel;
+    a.completion.bank = next_bank_[channel];
+    a.completion.crc_ok = crc_ok;
+    a.completion.repeat_match = crc_ok && (rng_() & 1);
+    a.completion.sync_errors = static_cast<int>(rng_() % 4);
+    a.completion.quality = static_cast<uint16_t>(rng_());
+    a.completion.stamp = stamp;
+    a.completion.words = words;
+    next_bank_[channel] ^= 1;
+    return a;
+  }
+
+  // Run one group and check its record or rejection; returns the outcome
+  qf::VoteOutcome run(Plan plan, bool reset_mid_vote = false) {
+    dut_->window_cycles_i = plan.window;
+    dut_->join_tolerance_i = plan.tolerance;
+    dut_->chan_enable_i = plan.enable;
+    dut_->chan_healthy_i = plan.healthy;
+    dut_->selftest_active_i = plan.selftest_active;
+    ready_percent_ = plan.ready_percent;
+
+    // Let the stand-in framers write their banks, never a held one
+    uint64_t start = cycle_ + 2;
+    for (auto& a : plan.arrivals) {
+      a.cycle += start;
+      checker_.check(!((dut_->hold_o >> (2 * a.channel + a.completion.bank)) & 1u),
+                     "channel %d writes bank %d while the voter holds it", a.channel, a.completion.bank);
+      banks_[a.channel][a.completion.bank] = a.completion.words;
+    }
+    std::stable_sort(plan.arrivals.begin(), plan.arrivals.end(),
+                     [](const qf::VoteArrival& x, const qf::VoteArrival& y) { return x.cycle < y.cycle; });
+
+    qf::VoteGroup group = qf::VoterModel::form_group(plan.arrivals, plan.enable & plan.healthy, plan.window);
+    ended_ = false;
+    if (group.joined == 0) {
+      // Completions from ineligible channels leave no trace
+      size_t next = 0;
+      while (cycle_ < start + kWindow + 400) {
+        dut_->done_valid_i = 0;
+        while (next < plan.arrivals.size() && plan.arrivals[next].cycle == cycle_) drive_done(plan.arrivals[next++]);
+        tick();
+        checker_.check(dut_->hold_o == 0 && !dut_->rec_valid_o && !ended_, "cycle %llu ineligible completion acted",
+                       ull(cycle_));
+      }
+      dut_->done_valid_i = 0;
+      check_status();
+      return qf::VoteOutcome{};
+    }
+    uint64_t vote_start = group.close_cycle + 1;
+    qf::VoteOutcome expected = model_.vote(group, plan.tolerance, plan.selftest_active, odo_count(vote_start),
+                                           odo_stamp(vote_start));
+
+    received_.clear();
+    ended_ = false;
+    rejected_ = false;
+    stalls_ = 0;
+    unsigned expected_hold = 0;
+    size_t next = 0;
+    uint64_t limit = vote_start + kVoteLimit + 200000;
+    while (!ended_ && cycle_ < limit) {
+      dut_->done_valid_i = 0;
+      while (next < plan.arrivals.size() && plan.arrivals[next].cycle == cycle_) {
+        const qf::VoteArrival& a = plan.arrivals[next];
+        drive_done(a);
+        if (((group.joined >> a.channel) & 1u) && group.completion[a.channel].stamp == a.completion.stamp &&
+            group.completion[a.channel].bank == a.completion.bank && a.cycle <= group.close_cycle) {
+          expected_hold |= 1u << (2 * a.channel + a.completion.bank);
+        }
+        ++next;
+      }
+      if (reset_mid_vote && received_.size() >= 3) {
+        checker_.progress("reset in mid-vote at record word %zu", received_.size());
+        reset(3);
+        return expected;
+      }
+      bool before_end = !ended_;
+      tick();
+      if (before_end && !ended_) {
+        checker_.check((dut_->hold_o & expected_hold) == expected_hold && (dut_->hold_o & ~expected_hold) == 0,
+                       "cycle %llu hold %02x expected %02x", ull(cycle_), dut_->hold_o, expected_hold);
+      }
+    }
+    dut_->done_valid_i = 0;
+    checker_.check(ended_, "vote ended");
+    checker_.check(dut_->hold_o == 0, "banks released at the end of the vote");
+    uint64_t busy = end_cycle_ - vote_start - stalls_;
+    checker_.check(busy < static_cast<uint64_t>(kVoteLimit), "vote took %llu cycles without stalls", ull(busy));
+    longest_vote_ = std::max(longest_vote_, busy);
+    checker_.check(rejected_ == !expected.accepted, "accepted %d expected %d", !rejected_, expected.accepted);
+    checker_.check(received_.size() == expected.record.size(), "record of %zu words, expected %zu",
+                   received_.size(), expected.record.size());
+    for (size_t i = 0; i < std::min(received_.size(), expected.record.size()); ++i) {
+      checker_.check(received_[i] == expected.record[i], "record word %zu %016llx expected %016llx", i,
+                     ull(received_[i]), ull(expected.record[i]));
+    }
+    checker_.check(outside_events_ == (expected.selftest_outside ? 1 : 0), "self-test outside event count %d",
+                   outside_events_);
+    outside_events_ = 0;
+    check_status();
+
+    // Leave a gap before the next group
+    for (int i = 0; i < 20; ++i) tick();
+    return expected;
+  }
+
+  uint64_t cycle() const { return cycle_; }
+  uint64_t longest_vote() const { return longest_vote_; }
+
+ private:
+  static uint32_t odo_count(uint64_t cycle) { return static_cast<uint32_t>(cycle * 7 + 3); }
+  static uint64_t odo_stamp(uint64_t cycle) { return cycle * 13 + 5; }
+
+  void drive_done(const qf::VoteArrival& a) {
+    int c = a.channel;
+    const qf::VoteCompletion& d = a.completion;
+    dut_->done_valid_i |= 1u << c;
+    set_bit(dut_->done_bank_i, c, d.bank);
+    set_bit(dut_->done_crc_ok_i, c, d.crc_ok);
+    set_bit(dut_->done_repeat_match_i, c, d.repeat_match);
+    dut_->done_sync_errors_i = (dut_->done_sync_errors_i & ~(3u << (2 * c))) | (d.sync_errors << (2 * c));
+    dut_->done_quality_i = (dut_->done_quality_i & ~(0xFFFFull << (16 * c))) |
+                           (static_cast<uint64_t>(d.quality) << (16 * c));
+    if (c == 0) dut_->done_stamp0_i = d.stamp;
+    if (c == 1) dut_->done_stamp1_i = d.stamp;
+    if (c == 2) dut_->done_stamp2_i = d.stamp;
+  }
+
+  template <typename T>
+  static void set_bit(T& field, int index, bool value) {
+    field = value ? (field | (1u << index)) : (field & ~(1u << index));
+  }
+
+  void tick() {
+    dut_->rec_ready_i = (static_cast<int>(rng_() % 100) < ready_percent_) ? 1 : 0;
+    dut_->odo_count_i = odo_count(cycle_);
+    dut_->odo_stamp_i = odo_stamp(cycle_);
+    dut_->clk_i = 0;
+    dut_->eval();
+
+    // Sample this cycle's reads and handshake before the edge
+    unsigned enables = dut_->read_enable_o;
+    std::array<uint64_t, qf::kChannels> responses{};
+    for (int c = 0; c < qf::kChannels; ++c) {
+      int bank = (dut_->read_bank_o >> c) & 1;
+      int word = (dut_->read_word_o >> (4 * c)) & 0xF;
+      responses[c] = banks_[c][bank][word];
+      if ((enables >> c) & 1u) {
+        checker_.check((dut_->hold_o >> (2 * c + bank)) & 1u, "cycle %llu read of an unheld bank", ull(cycle_));
+      }
+    }
+    bool valid = dut_->rec_valid_o;
+    if (had_stall_) {
+      checker_.check(valid && dut_->rec_data_o == stall_data_ && dut_->rec_last_o == stall_last_,
+                     "cycle %llu record word changed while stalled", ull(cycle_));
+    }
+    had_stall_ = valid && !dut_->rec_ready_i;
+    stall_data_ = dut_->rec_data_o;
+    stall_last_ = dut_->rec_last_o;
+    if (had_stall_) ++stalls_;
+    if (valid && dut_->rec_ready_i) {
+      received_.push_back(dut_->rec_data_o);
+      if (dut_->rec_last_o) {
+        ended_ = true;
+        end_cycle_ = cycle_;
+      }
+    }
+
+    dut_->clk_i = 1;
+    dut_->eval();
+    ++cycle_;
+
+    // The framer's RAM answers one cycle later; its own reads disturb the port otherwise
+    if ((enables >> 0) & 1u) {
+      dut_->read_data0_i = responses[0];
+    } else if (rng_() % 3 == 0) {
+      dut_->read_data0_i = rng_();
+    }
+    if ((enables >> 1) & 1u) {
+      dut_->read_data1_i = responses[1];
+    } else if (rng_() % 3 == 0) {
+      dut_->read_data1_i = rng_();
+    }
+    if ((enables >> 2) & 1u) {
+      dut_->read_data2_i = responses[2];
+    } else if (rng_() % 3 == 0) {
+      dut_->read_data2_i = rng_();
+    }
+    dut_->clk_i = 0;
+    dut_->eval();
+
+    if (dut_->ev_reject_o) {
+      rejected_ = true;
+      ended_ = true;
+      end_cycle_ = cycle_;
+    }
+    if (dut_->ev_selftest_outside_o) ++outside_events_;
+  }
+
+  void check_status() {
+    const qf::VoterStatus& s = model_.status();
+    bool ok = dut_->accepted_count_o == s.accepted_count && dut_->rejected_count_o == s.rejected_count &&
+              dut_->selftest_count_o == s.selftest_count && dut_->outlier_count_o == s.outlier_count;
+    for (int c = 0; c < qf::kChannels; ++c) {
+      ok = ok && ((dut_->disagree_count_o >> (16 * c)) & 0xFFFF) == s.disagree_count[c];
+    }
+    checker_.check(ok, "status accepted %u/%u rejected %u/%u selftest %u/%u outlier %u/%u disagree %012llx",
+                   dut_->accepted_count_o, s.accepted_count, dut_->rejected_count_o, s.rejected_count,
+                   dut_->selftest_count_o, s.selftest_count, dut_->outlier_count_o, s.outlier_count,
+                   ull(dut_->disagree_count_o));
+  }
+
+  VerilatedContext context_;
+  Vtb_voter_top* dut_ = nullptr;
+  qf::Checker checker_;
+  std::mt19937_64 rng_;
+  qf::VoterModel model_;
+  uint64_t cycle_ = 0;
+  std::array<std::array<Words, 2>, qf::kChannels> banks_{};
+  std::array<int, qf::kChannels> next_bank_{};
+  int ready_percent_ = 100;
+  std::vector<uint64_t> received_;
+  bool ended_ = false;
+  bool rejected_ = false;
+  uint64_t end_cycle_ = 0;
+  uint64_t stalls_ = 0;
+  bool had_stall_ = false;
+  uint64_t stall_data_ = 0;
+  bool stall_last_ = false;
+  int outside_events_ = 0;
+  uint64_t longest_vote_ = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Bench bench(argc, argv);
+  qf::Checker& checker = bench.checker();
+  std::mt19937_64& rng = bench.rng();
+  bench.reset(4);
+  const uint64_t base = 1ull << 40;
+
+  // Three agreeing copies
+  checker.progress("three agreeing copies");
+  {
+    Plan p;
+    Words t = make_telegram(rng, false);
+    p.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 300, t, true, base + 300),
+                  bench.arrival(2, 700, t, true, base + 700)};
+    qf::VoteOutcome o = bench.run(p);
+    checker.check(o.accepted && o.agree == 7 && o.member == 7, "three copies agree");
+  }
+
+  // Two agreeing copies and one corrupted
+  checker.progress("two agreeing copies");
+  {
+    Plan p;
+    Words t = make_telegram(rng, false);
+    p.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 40, corrupt(rng, t, 5), false, base + 40),
+                  bench.arrival(2, 80, t, true, base + 80)};
+    qf::VoteOutcome o = bench.run(p);
+    checker.check(o.accepted && o.agree == 5 && o.record.size() == 25 && ((o.record[7] >> 16) & 0xFFFF) == 5,
+                  "two of three agree, five bits counted against channel 1");
+  }
+
+  // A CRC-valid copy of another telegram disagrees
+  checker.progress("valid copy that disagrees");
+  {
+    Plan p;
+    Words t = make_telegram(rng, false);
+    p.arrivals = {bench.arrival(0, 0, make_telegram(rng, false), true, base),
+                  bench.arrival(1, 10, t, true, base + 10), bench.arrival(2, 20, t, true, base + 20)};
+    qf::VoteOutcome o = bench.run(p);
+    checker.check(o.accepted && o.agree == 6, "channels 1 and 2 agree, channel 0 disagrees");
+  }
+
+  // Only one valid copy
+  checker.progress("one valid copy");
+  {
+    Plan p;
+    Words t = make_telegram(rng, false);
+    p.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 5, corrupt(rng, t, 2), false, base + 5),
+                  bench.arrival(2, 9, corrupt(rng, t, 3), false, base + 9)};
+    qf::VoteOutcome o = bench.run(p);
+    checker.check(!o.accepted, "one valid copy is rejected");
+  }
+
+  // Identical CRC-invalid copies form the majority, even with a correct CRC in them
+  checker.progress("crc-invalid majority");
+  {
+    Plan p;
+    Words t = make_telegram(rng, false);
+    p.arrivals = {bench.arrival(0, 0, t, false, base), bench.arrival(1, 5, t, false, base + 5),
+                  bench.arrival(2, 9, corrupt(rng, t, 1), true, base + 9)};
+    qf::VoteOutcome o = bench.run(p);
+    checker.check(!o.accepted, "a majority of CRC-invalid copies is never accepted");
+  }
+
+  // Four bits of skew at the slowest bit rate
+  checker.progress("four-bit skew");
+  {
+    Plan p;
+    Words t = make_telegram(rng, false);
+    p.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, kFourBitSkew / 2, t, true, base + 1282),
+                  bench.arrival(2, kFourBitSkew, t, true, base + kFourBitSkew)};
+    qf::VoteOutcome o = bench.run(p);
+    checker.check(o.accepted && o.member == 7, "three channels spread over four bits all vote");
+
+    Plan q;
+    q.enable = 5;
+    q.arrivals = {bench.arrival(2, 0, t, true, base + kFourBitSkew), bench.arrival(0, kFourBitSkew, t, true, base)};
+    o = bench.run(q);
+    checker.check(o.accepted && o.member == 5 && o.record[2] == base + kFourBitSkew / 2,
+                  "two channels four bits apart vote on their mean");
+
+    Plan r;
+    r.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 3, t, true, base),
+                  bench.arrival(2, kFourBitSkew, t, true, base + kFourBitSkew)};
+    o = bench.run(r);
+    checker.check(o.accepted && o.member == 7, "a channel four bits behind two others still votes");
+  }
+
+  // Outliers beyond the join tolerance
+  checker.progress("outliers");
+  {
+    Words t = make_telegram(rng, false);
+    Plan p;
+    p.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 2, t, true, base + 10),
+                  bench.arrival(2, 30, t, true, base + 10 + kTolerance + 1)};
+    qf::VoteOutcome o = bench.run(p);
+    checker.check(o.accepted && o.member == 3 && o.outlier == 4, "a stamp one tick beyond tolerance is dropped");
+
+    Plan q;
+    q.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 2, t, true, base + 10),
+                  bench.arrival(2, 30, t, true, base + 10 + kTolerance)};
+    o = bench.run(q);
+    checker.check(o.accepted && o.member == 7, "a stamp exactly at tolerance stays");
+
+    Plan r;
+    r.enable = 3;
+    r.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 2, t, true, base + 2 * kTolerance + 2)};
+    o = bench.run(r);
+    checker.check(!o.accepted && o.outlier == 3, "two members further apart than twice the tolerance");
+  }
+
+  // Window edges, ineligible channels and repeated completions
+  checker.progress("window and eligibility");
+  {
+    Words t = make_telegram(rng, false);
+    Plan p;
+    p.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, kWindow - 1, t, true, base),
+                  bench.arrival(2, kWindow, t, true, base)};
+    qf::VoteOutcome o = bench.run(p);
+    checker.check(o.member == 3, "a completion one cycle after the window does not join");
+
+    Plan q;
+    q.healthy = 6;
+    q.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 10, t, true, base),
+                  bench.arrival(1, 20, make_telegram(rng, false), true, base), bench.arrival(2, 30, t, true, base)};
+    o = bench.run(q);
+    checker.check(o.accepted && o.member == 6, "unhealthy channel and a second completion are ignored");
+  }
+
+  // Self-test classification by content
+  checker.progress("self-test records");
+  for (int active = 0; active < 2; ++active) {
+    Words t = make_telegram(rng, true);
+    Plan p;
+    p.selftest_active = active;
+    p.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 1, t, true, base),
+                  bench.arrival(2, 2, t, true, base)};
+    qf::VoteOutcome o = bench.run(p);
+    checker.check(o.accepted && (o.record[0] >> 60) == qf::kRecSelfTest &&
+                      (((o.record[0] >> 32) & 1) == static_cast<uint64_t>(!active)),
+                  "self-test record, outside flag %d", !active);
+  }
+
+  // Reset in mid-vote under backpressure, then a clean vote
+  checker.progress("reset in mid-vote");
+  {
+    Words t = make_telegram(rng, false);
+    Plan p;
+    p.ready_percent = 20;
+    p.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 1, t, true, base),
+                  bench.arrival(2, 2, t, true, base)};
+    bench.run(p, true);
+    Plan q;
+    q.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 1, t, true, base),
+                  bench.arrival(2, 2, t, true, base)};
+    qf::VoteOutcome o = bench.run(q);
+    checker.check(o.accepted, "the vote after a reset is accepted");
+  }
+
+  // Random groups with backpressure
+  checker.progress("random groups");
+  for (int round = 0; round < 300; ++round) {
+    Plan p;
+    p.ready_percent = (round % 4 == 0) ? 100 : 5 + static_cast<int>(rng() % 90);
+    p.enable = (rng() % 5 == 0) ? static_cast<unsigned>(1 + rng() % 7) : 7;
+    p.selftest_active = rng() & 1;
+    Words t = make_telegram(rng, rng() % 8 == 0);
+    uint64_t stamp = (round % 10 == 0) ? ~0ull - 1000 : rng() >> 4;
+    for (int c = 0; c < qf::kChannels; ++c) {
+      if (rng() % 8 == 0) continue;
+      int kind = static_cast<int>(rng() % 6);
+      Words w = t;
+      bool ok = true;
+      if (kind == 0) {
+        w = corrupt(rng, t, 1 + static_cast<int>(rng() % 40));
+        ok = false;
+      } else if (kind == 1) {
+        w = make_telegram(rng, false);
+      } else if (kind == 2) {
+        ok = false;
+      }
+      uint64_t skew = rng() % 3300;
+      uint64_t jitter = rng() % 200;
+      p.arrivals.push_back(bench.arrival(c, skew, w, ok, stamp + skew + jitter));
+    }
+    if (p.arrivals.empty()) continue;
+    bench.run(p);
+    if (round % 50 == 0) checker.progress("round %d, cycle %llu", round, ull(bench.cycle()));
+  }
+
+  checker.progress("longest vote %llu cycles, stalls left out", ull(bench.longest_vote()));
+  return checker.finish();
+}

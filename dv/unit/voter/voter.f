@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/voter/voter.f
+dv/unit/voter/tb_voter_top.sv

@@ -1,0 +1,551 @@
+// Channel aligner and voter
+
+module qf_voter #(
+    parameter type cfg_t = qf_pkg::qf_vote_cfg_t,
+    parameter type odo_t = qf_pkg::qf_odo_t,
+    parameter type done_t = qf_pkg::qf_frame_done_t,
+    parameter type read_t = qf_pkg::qf_bank_read_t,
+    parameter type rec_t = qf_pkg::qf_rec_word_t,
+    parameter type status_t = qf_pkg::qf_vote_status_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+    input qf_pkg::qf_chan_mask_t chan_enable_i,
+    input qf_pkg::qf_chan_mask_t chan_healthy_i,
+    input logic selftest_active_i,
+    input odo_t odo_i,
+    input done_t [qf_pkg::NumChannels-1:0] done_i,
+    output logic [qf_pkg::NumChannels-1:0][qf_pkg::NumBanks-1:0] hold_o,
+    output read_t [qf_pkg::NumChannels-1:0] read_o,
+    input logic [qf_pkg::NumChannels-1:0][qf_pkg::WordWidth-1:0] read_data_i,
+    output rec_t rec_o,
+    input logic rec_ready_i,
+    output status_t status_o
+);
+
+  import qf_pkg::*;
+
+  typedef enum logic [3:0] {
+    VoteIdle,
+    VoteCollect,
+    VoteCentre,
+    VoteSpread,
+    VoteTrim,
+    VoteRead,
+    VoteDrain,
+    VoteDecide,
+    VoteFuse,
+    VoteRecord
+  } vote_state_e;
+
+  localparam int unsigned CountWidth = 16;
+  localparam int unsigned DisagreeWidth = 11;
+  localparam int unsigned RecIndexWidth = 5;
+  localparam int unsigned MetaWords = TelegramRecordWords - PayloadWords;
+  localparam int unsigned LastRecWord = TelegramRecordWords - 1;
+  localparam int unsigned VoteCycleLimit = 4500;
+  localparam logic [BankWordAddrWidth-1:0] CrcWord = BankWordAddrWidth'(BankWords - 1);
+
+  // Meta words of the telegram record
+  localparam int unsigned WordHeader = 0;
+  localparam int unsigned WordCrc = 1;
+  localparam int unsigned WordFused = 2;
+  localparam int unsigned WordStamp0 = 3;
+  localparam int unsigned WordQuality = 6;
+  localparam int unsigned WordDisagree = 7;
+  localparam int unsigned WordOdoCount = 8;
+  localparam int unsigned WordOdoStamp = 9;
+
+  vote_state_e                                               state_q;
+  logic           [                 15:0]                    elapsed_q;
+  qf_chan_mask_t                                             joined_q;
+  qf_chan_mask_t                                             member_q;
+  qf_chan_mask_t                                             outlier_q;
+  qf_chan_mask_t                                             agree_q;
+  qf_time_t       [      NumChannels-1:0]                    stamp_q;
+  logic           [      NumChannels-1:0]                    bank_q;
+  qf_chan_mask_t                                             crc_ok_q;
+  qf_chan_mask_t                                             repeat_q;
+  logic           [      NumChannels-1:0][              1:0] sync_errors_q;
+  logic           [      NumChannels-1:0][             15:0] quality_q;
+  logic           [      NumChannels-1:0][     NumBanks-1:0] hold_q;
+  qf_time_t                                                  centre_q;
+  qf_time_t       [      NumChannels-1:0]                    above_q;
+  qf_time_t       [      NumChannels-1:0]                    below_q;
+  logic           [BankWordAddrWidth-1:0]                    read_word_q;
+  logic                                                      read_issue_q;
+  logic           [BankWordAddrWidth-1:0]                    arrive_word_q;
+  logic           [      NumChannels-1:0][             15:0] header_q;
+  logic           [      NumChannels-1:0][      CrcBits-1:0] crc_word_q;
+  logic                                                      source_q;
+  qf_rec_type_e                                              rec_type_q;
+  logic                                                      outside_q;
+  qf_time_t                                                  fused_q;
+  odo_t                                                      odo_q;
+  logic                                                      centre_start_q;
+  logic           [    RecIndexWidth-1:0]                    next_index_q;
+  logic                                                      next_valid_q;
+  logic           [        WordWidth-1:0]                    next_data_q;
+  logic                                                      fetch_q;
+  rec_t                                                      out_q;
+  logic           [       CountWidth-1:0]                    accepted_count_q;
+  logic           [       CountWidth-1:0]                    rejected_count_q;
+  logic           [       CountWidth-1:0]                    selftest_count_q;
+  logic           [       CountWidth-1:0]                    outlier_count_q;
+  logic           [      NumChannels-1:0][   CountWidth-1:0] disagree_count_q;
+  logic                                                      ev_reject_q;
+  logic                                                      ev_outside_q;
+
+  qf_chan_mask_t                                             eligible;
+  qf_chan_mask_t                                             arrivals;
+  qf_chan_mask_t                                             joined_next;
+  logic                                                      window_closed;
+  qf_chan_mask_t                                             centre_mask;
+  logic                                                      centre_valid;
+  qf_time_t                                                  centre;
+  qf_chan_mask_t                                             near_centre;
+  logic                                                      compare_clear;
+  logic                                                      compare_busy;
+  logic           [                  2:0]                    equal;
+  logic           [      NumChannels-1:0][DisagreeWidth-1:0] disagree;
+  qf_chan_mask_t                                             valid_member;
+  logic                                                      pair01;
+  logic                                                      pair02;
+  logic                                                      pair12;
+  logic                                                      accept;
+  logic                                                      source;
+  qf_chan_mask_t                                             agree;
+  logic                                                      selftest;
+  logic                                                      move;
+  logic                                                      fetch_ready;
+  logic                                                      fetch_read;
+  logic           [BankWordAddrWidth-1:0]                    fetch_word;
+  logic           [        WordWidth-1:0]                    meta_word;
+  qf_rec_header_t                                            header;
+  logic                                                      record_end;
+
+  // Join completions from eligible channels that are not yet in the group
+  assign eligible = chan_enable_i & chan_healthy_i;
+
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      arrivals[c] = done_i[c].valid && eligible[c] && !joined_q[c] &&
+          (state_q == VoteIdle || state_q == VoteCollect);
+    end
+  end
+
+  assign joined_next = joined_q | arrivals;
+  assign window_closed = (state_q == VoteIdle) ? (cfg_i.window_cycles <= 16'd1) :
+      ({1'b0, elapsed_q} + 17'd1 >= {1'b0, cfg_i.window_cycles});
+
+  // Centre of the joined stamps, later of the agreeing ones
+  assign centre_mask = (state_q == VoteFuse) ? agree_q : joined_q;
+
+  qf_voter_centre u_centre (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (centre_start_q),
+      .mask_i  (centre_mask),
+      .stamps_i(stamp_q),
+      .valid_o (centre_valid),
+      .centre_o(centre)
+  );
+
+  // Members lie near_centre the join tolerance of the centre
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      near_centre[c] = (above_q[c][TimeWidth-1:16] == '0 && above_q[c][15:0] <= cfg_i.join_tolerance) ||
+          (below_q[c][TimeWidth-1:16] == '0 && below_q[c][15:0] <= cfg_i.join_tolerance);
+    end
+  end
+
+  // Majority, equality and disagreement of the first pass
+  assign compare_clear = (state_q == VoteTrim);
+
+  qf_voter_compare u_compare (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .clear_i   (compare_clear),
+      .valid_i   (read_issue_q),
+      .member_i  (member_q),
+      .data_i    (read_data_i),
+      .busy_o    (compare_busy),
+      .equal_o   (equal),
+      .disagree_o(disagree)
+  );
+
+  // Accept only two CRC-valid identical copies
+  assign valid_member = member_q & crc_ok_q;
+  assign pair01 = valid_member[0] && valid_member[1] && equal[0];
+  assign pair02 = valid_member[0] && valid_member[2] && equal[1];
+  assign pair12 = valid_member[1] && valid_member[2] && equal[2];
+  assign accept = pair01 || pair02 || pair12;
+
+  always_comb begin
+    if (pair01 || pair02) begin
+      source = 1'b0;
+      agree  = {member_q[2] && equal[1], member_q[1] && equal[0], 1'b1};
+    end else begin
+      source = 1'b1;
+      agree  = {member_q[2] && equal[2], 1'b1, member_q[0] && equal[0]};
+    end
+  end
+
+  assign selftest = (header_q[source][15:12] == SelfTestHeaderMark);
+
+  // Record words ahead of the payload
+  always_comb begin
+    header = '0;
+    header.rec_type = rec_type_q;
+    header.length = 6'(TelegramRecordWords);
+    header.flags[FlagSelfTestOutside] = outside_q;
+    header.member = member_q;
+    header.crc_ok = crc_ok_q & member_q;
+    header.agree = agree_q;
+    header.repeat_match = repeat_q & member_q;
+    header.outlier = outlier_q;
+  end
+
+  always_comb begin
+    meta_word = '0;
+    unique case (next_index_q)
+      RecIndexWidth'(WordHeader): meta_word = header;
+      RecIndexWidth'(WordCrc): begin
+        meta_word[WordWidth-1-:CrcBits] = crc_word_q[source_q];
+        for (int c = 0; c < NumChannels; c++) begin
+          meta_word[2*c+:2] = joined_q[c] ? sync_errors_q[c] : 2'd0;
+        end
+      end
+      RecIndexWidth'(WordFused): meta_word = fused_q;
+      RecIndexWidth'(WordStamp0), RecIndexWidth'(WordStamp0 + 1), RecIndexWidth'(WordStamp0 + 2): begin
+        for (int c = 0; c < NumChannels; c++) begin
+          if (next_index_q == RecIndexWidth'(WordStamp0 + c) && joined_q[c]) begin
+            meta_word = stamp_q[c];
+          end
+        end
+      end
+      RecIndexWidth'(WordQuality): begin
+        for (int c = 0; c < NumChannels; c++) begin
+          meta_word[16*c+:16] = joined_q[c] ? quality_q[c] : 16'd0;
+        end
+      end
+      RecIndexWidth'(WordDisagree): begin
+        for (int c = 0; c < NumChannels; c++) begin
+          meta_word[16*c+:16] = member_q[c] ? 16'(disagree[c]) : 16'd0;
+        end
+      end
+      RecIndexWidth'(WordOdoCount): meta_word = {32'd0, odo_q.count};
+      RecIndexWidth'(WordOdoStamp): meta_word = odo_q.stamp;
+      default: meta_word = '0;
+    endcase
+  end
+
+  // Second pass: read ahead one word while the output waits
+  assign move = next_valid_q && (!out_q.valid || rec_ready_i);
+  assign fetch_ready = (state_q == VoteRecord) && (!next_valid_q || move) && !fetch_q &&
+      (next_index_q <= RecIndexWidth'(LastRecWord));
+  assign fetch_read = fetch_ready && (next_index_q >= RecIndexWidth'(MetaWords));
+  assign fetch_word = BankWordAddrWidth'(next_index_q - RecIndexWidth'(MetaWords));
+  assign record_end = out_q.valid && out_q.last && rec_ready_i;
+
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      read_o[c] = '0;
+      read_o[c].bank = bank_q[c];
+      if (state_q == VoteRead) begin
+        read_o[c].enable = member_q[c];
+        read_o[c].word   = read_word_q;
+      end else begin
+        read_o[c].enable = fetch_read && (c == int'(source_q));
+        read_o[c].word   = fetch_word;
+      end
+    end
+  end
+
+  // Vote sequence
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= VoteIdle;
+      elapsed_q <= '0;
+      joined_q <= '0;
+      member_q <= '0;
+      outlier_q <= '0;
+      agree_q <= '0;
+      hold_q <= '0;
+      read_word_q <= '0;
+      read_issue_q <= 1'b0;
+      centre_start_q <= 1'b0;
+      next_index_q <= '0;
+      next_valid_q <= 1'b0;
+      fetch_q <= 1'b0;
+      out_q <= '0;
+      accepted_count_q <= '0;
+      rejected_count_q <= '0;
+      selftest_count_q <= '0;
+      outlier_count_q <= '0;
+      disagree_count_q <= '0;
+      ev_reject_q <= 1'b0;
+      ev_outside_q <= 1'b0;
+    end else begin
+      centre_start_q <= 1'b0;
+      read_issue_q <= 1'b0;
+      ev_reject_q <= 1'b0;
+      ev_outside_q <= 1'b0;
+
+      // Hold the bank of each joining channel
+      for (int c = 0; c < NumChannels; c++) begin
+        if (arrivals[c]) begin
+          hold_q[c] <= NumBanks'(1) << done_i[c].bank;
+        end
+      end
+
+      unique case (state_q)
+        VoteIdle: begin
+          if (|arrivals) begin
+            joined_q  <= arrivals;
+            elapsed_q <= 16'd1;
+            if ((eligible & ~arrivals) == '0 || window_closed) begin
+              state_q <= VoteCentre;
+              centre_start_q <= 1'b1;
+            end else begin
+              state_q <= VoteCollect;
+            end
+          end
+        end
+
+        VoteCollect: begin
+          joined_q  <= joined_next;
+          elapsed_q <= elapsed_q + 16'd1;
+          if ((eligible & ~joined_next) == '0 || window_closed) begin
+            state_q <= VoteCentre;
+            centre_start_q <= 1'b1;
+          end
+        end
+
+        VoteCentre: begin
+          if (centre_valid) begin
+            state_q <= VoteSpread;
+          end
+        end
+
+        VoteSpread: begin
+          state_q <= VoteTrim;
+        end
+
+        VoteTrim: begin
+          member_q <= joined_q & near_centre;
+          outlier_q <= joined_q & ~near_centre;
+          outlier_count_q <= saturate_add(outlier_count_q, 2'($countones(joined_q & ~near_centre)));
+          read_word_q <= '0;
+          state_q <= VoteRead;
+        end
+
+        VoteRead: begin
+          read_issue_q <= 1'b1;
+          read_word_q  <= read_word_q + 1'b1;
+          if (read_word_q == CrcWord) begin
+            state_q <= VoteDrain;
+          end
+        end
+
+        VoteDrain: begin
+          if (!compare_busy) begin
+            state_q <= VoteDecide;
+          end
+        end
+
+        VoteDecide: begin
+          agree_q <= accept ? agree : '0;
+          if (accept) begin
+            centre_start_q <= 1'b1;
+            state_q <= VoteFuse;
+            accepted_count_q <= saturate_add(accepted_count_q, 2'd1);
+            if (selftest) begin
+              selftest_count_q <= saturate_add(selftest_count_q, 2'd1);
+              ev_outside_q <= !selftest_active_i;
+            end
+            for (int c = 0; c < NumChannels; c++) begin
+              if (member_q[c] && !agree[c]) begin
+                disagree_count_q[c] <= saturate_add(disagree_count_q[c], 2'd1);
+              end
+            end
+          end else begin
+            rejected_count_q <= saturate_add(rejected_count_q, 2'd1);
+            ev_reject_q <= 1'b1;
+            hold_q <= '0;
+            joined_q <= '0;
+            state_q <= VoteIdle;
+          end
+        end
+
+        VoteFuse: begin
+          if (centre_valid) begin
+            next_index_q <= '0;
+            next_valid_q <= 1'b0;
+            fetch_q <= 1'b0;
+            state_q <= VoteRecord;
+          end
+        end
+
+        VoteRecord: begin
+          if (out_q.valid && rec_ready_i && !move) begin
+            out_q.valid <= 1'b0;
+          end
+          if (move) begin
+            out_q.valid  <= 1'b1;
+            out_q.data   <= next_data_q;
+            out_q.last   <= (next_index_q == RecIndexWidth'(LastRecWord + 1));
+            next_valid_q <= 1'b0;
+          end
+          if (fetch_ready) begin
+            if (fetch_read) begin
+              fetch_q <= 1'b1;
+            end else begin
+              next_data_q  <= meta_word;
+              next_valid_q <= 1'b1;
+              next_index_q <= next_index_q + 1'b1;
+            end
+          end
+          if (fetch_q) begin
+            fetch_q <= 1'b0;
+            next_data_q <= read_data_i[source_q];
+            next_valid_q <= 1'b1;
+            next_index_q <= next_index_q + 1'b1;
+          end
+          if (record_end) begin
+            out_q <= '0;
+            hold_q <= '0;
+            joined_q <= '0;
+            state_q <= VoteIdle;
+          end
+        end
+
+        default: state_q <= VoteIdle;
+      endcase
+    end
+  end
+
+  // Group data captured at each join
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumChannels; c++) begin
+      if (arrivals[c]) begin
+        stamp_q[c] <= done_i[c].stamp;
+        bank_q[c] <= done_i[c].bank;
+        crc_ok_q[c] <= done_i[c].crc_ok;
+        repeat_q[c] <= done_i[c].repeat_match;
+        sync_errors_q[c] <= done_i[c].sync_errors;
+        quality_q[c] <= done_i[c].quality;
+      end
+    end
+  end
+
+  // Distances from the group centre
+  always_ff @(posedge clk_i) begin
+    if (state_q == VoteCentre && centre_valid) begin
+      centre_q <= centre;
+    end
+    if (state_q == VoteSpread) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        above_q[c] <= stamp_q[c] - centre_q;
+        below_q[c] <= centre_q - stamp_q[c];
+      end
+    end
+  end
+
+  // Header and CRC words of every member from the first pass
+  always_ff @(posedge clk_i) begin
+    if (state_q == VoteRead) begin
+      arrive_word_q <= read_word_q;
+    end
+    if (read_issue_q && arrive_word_q == '0) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        header_q[c] <= read_data_i[c][WordWidth-1-:HeaderBits];
+      end
+    end
+    if (read_issue_q && arrive_word_q == CrcWord) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        crc_word_q[c] <= read_data_i[c][WordWidth-1-:CrcBits];
+      end
+    end
+  end
+
+  // Classification, fused stamp and odometer
+  always_ff @(posedge clk_i) begin
+    if (state_q == VoteCentre && centre_start_q) begin
+      odo_q <= odo_i;
+    end
+    if (state_q == VoteDecide) begin
+      source_q   <= source;
+      rec_type_q <= selftest ? RecSelfTest : RecTelegram;
+      outside_q  <= selftest && !selftest_active_i;
+    end
+    if (state_q == VoteFuse && centre_valid) begin
+      fused_q <= centre;
+    end
+  end
+
+  assign hold_o = hold_q;
+  assign rec_o  = out_q;
+
+  always_comb begin
+    status_o = '0;
+    status_o.accepted_count = accepted_count_q;
+    status_o.rejected_count = rejected_count_q;
+    status_o.selftest_count = selftest_count_q;
+    status_o.outlier_count = outlier_count_q;
+    status_o.disagree_count = disagree_count_q;
+    status_o.ev_reject = ev_reject_q;
+    status_o.ev_selftest_outside = ev_outside_q;
+  end
+
+  function automatic logic [CountWidth-1:0] saturate_add(logic [CountWidth-1:0] count,
+                                                         logic [1:0] step);
+    logic [CountWidth:0] sum;
+    sum = {1'b0, count} + (CountWidth + 1)'(step);
+    return sum[CountWidth] ? '1 : sum[CountWidth-1:0];
+  endfunction
+
+  // Cycles of a vote, leaving out those where the record builder holds ready low
+  logic [12:0] vote_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vote_cycles_q <= '0;
+    end else if (state_q == VoteIdle || state_q == VoteCollect) begin
+      vote_cycles_q <= '0;
+    end else if (!(out_q.valid && !rec_ready_i) && vote_cycles_q != '1) begin
+      vote_cycles_q <= vote_cycles_q + 1'b1;
+    end
+  end
+
+  // No record leaves without two agreeing CRC-valid members
+  a_two_valid_agree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_o.valid |-> $countones(
+      agree_q & crc_ok_q & member_q
+  ) >= 2);
+
+  // Only held banks are read, and a channel holds one bank at most
+  for (genvar c = 0; c < NumChannels; c++) begin : g_hold_check
+    a_read_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        read_o[c].enable |-> hold_o[c][read_o[c].bank]);
+
+    a_one_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(&hold_o[c]));
+  end
+
+  // Record words stay put until taken
+  a_record_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_o.valid && !rec_ready_i |=> rec_o.valid && $stable(
+      rec_o.data
+  ) && $stable(
+      rec_o.last
+  ));
+
+  // A vote ends near_centre its cycle budget
+  a_vote_duration :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) vote_cycles_q < 13'(VoteCycleLimit));
+
+endmodule

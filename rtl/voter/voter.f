@@ -1,0 +1,3 @@
+rtl/voter/qf_voter_centre.sv
+rtl/voter/qf_voter_compare.sv
+rtl/voter/qf_voter.sv
