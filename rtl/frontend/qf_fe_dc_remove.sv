@@ -1,0 +1,70 @@
+// Front-end DC removal
+
+module qf_fe_dc_remove
+  import qf_pkg::*;
+#(
+    localparam int unsigned PhaseWidth = 3,
+    localparam int unsigned ShiftWidth = 4,
+    localparam int unsigned OutWidth   = IqWidth
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic        [ShiftWidth-1:0] dc_shift_i,
+    input  logic                         sample_valid_i,
+    input  logic signed [  AdcWidth-1:0] sample_i,
+    input  logic        [PhaseWidth-1:0] sample_phase_i,
+    output logic                         out_valid_o,
+    output logic signed [  OutWidth-1:0] out_o,
+    output logic        [PhaseWidth-1:0] out_phase_o
+);
+
+  // The estimate carries 18 fraction bits so that the longest time constant (shift 15) still
+  // settles to within a fraction of the 2^-3 LSB output step.
+  localparam int unsigned DcFrac = 18;
+  localparam int unsigned EstimateWidth = AdcWidth + DcFrac;
+  localparam int unsigned ErrorWidth = EstimateWidth + 1;
+  localparam int unsigned OutFrac = OutWidth - AdcWidth - 1;
+  localparam int unsigned OutLsb = DcFrac - OutFrac;
+
+  logic signed [EstimateWidth-1:0] estimate_q;
+  logic signed [ErrorWidth-1:0] error_q;
+  logic signed [ErrorWidth-1:0] estimate_sum;
+
+  // Subtract the running estimate
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_o <= 1'b0;
+      out_phase_o <= '0;
+    end else begin
+      out_valid_o <= sample_valid_i;
+      if (sample_valid_i) begin
+        out_phase_o <= sample_phase_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sample_valid_i) begin
+      error_q <= (ErrorWidth'(sample_i) <<< DcFrac) - ErrorWidth'(estimate_q);
+    end
+  end
+
+  assign out_o = OutWidth'(error_q >>> OutLsb);
+
+  // Leak a shifted share of the error into the estimate
+  assign estimate_sum = ErrorWidth'(estimate_q) + (error_q >>> dc_shift_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      estimate_q <= '0;
+    end else if (out_valid_o) begin
+      estimate_q <= EstimateWidth'(estimate_sum);
+    end
+  end
+
+  // The estimate stays inside the ADC code range
+  a_estimate_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o |-> estimate_sum[ErrorWidth-1] == estimate_sum[ErrorWidth-2]);
+
+endmodule
