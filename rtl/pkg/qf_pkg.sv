@@ -16,6 +16,9 @@ package qf_pkg;
   localparam int unsigned CyclesPerBit = CyclesPerIqSample * SamplesPerBit;
   localparam int unsigned TicksPerCarrierPeriod = 80;
 
+  // Decimation filter
+  localparam int unsigned FirTaps = 76;
+
   // Time base
   localparam int unsigned TimeWidth = 64;
   localparam int unsigned TimeFracWidth = 32;
@@ -52,10 +55,11 @@ package qf_pkg;
   localparam int unsigned RecordRamWords = RecordSlots * SlotWords;
 
   // Fixed path latencies in cycles, see the interface specification
-  localparam int unsigned LatFrontEnd = 0;
-  localparam int unsigned LatCarrier = 0;
-  localparam int unsigned LatBoundary = 0;
-  localparam int unsigned LatEnvelope = 0;
+  localparam int unsigned LatFrontEnd = 15;
+  localparam int unsigned LatCarrier = 21;
+  localparam int unsigned LatBoundary = LatFrontEnd + LatCarrier + CyclesPerAdcSample * (FirTaps - 1) / 2;
+  localparam int unsigned LatEnvelope =
+      LatFrontEnd + (CyclesPerAdcSample * (FirTaps - 1) - CyclesPerIqSample * (SamplesPerBit - 1)) / 2;
   localparam int unsigned LatPps = 3;
   localparam int unsigned LatOdometer = 3;
   localparam int unsigned LatCompensation = 2;
@@ -149,30 +153,30 @@ package qf_pkg;
       fe: '{dc_shift: 4'd10, clip_limit: 12'd16},
       cr: '{
           kp_acq_shift: 5'd4,
-          ki_acq_shift: 5'd10,
-          kp_trk_shift: 5'd6,
+          ki_acq_shift: 5'd9,
+          kp_trk_shift: 5'd7,
           ki_trk_shift: 5'd14,
           lock_window_log2: 4'd4,
-          lock_enter_thresh: 16'h4000,
-          lock_exit_thresh: 16'h2000,
+          lock_enter_thresh: 16'h2000,
+          lock_exit_thresh: 16'h0800,
           lock_enter_hold: 8'd2,
           lock_exit_hold: 8'd4,
-          gear_hold: 8'd4,
-          slip_window_log2: 4'd4,
-          freq_clamp: 32'h0000_0000
+          gear_hold: 8'd1,
+          slip_window_log2: 4'd2,
+          freq_clamp: 32'h0062_4DD3
       },
       st: '{
           kp_acq_shift: 5'd2,
-          ki_acq_shift: 5'd8,
+          ki_acq_shift: 5'd11,
           kp_trk_shift: 5'd4,
-          ki_trk_shift: 5'd12,
-          step_shift: 4'd2,
-          window_half: 8'd64,
+          ki_trk_shift: 5'd13,
+          step_shift: 4'd1,
+          window_half: 8'd24,
           hist_crossings: 6'd16,
           quality_window_log2: 4'd4,
           lock_thresh: 16'h0100,
-          lock_hold: 8'd4,
-          gear_hold: 8'd8
+          lock_hold: 8'd2,
+          gear_hold: 8'd16
       },
       vote: '{window_cycles: 16'd3840, join_tolerance: 16'd2880},
       pass: '{
