@@ -1,0 +1,134 @@
+// Carrier recovery loop model
+
+#pragma once
+
+#include <complex>
+#include <cstdint>
+#include <random>
+#include <vector>
+
+namespace qf {
+
+using Complex = std::complex<double>;
+
+constexpr double kSampleRate = 8.0e6;
+constexpr double kCarrierHz = 4.0e6;
+constexpr int kSamplesPerBit = 16;
+
+// Loop settings in the units of the configuration fields
+struct CarrierSettings {
+  int kp_acq_shift = 4;
+  int ki_acq_shift = 10;
+  int kp_trk_shift = 6;
+  int ki_trk_shift = 14;
+  int lock_window_log2 = 4;
+  int lock_enter_thresh = 0x4000;
+  int lock_exit_thresh = 0x2000;
+  int lock_enter_hold = 2;
+  int lock_exit_hold = 4;
+  int gear_hold = 4;
+  int slip_window_log2 = 4;
+  uint32_t freq_clamp = 0;
+};
+
+// Reset values of the configuration fields
+CarrierSettings carrier_reset_settings();
+
+// Doubled tone frequency word for a carrier offset in Hz
+uint32_t carrier_freq_word(double offset_hz);
+
+struct CarrierOutput {
+  Complex derotated;
+  double reference_cycles = 0.0;
+  double error_cycles = 0.0;
+  bool lock = false;
+  bool tracking = false;
+  bool lock_loss = false;
+  bool slip = false;
+  bool window_end = false;
+  double lock_metric = 0.0;
+};
+
+// Double-precision loop with the same windows, gears and counters as the hardware
+class CarrierModel {
+ public:
+  explicit CarrierModel(const CarrierSettings& settings) : settings_(settings) {}
+
+  void reset();
+  CarrierOutput step(Complex sample);
+
+  bool lock() const { return lock_; }
+  bool tracking() const { return tracking_; }
+  double lock_metric() const { return lock_metric_; }
+  double freq_cycles() const { return freq_; }
+  uint64_t lock_loss_count() const { return lock_loss_count_; }
+  uint64_t slip_count() const { return slip_count_; }
+  void set_freq_cycles(double freq) { freq_ = freq; }
+  void set_phase_cycles(double doubled_phase) { phase_ = doubled_phase; }
+
+ private:
+  CarrierSettings settings_;
+  double phase_ = 0.0;
+  double freq_ = 0.0;
+  uint64_t lock_count_ = 0;
+  double lock_sum_ = 0.0;
+  uint64_t slip_samples_ = 0;
+  double slip_sum_ = 0.0;
+  bool slip_armed_ = false;
+  double previous_half_sum_ = 0.0;
+  bool previous_half_armed_ = false;
+  int enter_run_ = 0;
+  int exit_run_ = 0;
+  int held_windows_ = 0;
+  bool lock_ = false;
+  bool tracking_ = false;
+  double lock_metric_ = 0.0;
+  uint64_t lock_loss_count_ = 0;
+  uint64_t slip_count_ = 0;
+};
+
+// Baseband stimulus as seen at the front-end output
+struct SourceSettings {
+  double ebn0_db = 10.0;
+  double offset_hz = 0.0;
+  double phase_rad = 0.0;
+  double amplitude = 1.0;
+  bool signal_on = true;
+  bool noise_on = true;
+  uint64_t seed = 1;
+};
+
+class BasebandSource {
+ public:
+  explicit BasebandSource(const SourceSettings& settings);
+
+  Complex next();
+  void step_phase(double radians) { phase_step_ += radians; }
+  void set_signal(bool on) { settings_.signal_on = on; }
+  void set_amplitude(double amplitude) { settings_.amplitude = amplitude; }
+  double carrier_phase_rad() const;
+  uint64_t samples() const { return sample_; }
+  double noise_sigma() const { return noise_sigma_; }
+  double filter_power_gain() const { return filter_power_; }
+
+ private:
+  SourceSettings settings_;
+  std::mt19937_64 rng_;
+  std::normal_distribution<double> normal_;
+  std::vector<double> taps_;
+  std::vector<Complex> history_;
+  size_t head_ = 0;
+  uint64_t sample_ = 0;
+  double noise_sigma_ = 0.0;
+  double filter_power_ = 0.0;
+  double phase_step_ = 0.0;
+  double onset_cycles_ = 0.0;
+  uint64_t bit_index_ = 0;
+  bool data_flip_ = false;
+  bool onset_seen_ = false;
+};
+
+// Low-pass filter standing in for the front-end decimation filter
+std::vector<double> noise_filter_taps();
+
+}  // namespace qf

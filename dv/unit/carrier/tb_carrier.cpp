@@ -1,0 +1,483 @@
+// Carrier recovery testbench
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vtb_carrier_top.h"
+#include "carrier_model.h"
+#include "tb_check.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr double kPi = 3.14159265358979323846;
+constexpr int kCyclesPerSample = 40;
+constexpr int kLatCarrier = 21;
+constexpr double kAmplitude = 6000.0;
+constexpr double kRequiredLockBits = 96.0;
+
+struct SampleResult {
+  bool valid = false;
+  int latency = -1;
+  int16_t i = 0;
+  int16_t q = 0;
+  uint16_t phase = 0;
+  bool lock = false;
+  bool tracking = false;
+  int lock_losses = 0;
+  int slips = 0;
+};
+
+int16_t quantize(double value) {
+  double rounded = std::nearbyint(value);
+  return static_cast<int16_t>(std::clamp(rounded, -32768.0, 32767.0));
+}
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, qf::Checker* checker)
+      : context_(context), dut_(new Vtb_carrier_top(context)), checker_(checker) {
+    apply(qf::carrier_reset_settings());
+    dut_->clk_i = 0;
+    dut_->rst_ni = 0;
+    dut_->iq_valid_i = 0;
+    dut_->eval();
+  }
+
+  ~Bench() { dut_->final(); }
+
+  void apply(const qf::CarrierSettings& s) {
+    dut_->kp_acq_shift_i = s.kp_acq_shift;
+    dut_->ki_acq_shift_i = s.ki_acq_shift;
+    dut_->kp_trk_shift_i = s.kp_trk_shift;
+    dut_->ki_trk_shift_i = s.ki_trk_shift;
+    dut_->lock_window_log2_i = s.lock_window_log2;
+    dut_->lock_enter_thresh_i = s.lock_enter_thresh;
+    dut_->lock_exit_thresh_i = s.lock_exit_thresh;
+    dut_->lock_enter_hold_i = s.lock_enter_hold;
+    dut_->lock_exit_hold_i = s.lock_exit_hold;
+    dut_->gear_hold_i = s.gear_hold;
+    dut_->slip_window_log2_i = s.slip_window_log2;
+    dut_->freq_clamp_i = s.freq_clamp;
+  }
+
+  void tick() {
+    context_->timeInc(1);
+    dut_->clk_i = 1;
+    dut_->eval();
+    context_->timeInc(1);
+    dut_->clk_i = 0;
+    dut_->eval();
+    ++cycle_;
+  }
+
+  // Hold reset for a few cycles, with the input idle
+  void reset(int cycles = 4) {
+    dut_->rst_ni = 0;
+    dut_->iq_valid_i = 0;
+    dut_->eval();
+    for (int n = 0; n < cycles; ++n) tick();
+    dut_->rst_ni = 1;
+    dut_->eval();
+    expected_losses_ = 0;
+    expected_slips_ = 0;
+  }
+
+  // Send one sample and run one sample period, checking the output timing and values
+  SampleResult push(qf::Complex sample, int period = kCyclesPerSample) {
+    SampleResult result;
+    int16_t in_i = quantize(sample.real());
+    int16_t in_q = quantize(sample.imag());
+    dut_->iq_valid_i = 1;
+    dut_->iq_i_i = static_cast<uint16_t>(in_i);
+    dut_->iq_q_i = static_cast<uint16_t>(in_q);
+    dut_->eval();
+    for (int n = 0; n < period; ++n) {
+      tick();
+      if (n == 0) {
+        dut_->iq_valid_i = 0;
+        dut_->eval();
+      }
+      if (dut_->ref_valid_o) {
+        if (result.valid) checker_->check(false, "cycle %llu: second output for one sample", cycle());
+        result.valid = true;
+        result.latency = n + 1;
+        result.i = static_cast<int16_t>(dut_->ref_i_o);
+        result.q = static_cast<int16_t>(dut_->ref_q_o);
+        result.phase = dut_->ref_phase_o;
+      }
+      result.lock_losses += dut_->ev_lock_loss_o;
+      result.slips += dut_->ev_slip_o;
+    }
+    result.lock = dut_->lock_o;
+    result.tracking = dut_->tracking_o;
+    expected_losses_ += result.lock_losses;
+    expected_slips_ += result.slips;
+    ++samples_;
+
+    // Check the latency and the derotation against the phase the output reports
+    if (!checker_->check(result.valid && result.latency == kLatCarrier,
+                         "cycle %llu: output latency %d, expected %d", cycle(), result.latency,
+                         kLatCarrier)) {
+      return result;
+    }
+    qf::Complex input(in_i, in_q);
+    qf::Complex expected = input * std::polar(1.0, -2.0 * kPi * result.phase / 65536.0);
+    expected = qf::Complex(std::clamp(expected.real(), -32768.0, 32767.0),
+                           std::clamp(expected.imag(), -32768.0, 32767.0));
+    double error = std::abs(qf::Complex(result.i, result.q) - expected);
+    double tolerance = 3.0 + 2e-4 * std::abs(input);
+    max_rotation_error_ = std::max(max_rotation_error_, error);
+    if (error > tolerance) {
+      checker_->check(false, "cycle %llu: derotated (%d,%d) expected (%.1f,%.1f)", cycle(),
+                      result.i, result.q, expected.real(), expected.imag());
+    } else {
+      ++rotation_checks_;
+    }
+
+    // Keep the saturating counters in step with the event pulses
+    if (samples_ % 4096 == 0) check_counters();
+    return result;
+  }
+
+  void check_counters() {
+    checker_->check(dut_->lock_loss_count_o == std::min<uint64_t>(expected_losses_, 0xFFFF),
+                    "lock loss count %u expected %llu", dut_->lock_loss_count_o,
+                    static_cast<unsigned long long>(expected_losses_));
+    checker_->check(dut_->slip_count_o == std::min<uint64_t>(expected_slips_, 0xFFFF),
+                    "slip count %u expected %llu", dut_->slip_count_o,
+                    static_cast<unsigned long long>(expected_slips_));
+  }
+
+  unsigned long long cycle() const { return static_cast<unsigned long long>(cycle_); }
+  double max_rotation_error() const { return max_rotation_error_; }
+  uint64_t rotation_checks() const { return rotation_checks_; }
+  Vtb_carrier_top& dut() { return *dut_; }
+
+ private:
+  VerilatedContext* context_;
+  std::unique_ptr<Vtb_carrier_top> dut_;
+  qf::Checker* checker_;
+  uint64_t cycle_ = 0;
+  uint64_t samples_ = 0;
+  uint64_t expected_losses_ = 0;
+  uint64_t expected_slips_ = 0;
+  double max_rotation_error_ = 0.0;
+  uint64_t rotation_checks_ = 0;
+};
+
+double percentile(std::vector<double> values, double fraction) {
+  std::sort(values.begin(), values.end());
+  size_t index = static_cast<size_t>(std::ceil(fraction * values.size()));
+  return values[std::min(index == 0 ? 0 : index - 1, values.size() - 1)];
+}
+
+double mean(const std::vector<double>& values) {
+  double sum = 0.0;
+  for (double value : values) sum += value;
+  return values.empty() ? 0.0 : sum / values.size();
+}
+
+// Lock time from field onset, hardware against the model on the same samples
+void test_lock(Bench& bench, qf::Checker& checker, int passages, double amplitude_db) {
+  const double offsets[] = {-5000.0, 0.0, 5000.0};
+  double amplitude = kAmplitude * std::pow(10.0, amplitude_db / 20.0);
+  std::vector<double> all_rtl;
+  for (double offset : offsets) {
+    std::vector<double> rtl_bits;
+    std::vector<double> model_bits;
+    int agree = 0;
+    for (int trial = 0; trial < passages; ++trial) {
+      qf::SourceSettings source_settings;
+      source_settings.ebn0_db = 10.0;
+      source_settings.offset_hz = offset;
+      source_settings.amplitude = amplitude;
+      source_settings.signal_on = false;
+      source_settings.seed = 5000 + trial * 7 + static_cast<uint64_t>(offset + 5000.0);
+      source_settings.phase_rad = 2.0 * kPi * std::fmod(trial * 0.618034, 1.0);
+      qf::BasebandSource source(source_settings);
+      qf::CarrierModel model(qf::carrier_reset_settings());
+      model.reset();
+      bench.reset();
+
+      // Run noise alone before onset, so the window phase and integrator start anywhere
+      int lead_in = (60 + (trial * 37) % 120) * qf::kSamplesPerBit + trial % 16;
+      for (int n = 0; n < lead_in; ++n) {
+        qf::Complex sample = source.next();
+        bench.push(sample);
+        model.step(qf::Complex(quantize(sample.real()), quantize(sample.imag())));
+      }
+      source.set_signal(true);
+      double rtl_lock = -1.0;
+      double model_lock = -1.0;
+      for (int n = 0; n < 200 * qf::kSamplesPerBit && (rtl_lock < 0 || model_lock < 0); ++n) {
+        qf::Complex sample = source.next();
+        SampleResult out = bench.push(sample);
+        qf::CarrierOutput reference =
+            model.step(qf::Complex(quantize(sample.real()), quantize(sample.imag())));
+        if (out.lock && rtl_lock < 0) rtl_lock = (n + 1.0) / qf::kSamplesPerBit;
+        if (reference.lock && model_lock < 0) model_lock = (n + 1.0) / qf::kSamplesPerBit;
+      }
+      if (rtl_lock < 0) rtl_lock = 1e6;
+      if (model_lock < 0) model_lock = 1e6;
+      rtl_bits.push_back(rtl_lock);
+      model_bits.push_back(model_lock);
+      all_rtl.push_back(rtl_lock);
+      agree += std::fabs(rtl_lock - model_lock) <= 17.0;
+    }
+    double within = 0;
+    for (double bits : rtl_bits) within += bits <= kRequiredLockBits;
+    checker.progress("lock %+.0f Hz, amplitude %+.0f dB, 10 dB: hardware mean %.1f p95 %.1f max "
+                     "%.1f bits, model mean %.1f p95 %.1f bits, within one window of the model "
+                     "%d of %d, within 96 bits %.0f of %d",
+                     offset, amplitude_db, mean(rtl_bits), percentile(rtl_bits, 0.95),
+                     percentile(rtl_bits, 1.0), mean(model_bits), percentile(model_bits, 0.95),
+                     agree, passages, within, passages);
+    checker.check(within >= 0.95 * passages, "lock within 96 bits in %.0f of %d passages", within,
+                  passages);
+    checker.check(agree >= 0.8 * passages, "hardware lock time agrees with the model in %d of %d",
+                  agree, passages);
+    checker.check(std::fabs(mean(rtl_bits) - mean(model_bits)) <= 8.0,
+                  "mean lock time %.1f bits against model %.1f bits", mean(rtl_bits),
+                  mean(model_bits));
+  }
+}
+
+// Lock, then hold tracking for a while and return the source
+void acquire(Bench& bench, qf::Checker& checker, qf::BasebandSource& source, const char* name,
+             int limit_bits = 300) {
+  bool tracking = false;
+  int n = 0;
+  for (; n < limit_bits * qf::kSamplesPerBit && !tracking; ++n) {
+    tracking = bench.push(source.next()).tracking;
+  }
+  checker.progress("%s: tracking after %.1f bits", name, static_cast<double>(n) / qf::kSamplesPerBit);
+  checker.check(tracking, "%s: no tracking within %d bits", name, limit_bits);
+}
+
+// Carrier phase steps while tracking
+void test_step(Bench& bench, qf::Checker& checker, double ebn0_db, int trials, bool strict_large) {
+  for (double step_deg : {20.0, 80.0}) {
+    int flagged = 0;
+    int model_flagged = 0;
+    int losses = 0;
+    for (int trial = 0; trial < trials; ++trial) {
+      qf::SourceSettings source_settings;
+      source_settings.ebn0_db = ebn0_db;
+      source_settings.noise_on = ebn0_db < 90.0;
+      source_settings.offset_hz = (trial % 2) ? 5000.0 : -5000.0;
+      source_settings.amplitude = kAmplitude;
+      source_settings.seed = 700 + trial;
+      qf::BasebandSource source(source_settings);
+      qf::CarrierModel model(qf::carrier_reset_settings());
+      model.reset();
+      bench.reset();
+      bool tracking = false;
+      int n = 0;
+      int settle = 20 * qf::kSamplesPerBit + (trial * 5) % 32;
+      for (; n < 400 * qf::kSamplesPerBit && settle > 0; ++n) {
+        qf::Complex sample = source.next();
+        SampleResult out = bench.push(sample);
+        model.step(qf::Complex(quantize(sample.real()), quantize(sample.imag())));
+        tracking = out.tracking;
+        if (tracking) --settle;
+      }
+      checker.check(tracking, "step trial %d: not tracking before the step", trial);
+      uint16_t slips_before = bench.dut().slip_count_o;
+      uint16_t losses_before = bench.dut().lock_loss_count_o;
+      uint64_t model_before = model.slip_count();
+      source.step_phase(step_deg * kPi / 180.0);
+      for (int k = 0; k < 30 * qf::kSamplesPerBit; ++k) {
+        qf::Complex sample = source.next();
+        bench.push(sample);
+        model.step(qf::Complex(quantize(sample.real()), quantize(sample.imag())));
+      }
+      flagged += bench.dut().slip_count_o != slips_before;
+      losses += bench.dut().lock_loss_count_o != losses_before;
+      model_flagged += model.slip_count() != model_before;
+      bench.check_counters();
+    }
+    checker.progress("phase step %.0f deg at %s: slip flag in %d of %d (model %d), lock lost in %d",
+                     step_deg, ebn0_db < 90.0 ? std::to_string(ebn0_db).substr(0, 4).c_str()
+                                              : "no noise",
+                     flagged, trials, model_flagged, losses);
+    if (step_deg < 45.0) {
+      checker.check(flagged == 0, "20 deg step raised the slip flag in %d of %d", flagged, trials);
+    } else if (strict_large) {
+      checker.check(flagged == trials, "80 deg step raised the slip flag in only %d of %d",
+                    flagged, trials);
+    }
+    checker.check(losses == 0, "phase step lost lock in %d of %d", losses, trials);
+  }
+}
+
+// Long locked run at the lowest Eb/N0: no lock loss, no slip
+void test_loss(Bench& bench, qf::Checker& checker, long bits, double ebn0_db) {
+  for (double offset : {5000.0, -5000.0}) {
+    qf::SourceSettings source_settings;
+    source_settings.ebn0_db = ebn0_db;
+    source_settings.offset_hz = offset;
+    source_settings.amplitude = kAmplitude;
+    source_settings.seed = 91 + static_cast<uint64_t>(offset > 0);
+    qf::BasebandSource source(source_settings);
+    bench.reset();
+    // Acquisition at this Eb/N0 is slow and is not a target, so allow it plenty of time
+    acquire(bench, checker, source, "loss run", 3000);
+    uint16_t losses_before = bench.dut().lock_loss_count_o;
+    uint16_t slips_before = bench.dut().slip_count_o;
+    int untracked = 0;
+    double metric_sum = 0.0;
+    double metric_min = 1.0;
+    long metrics = 0;
+    for (long n = 0; n < bits * qf::kSamplesPerBit; ++n) {
+      SampleResult out = bench.push(source.next());
+      untracked += !out.tracking;
+      if (n % qf::kSamplesPerBit == 0) {
+        double metric = static_cast<int16_t>(bench.dut().lock_metric_o) / 32768.0;
+        metric_sum += metric;
+        metric_min = std::min(metric_min, metric);
+        ++metrics;
+      }
+      if (n % (10000 * qf::kSamplesPerBit) == 0 && n > 0) {
+        checker.progress("loss run %+.0f Hz: %ld bits", offset, n / qf::kSamplesPerBit);
+      }
+    }
+    int losses = bench.dut().lock_loss_count_o - losses_before;
+    int slips = bench.dut().slip_count_o - slips_before;
+    checker.progress("loss run %.1f dB %+.0f Hz over %ld bits: lock losses %d, slips %d, samples "
+                     "out of tracking %d, lock metric mean %.3f min %.3f",
+                     ebn0_db, offset, bits, losses, slips, untracked, metric_sum / metrics,
+                     metric_min);
+    checker.check(losses == 0, "false lock losses %d", losses);
+    checker.check(slips == 0, "false slips %d", slips);
+    checker.check(untracked == 0, "tracking dropped for %d samples", untracked);
+    bench.check_counters();
+  }
+}
+
+// Full offset: the halved reference must never jump by 180 degrees across NCO wraps
+void test_wrap(Bench& bench, qf::Checker& checker, long bits) {
+  for (double offset : {5000.0, -5000.0}) {
+    qf::SourceSettings source_settings;
+    source_settings.offset_hz = offset;
+    source_settings.amplitude = kAmplitude;
+    source_settings.noise_on = false;
+    qf::BasebandSource source(source_settings);
+    bench.reset();
+    acquire(bench, checker, source, "wrap");
+    for (int n = 0; n < 50 * qf::kSamplesPerBit; ++n) bench.push(source.next());
+    double expected_step = offset / qf::kSampleRate * 65536.0;
+    double worst_step = 0.0;
+    double first_offset = 0.0;
+    double worst_drift = 0.0;
+    long wraps = 0;
+    int previous = -1;
+    for (long n = 0; n < bits * qf::kSamplesPerBit; ++n) {
+      SampleResult out = bench.push(source.next());
+      if (previous >= 0) {
+        double step = static_cast<int16_t>(static_cast<uint16_t>(out.phase - previous));
+        worst_step = std::max(worst_step, std::fabs(step - expected_step));
+        bool wrapped = (offset > 0) ? out.phase < previous : out.phase > previous;
+        wraps += wrapped;
+      }
+      previous = out.phase;
+
+      // Track the reference against the carrier, which carries no data term here
+      double carrier = source.carrier_phase_rad() / (2.0 * kPi);
+      double drift = std::remainder(carrier - out.phase / 65536.0, 1.0) * 360.0;
+      if (n == 0) first_offset = drift;
+      worst_drift = std::max(worst_drift, std::fabs(std::remainder(drift - first_offset, 360.0)));
+    }
+    checker.progress("wrap %+.0f Hz over %ld bits: %ld reference wraps (%ld doubled), largest "
+                     "step error %.1f units, reference drift against the carrier %.2f deg",
+                     offset, bits, wraps, 2 * wraps, worst_step, worst_drift);
+    checker.check(wraps >= 10, "only %ld wraps", wraps);
+    checker.check(worst_step < 200.0, "reference phase step off by %.1f units", worst_step);
+    checker.check(worst_drift < 5.0, "reference moved %.2f deg against the carrier", worst_drift);
+  }
+}
+
+// Reset in mid-traffic, then a sample in the first cycle after reset
+void test_reset(Bench& bench, qf::Checker& checker, int rounds) {
+  qf::SourceSettings source_settings;
+  source_settings.ebn0_db = 10.0;
+  source_settings.offset_hz = 3000.0;
+  source_settings.amplitude = kAmplitude;
+  source_settings.seed = 11;
+  qf::BasebandSource source(source_settings);
+  bench.reset();
+  for (int round = 0; round < rounds; ++round) {
+    acquire(bench, checker, source, "reset");
+    for (int n = 0; n < 20 * qf::kSamplesPerBit + round; ++n) bench.push(source.next());
+
+    // Cut the pipeline at a different depth each round
+    int depth = 1 + (round * 7) % (kCyclesPerSample - 2);
+    Vtb_carrier_top& dut = bench.dut();
+    qf::Complex sample = source.next();
+    dut.iq_valid_i = 1;
+    dut.iq_i_i = static_cast<uint16_t>(quantize(sample.real()));
+    dut.iq_q_i = static_cast<uint16_t>(quantize(sample.imag()));
+    dut.eval();
+    bench.tick();
+    dut.iq_valid_i = 0;
+    dut.eval();
+    for (int n = 1; n < depth; ++n) bench.tick();
+    dut.rst_ni = 0;
+    dut.eval();
+    bool quiet = !dut.ref_valid_o && !dut.lock_o && !dut.tracking_o && dut.freq_estimate_o == 0 &&
+                 dut.lock_loss_count_o == 0 && dut.slip_count_o == 0 && dut.lock_metric_o == 0 &&
+                 !dut.ev_lock_loss_o && !dut.ev_slip_o;
+    checker.check(quiet, "round %d: status not cleared while in reset", round);
+    bench.reset(3);
+
+    // The first sample after reset is served, at phase zero, and nothing from before it leaks out
+    SampleResult first = bench.push(source.next());
+    checker.check(first.valid && first.phase == 0, "round %d: first output phase %u", round,
+                  first.phase);
+    bench.check_counters();
+    int lock_at = -1;
+    for (int n = 0; n < 200 * qf::kSamplesPerBit && lock_at < 0; ++n) {
+      if (bench.push(source.next()).lock) lock_at = n;
+    }
+    checker.progress("reset round %d at pipeline depth %d: lock again after %.1f bits", round,
+                     depth, (lock_at + 1.0) / qf::kSamplesPerBit);
+    checker.check(lock_at >= 0 && lock_at < 96 * qf::kSamplesPerBit,
+                  "round %d: no lock within 96 bits after reset", round);
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  VerilatedContext context;
+  context.commandArgs(argc, argv);
+  std::string test = qf::plusarg_string(argc, argv, "test", "lock");
+  qf::Checker checker(("carrier_" + test).c_str());
+  Bench bench(&context, &checker);
+  bench.reset();
+
+  if (test == "lock") {
+    int passages = qf::plusarg(argc, argv, "passages", 30);
+    test_lock(bench, checker, passages, 0.0);
+    test_lock(bench, checker, passages / 3, -30.0);
+  } else if (test == "step") {
+    test_step(bench, checker, 99.0, qf::plusarg(argc, argv, "trials", 8), true);
+    test_step(bench, checker, 12.0, qf::plusarg(argc, argv, "noisy_trials", 20), false);
+  } else if (test == "loss") {
+    test_loss(bench, checker, qf::plusarg(argc, argv, "bits", 50000), 6.2);
+  } else if (test == "wrap") {
+    test_wrap(bench, checker, qf::plusarg(argc, argv, "bits", 3000));
+  } else if (test == "reset") {
+    test_reset(bench, checker, qf::plusarg(argc, argv, "rounds", 6));
+  } else {
+    checker.check(false, "unknown test %s", test.c_str());
+  }
+  checker.progress("derotation checked on %llu samples, largest error %.2f LSB",
+                   static_cast<unsigned long long>(bench.rotation_checks()),
+                   bench.max_rotation_error());
+  return checker.finish();
+}

@@ -1,0 +1,290 @@
+// Carrier recovery
+
+module qf_carrier_recovery #(
+    parameter type cfg_t = qf_pkg::qf_cr_cfg_t,
+    parameter type iq_t = qf_pkg::qf_iq_t,
+    parameter type ref_t = qf_pkg::qf_ref_iq_t,
+    parameter type status_t = qf_pkg::qf_cr_status_t
+) (
+    input  logic    clk_i,
+    input  logic    rst_ni,
+    input  cfg_t    cfg_i,
+    input  iq_t     iq_i,
+    output ref_t    ref_o,
+    output status_t status_o
+);
+
+  import qf_pkg::*;
+
+  localparam int unsigned AngleWidth = 20;
+  localparam int unsigned Iterations = 16;
+  localparam int unsigned RefWidth = 16;
+  localparam int unsigned SumWidth = IqWidth + 1;
+  localparam int unsigned SquareWidth = 2 * IqWidth + 1;
+  localparam int unsigned DetectWidth = SquareWidth + 1;
+  localparam int unsigned FractionBits = 2;
+  localparam int unsigned RotateWidth = IqWidth + 2 + FractionBits;
+  localparam int unsigned GainWidth = 17;
+  localparam int unsigned GainShift = 16 + FractionBits;
+  localparam int unsigned ProductWidth = RotateWidth + GainWidth;
+  localparam int unsigned RoundWidth = ProductWidth - GainShift;
+  localparam logic signed [ProductWidth-1:0] RoundHalf = ProductWidth'(1) <<< (GainShift - 1);
+  localparam logic [GainWidth-1:0] InverseGain = 17'd39797;
+  localparam logic signed [IqWidth-1:0] IqMax = $signed({1'b0, {(IqWidth - 1) {1'b1}}});
+  localparam logic signed [IqWidth-1:0] IqMin = $signed({1'b1, {(IqWidth - 1) {1'b0}}});
+
+  logic                           capture_valid_q;
+  logic signed [     IqWidth-1:0] sample_i_q;
+  logic signed [     IqWidth-1:0] sample_q_q;
+  logic        [    RefWidth-1:0] ref_phase_q;
+  logic        [  AngleWidth-1:0] doubled_phase_q;
+
+  logic                           sum_valid_q;
+  logic signed [    SumWidth-1:0] sum_q;
+  logic signed [    SumWidth-1:0] difference_q;
+  logic                           square_valid_q;
+  logic signed [ SquareWidth-1:0] square_re_q;
+  logic signed [ SquareWidth-1:0] square_im_q;
+
+  logic                           detect_done;
+  logic signed [  AngleWidth-1:0] doubled_error;
+  logic                           rotate_done;
+  logic signed [ RotateWidth-1:0] rotate_x;
+  logic signed [ RotateWidth-1:0] rotate_y;
+
+  logic                           product_valid_q;
+  logic signed [ProductWidth-1:0] product_i_q;
+  logic signed [ProductWidth-1:0] product_q_q;
+  logic                           round_valid_q;
+  // Rounding drops the low product bits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [ProductWidth-1:0] round_sum_i;
+  logic signed [ProductWidth-1:0] round_sum_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [  RoundWidth-1:0] round_i_q;
+  logic signed [  RoundWidth-1:0] round_q_q;
+  logic                           out_valid_q;
+  logic signed [     IqWidth-1:0] out_i_q;
+  logic signed [     IqWidth-1:0] out_q_q;
+  logic        [    RefWidth-1:0] out_phase_q;
+
+  logic        [    AngleWidth:0] nco_phase;
+  logic signed [            31:0] nco_freq;
+  logic                           loop_busy;
+  logic                           lock;
+  logic                           tracking;
+  logic        [             4:0] kp_shift;
+  logic        [             4:0] ki_shift;
+
+  // Capture the sample with the reference phase in force
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capture_valid_q <= 1'b0;
+    end else begin
+      capture_valid_q <= iq_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (iq_i.valid) begin
+      sample_i_q <= iq_i.i;
+      sample_q_q <= iq_i.q;
+      ref_phase_q <= nco_phase[AngleWidth-:RefWidth];
+      doubled_phase_q <= nco_phase[AngleWidth-1:0];
+    end
+  end
+
+  // Square the sample as (i + q)(i - q) + j 2iq
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= 1'b0;
+      square_valid_q <= 1'b0;
+    end else begin
+      sum_valid_q <= capture_valid_q;
+      square_valid_q <= sum_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (capture_valid_q) begin
+      sum_q <= SumWidth'(sample_i_q) + SumWidth'(sample_q_q);
+      difference_q <= SumWidth'(sample_i_q) - SumWidth'(sample_q_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sum_valid_q) begin
+      square_re_q <= SquareWidth'(sum_q * difference_q);
+      square_im_q <= SquareWidth'(sample_i_q * sample_q_q) <<< 1;
+    end
+  end
+
+  // Measure the angle of z^2 against the doubled reference
+  // The detector needs only the angle and the derotator only the vector, so their other outputs stay open.
+  /* verilator lint_off PINCONNECTEMPTY */
+  qf_cr_cordic #(
+      .Width     (DetectWidth),
+      .AngleWidth(AngleWidth),
+      .Iterations(Iterations),
+      .Vectoring (1'b1)
+  ) u_detect (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(square_valid_q),
+      .x_i    (DetectWidth'(square_re_q)),
+      .y_i    (DetectWidth'(square_im_q)),
+      .angle_i(-$signed(doubled_phase_q)),
+      .done_o (detect_done),
+      .x_o    (),
+      .y_o    (),
+      .angle_o(doubled_error)
+  );
+
+  // Steer the NCO
+  assign kp_shift = tracking ? cfg_i.kp_trk_shift : cfg_i.kp_acq_shift;
+  assign ki_shift = tracking ? cfg_i.ki_trk_shift : cfg_i.ki_acq_shift;
+
+  qf_cr_loop #(
+      .ErrorWidth(AngleWidth)
+  ) u_loop (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .kp_shift_i   (kp_shift),
+      .ki_shift_i   (ki_shift),
+      .freq_clamp_i (cfg_i.freq_clamp),
+      .error_valid_i(detect_done),
+      .error_i      (doubled_error),
+      .phase_o      (nco_phase),
+      .freq_o       (nco_freq),
+      .busy_o       (loop_busy)
+  );
+
+  qf_cr_lock #(
+      .ErrorWidth(AngleWidth)
+  ) u_lock (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .lock_window_log2_i (cfg_i.lock_window_log2),
+      .lock_enter_thresh_i(cfg_i.lock_enter_thresh),
+      .lock_exit_thresh_i (cfg_i.lock_exit_thresh),
+      .lock_enter_hold_i  (cfg_i.lock_enter_hold),
+      .lock_exit_hold_i   (cfg_i.lock_exit_hold),
+      .gear_hold_i        (cfg_i.gear_hold),
+      .slip_window_log2_i (cfg_i.slip_window_log2),
+      .error_valid_i      (detect_done),
+      .error_i            (doubled_error),
+      .lock_o             (lock),
+      .tracking_o         (tracking),
+      .lock_metric_o      (status_o.lock_metric),
+      .lock_loss_count_o  (status_o.lock_loss_count),
+      .slip_count_o       (status_o.slip_count),
+      .ev_lock_loss_o     (status_o.ev_lock_loss),
+      .ev_slip_o          (status_o.ev_slip)
+  );
+
+  // Derotate the sample by the halved reference
+  qf_cr_cordic #(
+      .Width     (RotateWidth),
+      .AngleWidth(AngleWidth),
+      .Iterations(Iterations),
+      .Vectoring (1'b0)
+  ) u_derotate (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(capture_valid_q),
+      .x_i    (RotateWidth'(sample_i_q) <<< FractionBits),
+      .y_i    (RotateWidth'(sample_q_q) <<< FractionBits),
+      .angle_i(-$signed({ref_phase_q, {(AngleWidth - RefWidth) {1'b0}}})),
+      .done_o (rotate_done),
+      .x_o    (rotate_x),
+      .y_o    (rotate_y),
+      .angle_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Remove the CORDIC gain, then round and saturate
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      product_valid_q <= 1'b0;
+      round_valid_q <= 1'b0;
+      out_valid_q <= 1'b0;
+    end else begin
+      product_valid_q <= rotate_done;
+      round_valid_q <= product_valid_q;
+      out_valid_q <= round_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rotate_done) begin
+      product_i_q <= rotate_x * $signed({1'b0, InverseGain});
+      product_q_q <= rotate_y * $signed({1'b0, InverseGain});
+    end
+  end
+
+  assign round_sum_i = product_i_q + RoundHalf;
+  assign round_sum_q = product_q_q + RoundHalf;
+
+  always_ff @(posedge clk_i) begin
+    if (product_valid_q) begin
+      round_i_q <= $signed(round_sum_i[ProductWidth-1:GainShift]);
+      round_q_q <= $signed(round_sum_q[ProductWidth-1:GainShift]);
+    end
+  end
+
+  function automatic logic signed [IqWidth-1:0] saturate(input logic signed [RoundWidth-1:0] value);
+    if (value > RoundWidth'(IqMax)) begin
+      return IqMax;
+    end else if (value < RoundWidth'(IqMin)) begin
+      return IqMin;
+    end
+    return IqWidth'(value);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (round_valid_q) begin
+      out_i_q <= saturate(round_i_q);
+      out_q_q <= saturate(round_q_q);
+    end
+  end
+
+  // Carry the phase used for the sample to the output
+  always_ff @(posedge clk_i) begin
+    if (rotate_done) begin
+      out_phase_q <= ref_phase_q;
+    end
+  end
+
+  assign ref_o.valid = out_valid_q;
+  assign ref_o.i = out_i_q;
+  assign ref_o.q = out_q_q;
+  assign ref_o.phase = out_phase_q;
+
+  assign status_o.lock = lock;
+  assign status_o.tracking = tracking;
+  assign status_o.freq_estimate = $unsigned(nco_freq);
+
+  // Fixed latency and sample spacing
+  if (LatCarrier >= CyclesPerIqSample || LatCarrier != 4 + Iterations + 1) begin : g_bad_latency
+    $error("LatCarrier does not match the carrier recovery pipeline");
+  end
+
+  a_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) iq_i.valid |-> ##LatCarrier ref_o.valid);
+
+  // The long $past costs only simulation speed.
+  /* verilator lint_off TICKCOUNT */
+  a_no_spurious :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_o.valid |-> $past(
+      iq_i.valid, LatCarrier
+  ));
+  /* verilator lint_on TICKCOUNT */
+
+  a_sample_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      iq_i.valid |=> !iq_i.valid [* CyclesPerIqSample - 1]);
+
+  a_loop_done_before_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) iq_i.valid |-> !loop_busy && !detect_done);
+
+endmodule
