@@ -1,0 +1,249 @@
+// Symbol timing stimulus and double-precision model
+
+#include "timing_model.h"
+
+#include <algorithm>
+#include <cmath>
+
+#include "frontend_fir_coef.h"
+
+namespace qf {
+
+namespace {
+
+constexpr double kPi = 3.14159265358979323846;
+constexpr double kTicksPerSample = 40.0;
+constexpr double kNominalCarrierHz = 4.0e6;
+
+double normal_cdf(double x) { return 0.5 * std::erfc(-x / std::sqrt(2.0)); }
+
+}  // namespace
+
+TimingStimulus::TimingStimulus(const TimingStimulusConfig& config, const ChainConstants& chain)
+    : config_(config), chain_(chain), rng_(config.seed) {
+  double scale = 1.0 + config.offset_hz / kNominalCarrierHz;
+  carrier_period_ = 80.0 / scale;
+  bit_period_ = 8.0 * carrier_period_;
+
+  // Real white noise over the ADC Nyquist band for the given Eb/N0
+  double eb_n0 = std::pow(10.0, config.eb_n0_db / 10.0);
+  adc_sigma_ = config.noise ? config.amplitude * 4.0 / std::sqrt(eb_n0) : 0.0;
+  double gain = 0.0;
+  for (int tap = 0; tap < kFirTaps / 2; ++tap) gain += 2.0 * kFirHalf[tap];
+  fir_scale_ = 2.0 / gain;
+  history_.assign(kFirTaps, 0.0);
+
+  // Draw the preamble and random data, then the differential polarity
+  bits_.resize(config.total_bits);
+  polarity_.resize(config.total_bits);
+  std::mt19937_64 data_rng(config.seed * 7919 + 17);
+  int sign = 1;
+  for (long bit = 0; bit < config.total_bits; ++bit) {
+    bits_[bit] = bit < config.preamble_bits ? 1 : static_cast<int>(data_rng() & 1);
+    if (bits_[bit]) sign = -sign;
+    polarity_[bit] = sign;
+  }
+}
+
+long TimingStimulus::nearest_boundary(double antenna_time) const {
+  return std::lround((antenna_time - config_.first_boundary) / bit_period_);
+}
+
+int TimingStimulus::bit_value(long bit) const {
+  if (bit < 0 || bit >= config_.total_bits) return 0;
+  return bits_[bit];
+}
+
+int TimingStimulus::polarity(long bit) const {
+  if (bit < 0 || bit >= config_.total_bits) return 0;
+  if (config_.fade_bit >= 0 && bit >= config_.fade_bit) return 0;
+  return polarity_[bit];
+}
+
+double TimingStimulus::envelope(double antenna_time) const {
+  long centre = static_cast<long>(std::floor((antenna_time - config_.first_boundary) / bit_period_));
+  double sum = 0.0;
+  for (long bit = centre - 3; bit <= centre + 3; ++bit) {
+    int sign = polarity(bit);
+    if (sign == 0) continue;
+    double rise = normal_cdf((antenna_time - boundary_time(bit)) / config_.edge_sigma);
+    double fall = normal_cdf((antenna_time - boundary_time(bit + 1)) / config_.edge_sigma);
+    sum += sign * (rise - fall);
+  }
+  return sum;
+}
+
+RefSample TimingStimulus::next(double last_capture_time) {
+  // Sample the ADC for the four new inputs of output n
+  for (int offset = 3; offset >= 0; --offset) {
+    long index = 4 * sample_ + 3 - offset;
+    double capture = last_capture_time - 10.0 * offset;
+    double level = envelope(capture - config_.group_delay);
+    double carrier = 2.0 * kPi * (capture - config_.phase_delay - config_.first_boundary) / carrier_period_;
+    double adc = config_.amplitude * level * std::sin(carrier) + adc_sigma_ * gauss_(rng_);
+    history_[index % kFirTaps] = adc * std::polar(1.0, -kPi * (index % 8) / 4.0);
+  }
+
+  // Filter and decimate as the front end does, with unit gain for the carrier
+  std::complex<double> sample = 0.0;
+  for (int tap = 0; tap < kFirTaps; ++tap) {
+    long index = 4 * sample_ + 3 - tap;
+    if (index < 0) break;
+    int half = tap < kFirTaps / 2 ? tap : kFirTaps - 1 - tap;
+    sample += static_cast<double>(kFirHalf[half]) * history_[index % kFirTaps];
+  }
+  sample *= fir_scale_;
+  double centre_time = last_capture_time - 5.0 * (chain_.fir_taps - 1);
+  ++sample_;
+
+  // Derotate by the halved reference of a squaring loop, then update the loop
+  double reference = 0.5 * pll_phase2_;
+  std::complex<double> derotated = sample * std::polar(1.0, -reference);
+  std::complex<double> squared = sample * sample * std::polar(1.0, -pll_phase2_);
+  double error = std::abs(squared) > 0.0 ? std::arg(squared) : 0.0;
+  pll_integ_ += config_.pll_ki * error;
+  pll_phase2_ += config_.pll_kp * error + pll_integ_;
+
+  RefSample out;
+  out.real = derotated.real();
+  out.i = static_cast<int16_t>(std::clamp(std::lround(derotated.real()), -32768L, 32767L));
+  out.q = static_cast<int16_t>(std::clamp(std::lround(derotated.imag()), -32768L, 32767L));
+  double turns = reference / (2.0 * kPi);
+  turns -= std::floor(turns);
+  out.phase = static_cast<uint16_t>(std::lround(turns * 65536.0) & 0xFFFF);
+  out.phase_rad = out.phase * 2.0 * kPi / 65536.0;
+  out.centre_time = centre_time;
+  return out;
+}
+
+double TimingModel::refine(double phase_rad, double centre_time, double coarse_units) const {
+  // Candidates lie where the ADC carrier phase, less the delay difference, is 0 mod pi
+  double constant = 0.5 + (3.0 - 0.5 * (config_.fir_taps - 1)) / 4.0;
+  double grid = (config_.analog_delay - config_.phase_delay) / kTicksPerSample - phase_rad / kPi - constant;
+  double coarse = coarse_units / 16.0;
+  double candidate = grid + std::round(coarse - grid);
+  return centre_time + kTicksPerSample * candidate;
+}
+
+bool TimingModel::step(double real, double phase_rad, double centre_time, ModelBit* bit) {
+  bool emitted = false;
+  for (int index = 3; index > 0; --index) phase_history_[index] = phase_history_[index - 1];
+  phase_history_[0] = phase_rad;
+
+  // Dump the bit at the strobe and stamp the new boundary
+  if (strobe_) {
+    if (start_valid_) {
+      bit->boundary_time = start_time_;
+      bit->level = acc_ / 16.0;
+      bit->lock = lock_;
+      emitted = true;
+    }
+    acc_ = real;
+    start_time_ = refine(phase_history_[config_.phase_lag], centre_time, -phase_);
+    coarse_time_ = centre_time - phase_ * kTicksPerSample / 16.0;
+    start_valid_ = true;
+  } else {
+    acc_ += real;
+  }
+
+  // Locate a crossing with a large enough step
+  bool crossing = false;
+  double error = 0.0;
+  if (have_prev_ && std::signbit(real) != std::signbit(prev_) &&
+      std::fabs(real - prev_) > amp_ / std::ldexp(1.0, config_.step_shift)) {
+    double fraction = std::fabs(prev_) / (std::fabs(prev_) + std::fabs(real));
+    double position = phase_ >= 128.0 ? phase_ - 256.0 : phase_;
+    error = position + 16.0 * fraction - 16.0;
+    crossing = true;
+  }
+  amp_ += (std::fabs(real) - amp_) / 16.0;
+  prev_ = real;
+  have_prev_ = true;
+
+  bool counted = crossing && !hist_mode_ && std::fabs(error) <= config_.window_half;
+  int kp = tracking_ ? config_.kp_trk_shift : config_.kp_acq_shift;
+  int ki = tracking_ ? config_.ki_trk_shift : config_.ki_acq_shift;
+  double advance = 16.0;
+  bool jump = false;
+
+  // Histogram the first crossings, then set the phase to the peak bin
+  if (hist_mode_) {
+    if (config_.hist_crossings == 0) {
+      hist_mode_ = false;
+    } else if (crossing) {
+      double position = std::fmod(error + 256.0, 256.0);
+      int bin = static_cast<int>(position / 16.0) & 15;
+      if (++hist_bins_[bin] > hist_best_) {
+        hist_best_ = hist_bins_[bin];
+        hist_pos_ = position;
+      }
+      if (++hist_total_ >= config_.hist_crossings) {
+        advance = 16.0 - hist_pos_;
+        jump = true;
+        hist_mode_ = false;
+        std::fill(std::begin(hist_bins_), std::end(hist_bins_), 0);
+        hist_best_ = 0;
+        hist_total_ = 0;
+        start_valid_ = false;
+        window_bits_ = window_crossings_ = 0;
+        window_sum_ = 0.0;
+      }
+    }
+  } else {
+    double prop = counted ? std::ldexp(error, -kp) : 0.0;
+    if (counted) freq_ += std::ldexp(error, -ki);
+    freq_ = std::clamp(freq_, -0.064, 0.064);
+    advance = 16.0 - std::clamp(prop + freq_, -15.0, 15.0);
+    if (crossing && std::fabs(error) <= 2.0 * config_.window_half) {
+      ++window_crossings_;
+      window_sum_ += std::fabs(error);
+    }
+  }
+
+  // Advance the bit phase
+  double next = phase_ + advance;
+  bool wrapped = next >= 256.0 || next < 0.0;
+  next = std::fmod(next + 512.0, 256.0);
+  strobe_ = jump ? next < 16.0 : wrapped;
+  bool window_strobe = strobe_ && !hist_mode_ && !jump;
+  phase_ = next;
+
+  // Close a quality window and decide lock
+  if (window_strobe && ++window_bits_ >= (1 << config_.quality_window_log2)) {
+    quality_ = window_crossings_ == 0 ? 65535.0 : std::min(65535.0, 16.0 * window_sum_ / window_crossings_);
+    window_bits_ = window_crossings_ = 0;
+    window_sum_ = 0.0;
+    bool good = quality_ < config_.lock_thresh;
+    int hold = std::max(config_.lock_hold, 1);
+    bool reacquire = false;
+    if (!lock_) {
+      if (good) {
+        if (++good_ >= hold) lock_ = true, good_ = 0, bad_ = 0;
+      } else {
+        good_ = 0;
+        reacquire = true;
+      }
+    } else if (!good) {
+      if (++bad_ >= hold) lock_ = false, bad_ = 0, good_ = 0, reacquire = true;
+    } else {
+      bad_ = 0;
+    }
+    if (reacquire) {
+      hist_mode_ = true;
+      freq_ = 0.0;
+    }
+  }
+  if (!lock_) {
+    tracking_ = false;
+    gear_ = 0;
+  } else if (!tracking_) {
+    if (gear_ >= config_.gear_hold) {
+      tracking_ = true;
+    } else if (window_strobe) {
+      ++gear_;
+    }
+  }
+  return emitted;
+}
+
+}  // namespace qf

@@ -1,0 +1,460 @@
+// Symbol timing testbench
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <memory>
+#include <vector>
+
+#include "Vtb_timing_top.h"
+#include "tb_check.h"
+#include "timing_model.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kCyclesPerAdcSample = 10;
+constexpr int kCyclesPerIqSample = 40;
+constexpr double kTicksPerNs = 1.0 / 3.125;
+constexpr double kTargetRmsTicks = 25.0 * kTicksPerNs;
+
+// Offset runs check stamps from the first sync boundary, after the carrier loop has settled
+constexpr long kSyncFirstBit = 56;
+
+struct RunOptions {
+  int analog_delay = 0;
+  int phase_delay = 0;
+  double onset_bits = 4.0;
+  long reset_at_bit = -1;
+  int reset_cycles = 50;
+  long settle_bits = 0;
+};
+
+struct BitRecord {
+  long boundary = 0;
+  double error = 0.0;
+  double level = 0.0;
+  bool lock = false;
+};
+
+struct RunResult {
+  std::vector<BitRecord> bits;
+  std::vector<double> model_errors;
+  std::vector<double> coarse_errors;
+  long lock_bit = -1;
+  long model_lock_bit = -1;
+  long relock_bit = -1;
+  int loss_events = 0;
+  int lock_rises = 0;
+  int bits_in_reset = 0;
+  bool lock_after_reset = false;
+  uint16_t loss_count = 0;
+  uint16_t quality = 0;
+  std::vector<uint16_t> locked_quality;
+};
+
+double rms(const std::vector<double>& values) {
+  double sum = 0.0;
+  for (double value : values) sum += value * value;
+  return values.empty() ? 0.0 : std::sqrt(sum / values.size());
+}
+
+double mean(const std::vector<double>& values) {
+  double sum = 0.0;
+  for (double value : values) sum += value;
+  return values.empty() ? 0.0 : sum / values.size();
+}
+
+double max_abs(const std::vector<double>& values) {
+  double worst = 0.0;
+  for (double value : values) worst = std::max(worst, std::fabs(value));
+  return worst;
+}
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, qf::Checker* checker)
+      : dut_(new Vtb_timing_top(context)), checker_(checker) {
+    set_config(qf::TimingModelConfig());
+    dut_->clk_i = 0;
+    dut_->rst_ni = 0;
+    dut_->ref_valid_i = 0;
+    dut_->eval();
+    chain_.fir_taps = static_cast<int>(dut_->fir_taps_o);
+    chain_.lat_front_end = static_cast<int>(dut_->lat_front_end_o);
+    chain_.lat_carrier = static_cast<int>(dut_->lat_carrier_o);
+    chain_.lat_boundary = static_cast<int>(dut_->lat_boundary_o);
+  }
+
+  ~Bench() { dut_->final(); }
+
+  const qf::ChainConstants& chain() const { return chain_; }
+
+  void set_config(const qf::TimingModelConfig& config) {
+    config_ = config;
+    dut_->kp_acq_shift_i = config.kp_acq_shift;
+    dut_->ki_acq_shift_i = config.ki_acq_shift;
+    dut_->kp_trk_shift_i = config.kp_trk_shift;
+    dut_->ki_trk_shift_i = config.ki_trk_shift;
+    dut_->step_shift_i = config.step_shift;
+    dut_->window_half_i = config.window_half;
+    dut_->hist_crossings_i = config.hist_crossings;
+    dut_->quality_window_log2_i = config.quality_window_log2;
+    dut_->lock_thresh_i = config.lock_thresh;
+    dut_->lock_hold_i = config.lock_hold;
+    dut_->gear_hold_i = config.gear_hold;
+  }
+
+  void reset(int cycles) {
+    dut_->rst_ni = 0;
+    for (int i = 0; i < cycles; ++i) tick();
+    dut_->rst_ni = 1;
+  }
+
+  // Drive one passage and collect what the unit and the model report
+  RunResult run(qf::TimingStimulusConfig stimulus_config, const RunOptions& options) {
+    RunResult result;
+    uint64_t start = cycle_ + 7;
+    stimulus_config.first_boundary += static_cast<double>(start) + time_offset_;
+    qf::TimingStimulus stimulus(stimulus_config, chain_);
+    qf::TimingModelConfig model_config = config_;
+    model_config.analog_delay = options.analog_delay;
+    model_config.phase_delay = options.phase_delay;
+    model_config.fir_taps = chain_.fir_taps;
+    auto model = std::make_unique<qf::TimingModel>(model_config);
+
+    dut_->analog_delay_i = options.analog_delay;
+    dut_->phase_delay_i = options.phase_delay;
+    reset(5);
+
+    uint64_t first_valid = start + 3 * kCyclesPerAdcSample + chain_.lat_front_end + chain_.lat_carrier;
+    long total = stimulus_config.total_bits;
+    uint64_t end = start + static_cast<uint64_t>((total + options.onset_bits) * stimulus.bit_period());
+    bool was_locked = false;
+    bool reset_done = options.reset_at_bit < 0;
+    bool check_relock = false;
+    uint64_t reset_cycle = options.reset_at_bit < 0
+                               ? 0
+                               : static_cast<uint64_t>(stimulus.boundary_time(options.reset_at_bit) - time_offset_);
+    long sample = 0;
+
+    while (cycle_ < end) {
+      long bit_now = stimulus.nearest_boundary(static_cast<double>(cycle_) + time_offset_);
+
+      // Reset the unit alone in mid-traffic
+      if (!reset_done && cycle_ >= reset_cycle) {
+        dut_->rst_ni = 0;
+        for (int i = 0; i < options.reset_cycles; ++i) {
+          drive_sample(&stimulus, model.get(), first_valid, &sample, nullptr);
+          tick();
+          if (dut_->bit_valid_o) ++result.bits_in_reset;
+        }
+        dut_->rst_ni = 1;
+        model = std::make_unique<qf::TimingModel>(model_config);
+        result.lock_after_reset = dut_->lock_o;
+        reset_done = true;
+        check_relock = true;
+        was_locked = false;
+      }
+
+      qf::ModelBit model_bit;
+      bool model_emitted = drive_sample(&stimulus, model.get(), first_valid, &sample, &model_bit);
+      tick();
+
+      if (model_emitted && model_bit.lock) {
+        double antenna = model_bit.boundary_time - options.analog_delay;
+        long boundary = stimulus.nearest_boundary(antenna);
+        if (boundary >= options.settle_bits) result.model_errors.push_back(antenna - stimulus.boundary_time(boundary));
+      }
+      if (model->lock() && result.model_lock_bit < 0) result.model_lock_bit = bit_now;
+
+      // Compare each stamp with the true boundary at the antenna
+      if (dut_->bit_valid_o) {
+        double antenna = static_cast<double>(dut_->bit_stamp_o) - chain_.lat_boundary - options.analog_delay;
+        BitRecord record;
+        record.boundary = stimulus.nearest_boundary(antenna);
+        record.error = antenna - stimulus.boundary_time(record.boundary);
+        record.level = static_cast<int16_t>(dut_->bit_level_o);
+        record.lock = dut_->lock_o;
+        result.bits.push_back(record);
+      }
+      if (dut_->coarse_valid_o && dut_->lock_o) {
+        int delta = static_cast<int>(dut_->coarse_error_o & 0x7FFF);
+        if (delta >= 0x4000) delta -= 0x8000;
+        result.coarse_errors.push_back(delta * 40.0 / 32768.0);
+      }
+      if (dut_->lock_o && !was_locked) {
+        ++result.lock_rises;
+        if (result.lock_bit < 0) result.lock_bit = bit_now;
+        if (check_relock && result.relock_bit < 0) result.relock_bit = bit_now;
+      }
+      if (dut_->lock_o && bit_now % 64 == 0) result.locked_quality.push_back(dut_->quality_o);
+      was_locked = dut_->lock_o;
+      if (dut_->ev_lock_loss_o) ++result.loss_events;
+    }
+    result.loss_count = dut_->lock_loss_count_o;
+    result.quality = dut_->quality_o;
+    return result;
+  }
+
+  // Check stamps, differential bits and levels of the locked bits
+  void check_bits(const char* name, const RunResult& result, long from_bit, double amplitude,
+                  const qf::TimingStimulus* stimulus, double tolerance) {
+    int checked = 0;
+    int stamp_faults = 0;
+    int bit_faults = 0;
+    int level_faults = 0;
+    double worst = 0.0;
+    const BitRecord* previous = nullptr;
+    for (const BitRecord& record : result.bits) {
+      if (record.lock && record.boundary >= from_bit) {
+        ++checked;
+        worst = std::max(worst, std::fabs(record.error));
+        if (std::fabs(record.error) > tolerance) ++stamp_faults;
+        if (std::fabs(record.level) < 0.5 * amplitude) ++level_faults;
+        if (previous != nullptr && previous->boundary + 1 == record.boundary) {
+          bool reversal = (record.level < 0) != (previous->level < 0);
+          if (reversal != (stimulus->bit_value(record.boundary) == 1)) ++bit_faults;
+        }
+      }
+      previous = &record;
+    }
+    checker_->progress("%s: %d locked bits, worst stamp error %.2f ticks", name, checked, worst);
+    checker_->check(checked > 50, "%s: only %d locked bits", name, checked);
+    checker_->check(stamp_faults == 0, "%s: %d stamps off by more than %.1f ticks", name, stamp_faults, tolerance);
+    checker_->check(bit_faults == 0, "%s: %d differential bit errors", name, bit_faults);
+    checker_->check(level_faults == 0, "%s: %d soft bits below half amplitude", name, level_faults);
+  }
+
+ private:
+  bool drive_sample(qf::TimingStimulus* stimulus, qf::TimingModel* model, uint64_t first_valid, long* sample,
+                    qf::ModelBit* model_bit) {
+    bool emitted = false;
+    dut_->ref_valid_i = 0;
+    if (cycle_ >= first_valid && (cycle_ - first_valid) % kCyclesPerIqSample == 0) {
+      double capture = static_cast<double>(cycle_ - chain_.lat_front_end - chain_.lat_carrier) + time_offset_;
+      qf::RefSample ref = stimulus->next(capture);
+      dut_->ref_valid_i = 1;
+      dut_->ref_i_i = ref.i;
+      dut_->ref_q_i = ref.q;
+      dut_->ref_phase_i = ref.phase;
+      qf::ModelBit scratch;
+      emitted = model->step(ref.i, ref.phase_rad, ref.centre_time, model_bit ? model_bit : &scratch) &&
+                model_bit != nullptr;
+      ++*sample;
+    }
+    return emitted;
+  }
+
+  void tick() {
+    dut_->time_i = cycle_ + time_offset_;
+    dut_->eval();
+    dut_->clk_i = 1;
+    dut_->eval();
+    dut_->clk_i = 0;
+    dut_->eval();
+    ++cycle_;
+  }
+
+  std::unique_ptr<Vtb_timing_top> dut_;
+  qf::Checker* checker_;
+  qf::ChainConstants chain_;
+  qf::TimingModelConfig config_;
+  uint64_t cycle_ = 0;
+  uint64_t time_offset_ = 0x1234'5678'9ABCull;
+};
+
+qf::TimingStimulusConfig clean_stimulus(double position, double offset_hz, long bits, uint64_t seed) {
+  qf::TimingStimulusConfig config;
+  config.first_boundary = 4.0 * 640.0 + position;
+  config.offset_hz = offset_hz;
+  config.total_bits = bits;
+  config.seed = seed;
+  return config;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  VerilatedContext context;
+  context.commandArgs(argc, argv);
+  qf::Checker checker("timing");
+  uint64_t seed = qf::plusarg(argc, argv, "seed", 1);
+  std::mt19937_64 rng(seed);
+  Bench bench(&context, &checker);
+  const qf::ChainConstants& chain = bench.chain();
+  checker.progress("FirTaps %d, LatFrontEnd %d, LatCarrier %d, LatBoundary %d", chain.fir_taps,
+                   chain.lat_front_end, chain.lat_carrier, chain.lat_boundary);
+  RunOptions plain;
+
+  // Noise-free boundaries at sub-sample positions over one ADC sample
+  {
+    std::vector<double> all_errors;
+    for (int step = 0; step < 10; ++step) {
+      double position = step * 1.03 + 0.11;
+      auto config = clean_stimulus(position, 0.0, 200, seed + step);
+      qf::TimingStimulus reference(config, chain);
+      RunResult result = bench.run(config, plain);
+      char name[64];
+      snprintf(name, sizeof name, "position %.2f ticks", position);
+      bench.check_bits(name, result, 0, config.amplitude, &reference, 1.0);
+      for (const BitRecord& record : result.bits)
+        if (record.lock) all_errors.push_back(record.error);
+      checker.check(result.lock_bit >= 0 && result.lock_bit <= 96, "%s: timing lock at bit %ld", name,
+                    result.lock_bit);
+      checker.check(max_abs(result.model_errors) <= 1.0, "%s: model stamp error %.2f ticks", name,
+                    max_abs(result.model_errors));
+    }
+    checker.progress("sub-sample sweep: stamp error mean %.3f, rms %.3f, worst %.3f ticks", mean(all_errors),
+                     rms(all_errors), max_abs(all_errors));
+  }
+
+  // Bit-rate offsets must leave no steady-state error
+  {
+    double zero_mean = 0.0;
+    for (double offset : {0.0, 5000.0, -5000.0}) {
+      auto config = clean_stimulus(3.3, offset, 700, seed + 20);
+      qf::TimingStimulus reference(config, chain);
+      RunResult result = bench.run(config, plain);
+      char name[64];
+      snprintf(name, sizeof name, "offset %+.0f Hz", offset);
+      bench.check_bits(name, result, kSyncFirstBit, config.amplitude, &reference, 1.0);
+      std::vector<double> late(result.coarse_errors.begin() + result.coarse_errors.size() / 2,
+                               result.coarse_errors.end());
+      double late_mean = mean(late);
+      if (offset == 0.0) zero_mean = late_mean;
+      checker.progress("%s: crossing estimate minus stamp, last half: mean %.3f, rms %.3f ticks, losses %d", name,
+                       late_mean, rms(late), result.loss_events);
+      checker.check(late.size() > 100, "%s: %zu steady-state bits", name, late.size());
+      checker.check(std::fabs(late_mean - zero_mean) < 1.0, "%s: steady-state shift %.3f ticks", name,
+                    late_mean - zero_mean);
+      checker.check(result.loss_events == 0, "%s: %d lock losses", name, result.loss_events);
+    }
+  }
+
+  // Group delay differs from carrier phase delay
+  {
+    struct DelayCase {
+      int group;
+      int phase;
+    };
+    for (DelayCase delay : {DelayCase{102, 0}, DelayCase{57, 57}, DelayCase{102, 40}, DelayCase{330, 13}}) {
+      auto config = clean_stimulus(6.1, 2500.0, 250, seed + 30);
+      config.group_delay = delay.group;
+      config.phase_delay = delay.phase;
+      qf::TimingStimulus reference(config, chain);
+      RunOptions options;
+      options.analog_delay = delay.group;
+      options.phase_delay = delay.phase;
+      RunResult result = bench.run(config, options);
+      char name[64];
+      snprintf(name, sizeof name, "group %d phase %d ticks", delay.group, delay.phase);
+      bench.check_bits(name, result, kSyncFirstBit, config.amplitude, &reference, 1.0);
+    }
+  }
+
+  // Quality of a clean lock and of noise alone
+  {
+    auto config = clean_stimulus(1.7, 0.0, 300, seed + 40);
+    RunResult result = bench.run(config, plain);
+    uint16_t worst = 0;
+    for (uint16_t quality : result.locked_quality) worst = std::max(worst, quality);
+    checker.progress("clean quality while locked: worst %u (1/256 sample)", worst);
+    checker.check(!result.locked_quality.empty() && worst <= 32, "clean quality %u", worst);
+
+    auto noise = clean_stimulus(0.0, 0.0, 300, seed + 41);
+    noise.amplitude = 3000.0;
+    noise.noise = true;
+    noise.eb_n0_db = 12.0;
+    noise.fade_bit = 0;
+    RunResult quiet = bench.run(noise, plain);
+    checker.progress("noise alone: lock rises %d, last quality %u", quiet.lock_rises, quiet.quality);
+    checker.check(quiet.lock_rises == 0, "noise alone locked %d times", quiet.lock_rises);
+  }
+
+  // Reset in mid-traffic
+  {
+    auto config = clean_stimulus(8.2, -5000.0, 400, seed + 50);
+    qf::TimingStimulus reference(config, chain);
+    RunOptions options;
+    options.reset_at_bit = 180;
+    options.reset_cycles = 53;
+    RunResult result = bench.run(config, options);
+    checker.progress("reset at bit 180: relock at bit %ld, %d bits during reset", result.relock_bit,
+                     result.bits_in_reset);
+    checker.check(result.bits_in_reset == 0, "bits during reset %d", result.bits_in_reset);
+    checker.check(!result.lock_after_reset, "lock held through reset");
+    checker.check(result.relock_bit > 180 && result.relock_bit <= 180 + 96, "relock at bit %ld",
+                  result.relock_bit);
+    checker.check(result.loss_count == 0, "loss count %u after reset", result.loss_count);
+    bench.check_bits("after reset", result, 181, config.amplitude, &reference, 1.0);
+  }
+
+  // Lock loss when the field goes
+  {
+    auto config = clean_stimulus(4.4, 5000.0, 500, seed + 60);
+    config.noise = true;
+    config.eb_n0_db = 20.0;
+    config.fade_bit = 200;
+    RunResult result = bench.run(config, plain);
+    checker.progress("fade after bit 200: lock rises %d, loss events %d, loss count %u", result.lock_rises,
+                     result.loss_events, result.loss_count);
+    checker.check(result.lock_rises == 1 && result.loss_events == 1 && result.loss_count == 1,
+                  "fade: rises %d, events %d, count %u", result.lock_rises, result.loss_events, result.loss_count);
+  }
+
+  // Stamp jitter at 12 dB with the largest carrier offsets
+  {
+    for (double offset : {5000.0, -5000.0}) {
+      auto config = clean_stimulus(2.9, offset, 1600, seed + 70 + (offset > 0));
+      config.noise = true;
+      config.eb_n0_db = 12.0;
+      RunOptions options;
+      options.settle_bits = 100;
+      RunResult result = bench.run(config, options);
+      std::vector<double> errors;
+      for (const BitRecord& record : result.bits)
+        if (record.lock && record.boundary >= options.settle_bits) errors.push_back(record.error);
+      double unit_rms = rms(errors) / kTicksPerNs;
+      double model_rms = rms(result.model_errors) / kTicksPerNs;
+      double quality = 0.0;
+      for (uint16_t value : result.locked_quality) quality += value;
+      if (!result.locked_quality.empty()) quality /= result.locked_quality.size();
+      checker.progress("12 dB %+.0f Hz: %zu stamps, rms %.2f ns (model %.2f ns), worst %.1f ns, losses %d, "
+                       "mean quality %.0f", offset, errors.size(), unit_rms, model_rms,
+                       max_abs(errors) / kTicksPerNs, result.loss_events, quality);
+      checker.check(errors.size() > 1000, "12 dB: only %zu locked stamps", errors.size());
+      checker.check(rms(errors) <= kTargetRmsTicks, "12 dB %+.0f Hz: stamp rms %.2f ns over 25 ns", offset, unit_rms);
+      checker.check(result.loss_events == 0, "12 dB %+.0f Hz: %d lock losses", offset, result.loss_events);
+    }
+  }
+
+  // Acquisition at 10 dB from field onset
+  {
+    int passages = 20;
+    int in_time = 0;
+    int model_in_time = 0;
+    std::vector<double> lock_bits;
+    for (int passage = 0; passage < passages; ++passage) {
+      std::uniform_real_distribution<double> position(0.0, 40.0);
+      std::uniform_real_distribution<double> offset(-5000.0, 5000.0);
+      auto config = clean_stimulus(position(rng), offset(rng), 110, seed + 100 + passage);
+      config.noise = true;
+      config.eb_n0_db = 10.0;
+      RunOptions options;
+      options.onset_bits = 12.0;
+      config.first_boundary += 8.0 * 640.0;
+      RunResult result = bench.run(config, options);
+      if (result.lock_bit >= 0 && result.lock_bit <= 96) ++in_time;
+      if (result.model_lock_bit >= 0 && result.model_lock_bit <= 96) ++model_in_time;
+      lock_bits.push_back(result.lock_bit);
+    }
+    std::sort(lock_bits.begin(), lock_bits.end());
+    checker.progress("10 dB acquisition: %d of %d passages locked within 96 bits (model %d), median bit %.0f, "
+                     "slowest %.0f",
+                     in_time, passages, model_in_time, lock_bits[passages / 2], lock_bits.back());
+    checker.check(in_time * 100 >= 95 * passages, "10 dB acquisition: %d of %d in time", in_time, passages);
+  }
+
+  return checker.finish();
+}

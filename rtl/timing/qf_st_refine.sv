@@ -1,0 +1,132 @@
+// Boundary stamp refinement
+
+module qf_st_refine
+  import qf_pkg::*;
+#(
+    parameter int unsigned CoarseWidth = 5
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic     [           15:0] analog_delay_i,
+    input  logic     [           15:0] phase_delay_i,
+    input  logic                       start_i,
+    input  logic     [           14:0] carrier_phase_i,
+    input  logic     [CoarseWidth-1:0] coarse_i,
+    input  qf_time_t                   anchor_time_i,
+    output logic                       done_o,
+    output qf_time_t                   stamp_o
+);
+
+  // One IQ sample spans half a carrier period, so a sample is 2^15 phase units
+  localparam int unsigned GridWidth = 15;
+  localparam int unsigned UnitShift = 11;
+  localparam int GridOffsetRaw = 16384 + (7 - int'(FirTaps)) * 4096;
+  localparam int GridOffsetInt = ((GridOffsetRaw % 32768) + 32768) % 32768;
+  localparam logic [GridWidth-1:0] GridOffset = GridWidth'(GridOffsetInt);
+
+  localparam int unsigned DelayWidth = 17;
+  localparam int unsigned TripleWidth = 19;
+  localparam int unsigned ScaledWidth = 40;
+  localparam int unsigned ScaleFrac = 8;
+  localparam int unsigned RefinedWidth = 20;
+  localparam int unsigned TickFrac = 12;
+  localparam int unsigned ProductWidth = RefinedWidth + 3;
+  localparam int unsigned OffsetWidth = ProductWidth - TickFrac;
+  localparam int unsigned Stages = 7;
+
+  logic signed [DelayWidth-1:0] delay_diff_q;
+  logic signed [TripleWidth-1:0] delay_triple_q;
+  logic signed [ScaledWidth-1:0] delay_scaled1_q;
+  logic signed [ScaledWidth-1:0] delay_scaled2_q;
+  logic signed [ScaledWidth-1:0] delay_scaled3_q;
+  logic [GridWidth-1:0] delay_phase_q;
+
+  logic [Stages-1:0] stage_q;
+  logic [GridWidth-1:0] grid_q;
+  logic [CoarseWidth-1:0] coarse_q;
+  qf_time_t anchor_time_q;
+  logic signed [GridWidth-1:0] delta_q;
+  logic signed [RefinedWidth-1:0] refined_q;
+  logic signed [ProductWidth-1:0] scaled_q;
+  logic signed [OffsetWidth-1:0] offset_q;
+  qf_time_t stamp_q;
+
+  // Convert the group minus phase delay to carrier phase units
+  // The factor 4096/5 is 768 * 16/15, and 16/15 is built from three shifted adds.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_diff_q <= '0;
+      delay_triple_q <= '0;
+      delay_scaled1_q <= '0;
+      delay_scaled2_q <= '0;
+      delay_scaled3_q <= '0;
+      delay_phase_q <= '0;
+    end else begin
+      delay_diff_q <= $signed({1'b0, analog_delay_i}) - $signed({1'b0, phase_delay_i});
+      delay_triple_q <= TripleWidth'(delay_diff_q) + (TripleWidth'(delay_diff_q) <<< 1);
+      delay_scaled1_q <= (ScaledWidth'(delay_triple_q) <<< 16) + (ScaledWidth'(delay_triple_q) <<< 12);
+      delay_scaled2_q <= delay_scaled1_q + (delay_scaled1_q >>> 8);
+      delay_scaled3_q <= delay_scaled2_q + (delay_scaled2_q >>> 16);
+      delay_phase_q <= GridWidth'((delay_scaled3_q + ScaledWidth'(1 << (ScaleFrac - 1))) >>> ScaleFrac);
+    end
+  end
+
+  // Step the refinement stages
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= {stage_q[Stages-2:0], start_i};
+    end
+  end
+
+  // Place the candidate grid relative to the anchor sample
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      grid_q <= delay_phase_q - carrier_phase_i;
+      coarse_q <= coarse_i;
+      anchor_time_q <= anchor_time_i;
+    end
+    if (stage_q[0]) begin
+      grid_q <= grid_q - GridOffset;
+    end
+  end
+
+  // Pick the candidate nearest the coarse estimate
+  always_ff @(posedge clk_i) begin
+    if (stage_q[1]) begin
+      delta_q <= $signed(grid_q + GridWidth'({coarse_q, UnitShift'(0)}));
+    end
+    if (stage_q[2]) begin
+      refined_q <= RefinedWidth'(delta_q) - $signed(RefinedWidth'({coarse_q, UnitShift'(0)}));
+    end
+  end
+
+  // Scale phase units to ticks and round
+  always_ff @(posedge clk_i) begin
+    if (stage_q[3]) begin
+      scaled_q <= ProductWidth'(refined_q) + (ProductWidth'(refined_q) <<< 2);
+    end
+    if (stage_q[4]) begin
+      offset_q <= OffsetWidth'((scaled_q + ProductWidth'(1 << (TickFrac - 1))) >>> TickFrac);
+    end
+    if (stage_q[5]) begin
+      stamp_q <= anchor_time_q + {{(TimeWidth - OffsetWidth) {offset_q[OffsetWidth-1]}}, offset_q};
+    end
+  end
+
+  assign done_o  = stage_q[6];
+  assign stamp_o = stamp_q;
+
+  // Refined offset stays within half a sample of the coarse range
+  localparam int MinOffset = -((1 << CoarseWidth) * 5 / 2 + 20);
+  localparam int MaxOffset = 20;
+
+  a_offset_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_q[5] |-> (int'(offset_q) >= MinOffset && int'(offset_q) <= MaxOffset));
+
+  a_single_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> stage_q == '0);
+
+endmodule

@@ -1,0 +1,498 @@
+// Symbol timing
+
+// The channel gain, the quadrature rail and the top phase bit are not used here: the gain acts
+// in the front end, only the real part carries data, and the grid is taken modulo half a period.
+/* verilator lint_off UNUSEDSIGNAL */
+module qf_symbol_timing #(
+    parameter type ref_t = qf_pkg::qf_ref_iq_t,
+    parameter type bit_t = qf_pkg::qf_bit_t
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  qf_pkg::qf_st_cfg_t    cfg_i,
+    input  qf_pkg::qf_chan_cfg_t  chan_cfg_i,
+    input  qf_pkg::qf_time_t      time_i,
+    input  ref_t                  ref_i,
+    output bit_t                  bit_o,
+    output qf_pkg::qf_st_status_t status_o
+);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  import qf_pkg::*;
+
+  // Bit phase in 1/16-sample units with a fraction
+  localparam int unsigned UnitsPerSample = 16;
+  localparam int unsigned UnitWidth = 8;
+  localparam int unsigned PhaseFrac = 24;
+  localparam int unsigned PhaseWidth = UnitWidth + PhaseFrac;
+  localparam int unsigned CoarseWidth = 5;
+  localparam int unsigned StepWidth = 5;
+  localparam logic [PhaseWidth-1:0] PhaseOne = PhaseWidth'(UnitsPerSample) << PhaseFrac;
+
+  // Loop corrections and their limits
+  localparam int unsigned CorrWidth = PhaseWidth + 4;
+  localparam int unsigned FreqWidth = 32;
+  localparam logic signed [CorrWidth-1:0] CorrLimit = CorrWidth'(UnitsPerSample - 1) << PhaseFrac;
+  // Hold the bit-rate estimate to 4000 ppm so that noise alone cannot walk it off.
+  localparam logic signed [FreqWidth-1:0] FreqLimit = FreqWidth'(1073742);
+
+  // Crossing datapath widths
+  localparam int unsigned ErrorWidth = 10;
+  localparam int unsigned AbsErrorWidth = 8;
+  localparam int unsigned SampleWidth = IqWidth + 1;
+  localparam int unsigned DivisorWidth = IqWidth + 2;
+  localparam int unsigned RemainderWidth = IqWidth + 3;
+  localparam int unsigned QuotientWidth = 6;
+  localparam int unsigned AmpFrac = 4;
+  localparam int unsigned AmpShift = 4;
+  localparam int unsigned AmpWidth = SampleWidth + AmpFrac;
+  localparam int unsigned AccWidth = IqWidth + 6;
+  localparam int unsigned LevelShift = 4;
+  localparam int unsigned LevelWideWidth = AccWidth - LevelShift;
+  localparam logic signed [SoftWidth-1:0] LevelMax = {1'b0, {(SoftWidth - 1) {1'b1}}};
+  localparam int unsigned HistBins = 16;
+  localparam int unsigned HistCountWidth = 6;
+
+  // Sample schedule, in cycles after the sample arrives
+  localparam logic [StepWidth-1:0] StepSample = 5'd1;
+  localparam logic [StepWidth-1:0] StepThreshold = 5'd2;
+  localparam logic [StepWidth-1:0] StepDivideFirst = 5'd3;
+  localparam logic [StepWidth-1:0] StepDivideLast = 5'd8;
+  localparam logic [StepWidth-1:0] StepError = 5'd9;
+  localparam logic [StepWidth-1:0] StepWindow = 5'd10;
+  localparam logic [StepWidth-1:0] StepGain = 5'd11;
+  localparam logic [StepWidth-1:0] StepFreqSum = 5'd12;
+  localparam logic [StepWidth-1:0] StepFreq = 5'd13;
+  localparam logic [StepWidth-1:0] StepCorr = 5'd14;
+  localparam logic [StepWidth-1:0] StepClamp = 5'd15;
+  localparam logic [StepWidth-1:0] StepAdvance = 5'd16;
+  localparam logic [StepWidth-1:0] StepPhase = 5'd17;
+  localparam int unsigned StepCount = 17;
+
+  logic [StepWidth-1:0] step_q;
+  logic have_prev_q;
+  logic signed [IqWidth-1:0] real_q;
+  logic signed [IqWidth-1:0] prev_real_q;
+  logic [14:0] carrier_phase_q;
+  logic [14:0] prev_carrier_phase_q;
+  qf_time_t sample_time_q;
+
+  logic [PhaseWidth-1:0] phase_q;
+  logic strobe_q;
+  logic signed [FreqWidth-1:0] freq_q;
+  logic hist_mode_q;
+  logic reacquire_pending_q;
+
+  logic sign_change_q;
+  logic signed [SampleWidth-1:0] diff_q;
+  logic [SampleWidth-1:0] abs_prev_q;
+  logic [SampleWidth-1:0] abs_real_q;
+  logic [SampleWidth-1:0] abs_diff_q;
+  logic [SampleWidth-1:0] threshold_q;
+  logic [AmpWidth-1:0] amp_q;
+  logic signed [AmpWidth:0] amp_delta_q;
+  logic [DivisorWidth-1:0] divisor_q;
+  logic [RemainderWidth-1:0] remainder_q;
+  logic [QuotientWidth-1:0] quotient_q;
+  logic crossing_q;
+  logic signed [ErrorWidth-1:0] early_error_q;
+  logic signed [ErrorWidth-1:0] error_q;
+  logic [AbsErrorWidth-1:0] abs_error_q;
+  logic counted_q;
+  logic measured_q;
+  logic hist_event_q;
+
+  logic signed [CorrWidth-1:0] prop_q;
+  logic signed [CorrWidth-1:0] integ_q;
+  logic signed [CorrWidth-1:0] freq_sum_q;
+  logic signed [CorrWidth-1:0] corr_q;
+  logic [PhaseWidth-1:0] corr_clamped_q;
+  logic [PhaseWidth-1:0] advance_q;
+  logic phase_jump_q;
+
+  logic [HistCountWidth-1:0] hist_bins_q[HistBins];
+  logic [HistCountWidth-1:0] hist_next_q;
+  logic [HistCountWidth-1:0] hist_best_q;
+  logic [UnitWidth-1:0] hist_pos_q;
+  logic [HistCountWidth-1:0] hist_total_q;
+  logic hist_fire_q;
+
+  logic signed [AccWidth-1:0] acc_q;
+  logic start_valid_q;
+  qf_time_t start_stamp_q;
+  logic bit_valid_q;
+  logic signed [SoftWidth-1:0] bit_level_q;
+  qf_time_t bit_stamp_q;
+
+  logic refine_start;
+  logic refine_done;
+  qf_time_t refine_stamp;
+  logic quality_clear;
+  logic quality_strobe;
+  logic reacquire;
+  logic signed [LevelWideWidth-1:0] level_wide;
+  logic signed [CorrWidth-1:0] error_wide;
+  logic [4:0] kp_shift;
+  logic [4:0] ki_shift;
+  logic [PhaseWidth:0] phase_sum;
+
+  // Take each derotated sample
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+      have_prev_q <= 1'b0;
+    end else if (ref_i.valid) begin
+      step_q <= StepSample;
+      have_prev_q <= 1'b1;
+    end else if (step_q != '0) begin
+      step_q <= (step_q == StepPhase) ? '0 : step_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ref_i.valid) begin
+      real_q <= ref_i.i;
+      prev_real_q <= real_q;
+      carrier_phase_q <= ref_i.phase[14:0];
+      prev_carrier_phase_q <= carrier_phase_q;
+      sample_time_q <= time_i;
+    end
+  end
+
+  // Measure the step between samples
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sign_change_q <= 1'b0;
+      crossing_q <= 1'b0;
+      amp_q <= '0;
+    end else begin
+      if (step_q == StepSample) begin
+        sign_change_q <= have_prev_q && (real_q[IqWidth-1] != prev_real_q[IqWidth-1]);
+      end
+      if (step_q == StepDivideFirst) begin
+        crossing_q <= sign_change_q && (abs_diff_q > threshold_q);
+        amp_q <= AmpWidth'($signed({1'b0, amp_q}) + (amp_delta_q >>> AmpShift));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_q == StepSample) begin
+      diff_q <= SampleWidth'(real_q) - SampleWidth'(prev_real_q);
+      abs_prev_q <= prev_real_q[IqWidth-1] ? -SampleWidth'(prev_real_q) : SampleWidth'(prev_real_q);
+      abs_real_q <= real_q[IqWidth-1] ? -SampleWidth'(real_q) : SampleWidth'(real_q);
+      early_error_q <= ErrorWidth'($signed(
+          phase_q[PhaseWidth-1-:UnitWidth]
+      )) - ErrorWidth'(UnitsPerSample);
+    end
+    if (step_q == StepThreshold) begin
+      abs_diff_q  <= diff_q[SampleWidth-1] ? SampleWidth'(-diff_q) : SampleWidth'(diff_q);
+      threshold_q <= amp_q[AmpWidth-1:AmpFrac] >> cfg_i.step_shift;
+      amp_delta_q <= $signed({1'b0, abs_real_q, AmpFrac'(0)}) - $signed({1'b0, amp_q});
+    end
+  end
+
+  // Place the crossing between its samples by shift-subtract division
+  always_ff @(posedge clk_i) begin
+    if (step_q == StepThreshold) begin
+      divisor_q   <= DivisorWidth'(abs_prev_q) + DivisorWidth'(abs_real_q);
+      remainder_q <= RemainderWidth'(abs_prev_q);
+    end else if (step_q >= StepDivideFirst && step_q <= StepDivideLast) begin
+      if (remainder_q >= RemainderWidth'(divisor_q)) begin
+        remainder_q <= (remainder_q - RemainderWidth'(divisor_q)) << 1;
+        quotient_q  <= {quotient_q[QuotientWidth-2:0], 1'b1};
+      end else begin
+        remainder_q <= remainder_q << 1;
+        quotient_q  <= {quotient_q[QuotientWidth-2:0], 1'b0};
+      end
+    end
+  end
+
+  // Compare the crossing with the expected boundary
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counted_q <= 1'b0;
+      measured_q <= 1'b0;
+      hist_event_q <= 1'b0;
+    end else if (step_q == StepWindow) begin
+      counted_q <= crossing_q && !hist_mode_q && (error_magnitude(
+          error_q
+      ) <= AbsErrorWidth'(cfg_i.window_half));
+      measured_q <= crossing_q && !hist_mode_q && ({1'b0, error_magnitude(
+          error_q
+      )} <= {cfg_i.window_half, 1'b0});
+      hist_event_q <= crossing_q && hist_mode_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_q == StepError) begin
+      error_q <= early_error_q + ((ErrorWidth'(quotient_q) + 1'b1) >> 1);
+    end
+    if (step_q == StepWindow) begin
+      abs_error_q <= error_magnitude(error_q);
+    end
+  end
+
+  function automatic logic [AbsErrorWidth-1:0] error_magnitude(logic signed [ErrorWidth-1:0] value);
+    logic [ErrorWidth-1:0] magnitude;
+    magnitude = value[ErrorWidth-1] ? ErrorWidth'(-value) : ErrorWidth'(value);
+    return (magnitude > ErrorWidth'({AbsErrorWidth{1'b1}})) ? '1 : magnitude[AbsErrorWidth-1:0];
+  endfunction
+
+  // Form the loop corrections
+  assign kp_shift   = status_o.tracking ? cfg_i.kp_trk_shift : cfg_i.kp_acq_shift;
+  assign ki_shift   = status_o.tracking ? cfg_i.ki_trk_shift : cfg_i.ki_acq_shift;
+  assign error_wide = CorrWidth'(error_q) <<< PhaseFrac;
+
+  always_ff @(posedge clk_i) begin
+    // Keep the shifts out of a conditional, which would make them unsigned
+    if (step_q == StepGain) begin
+      prop_q  <= '0;
+      integ_q <= '0;
+      if (counted_q) begin
+        prop_q  <= error_wide >>> kp_shift;
+        integ_q <= error_wide >>> ki_shift;
+      end
+    end
+    if (step_q == StepFreqSum) begin
+      freq_sum_q <= CorrWidth'(freq_q) + integ_q;
+    end
+    if (step_q == StepCorr) begin
+      corr_q <= prop_q + CorrWidth'(freq_q);
+    end
+    if (step_q == StepClamp) begin
+      if (corr_q > CorrLimit) begin
+        corr_clamped_q <= PhaseWidth'(CorrLimit);
+      end else if (corr_q < -CorrLimit) begin
+        corr_clamped_q <= PhaseWidth'(-CorrLimit);
+      end else begin
+        corr_clamped_q <= PhaseWidth'(corr_q);
+      end
+    end
+  end
+
+  // Integrate the bit-rate error
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freq_q <= '0;
+    end else if (step_q == StepPhase && reacquire_pending_q) begin
+      freq_q <= '0;
+    end else if (step_q == StepFreq) begin
+      if (freq_sum_q > CorrWidth'(FreqLimit)) begin
+        freq_q <= FreqLimit;
+      end else if (freq_sum_q < -CorrWidth'(FreqLimit)) begin
+        freq_q <= -FreqLimit;
+      end else begin
+        freq_q <= FreqWidth'(freq_sum_q);
+      end
+    end
+  end
+
+  // Collect the acquisition histogram
+  // The bin count is compared as it is written, so the peak is known without a search.
+  always_ff @(posedge clk_i) begin
+    if (step_q == StepGain) begin
+      hist_next_q <= hist_bins_q[error_q[UnitWidth-1-:4]] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int bin = 0; bin < HistBins; bin++) begin
+        hist_bins_q[bin] <= '0;
+      end
+      hist_best_q  <= '0;
+      hist_pos_q   <= '0;
+      hist_total_q <= '0;
+      hist_fire_q  <= 1'b0;
+    end else if (step_q == StepPhase && (reacquire_pending_q || hist_fire_q)) begin
+      for (int bin = 0; bin < HistBins; bin++) begin
+        hist_bins_q[bin] <= '0;
+      end
+      hist_best_q  <= '0;
+      hist_total_q <= '0;
+      hist_fire_q  <= 1'b0;
+    end else if (step_q == StepFreqSum && hist_mode_q) begin
+      if (cfg_i.hist_crossings == '0) begin
+        hist_fire_q <= 1'b1;
+      end else if (hist_event_q) begin
+        hist_bins_q[error_q[UnitWidth-1-:4]] <= hist_next_q;
+        hist_total_q <= hist_total_q + 1'b1;
+        if (hist_next_q > hist_best_q) begin
+          hist_best_q <= hist_next_q;
+          hist_pos_q  <= error_q[UnitWidth-1:0];
+        end
+        if (hist_total_q + 1'b1 >= cfg_i.hist_crossings) begin
+          hist_fire_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Advance the bit phase, skipping or repeating a sample as it crosses one
+  assign phase_sum = {1'b0, phase_q} + {1'b0, advance_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      advance_q <= PhaseOne;
+      phase_jump_q <= 1'b0;
+    end else if (step_q == StepAdvance) begin
+      phase_jump_q <= hist_mode_q && hist_fire_q && cfg_i.hist_crossings != '0;
+      if (hist_mode_q) begin
+        advance_q <= (hist_fire_q && cfg_i.hist_crossings != '0)
+            ? PhaseOne - ({hist_pos_q, PhaseFrac'(0)}) : PhaseOne;
+      end else begin
+        advance_q <= PhaseOne - corr_clamped_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+      strobe_q <= 1'b0;
+      hist_mode_q <= 1'b1;
+      reacquire_pending_q <= 1'b0;
+    end else begin
+      if (reacquire) begin
+        reacquire_pending_q <= 1'b1;
+      end
+      if (step_q == StepPhase) begin
+        phase_q <= phase_sum[PhaseWidth-1:0];
+        if (phase_jump_q) begin
+          strobe_q <= phase_sum[PhaseWidth-1-:UnitWidth] < UnitWidth'(UnitsPerSample);
+        end else begin
+          strobe_q <= phase_sum[PhaseWidth];
+        end
+        if (reacquire_pending_q) begin
+          hist_mode_q <= 1'b1;
+          reacquire_pending_q <= reacquire;
+        end else if (hist_fire_q) begin
+          hist_mode_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Integrate and dump the real part between strobes
+  assign level_wide = LevelWideWidth'(acc_q >>> LevelShift);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q <= '0;
+      bit_valid_q <= 1'b0;
+    end else begin
+      bit_valid_q <= 1'b0;
+      if (step_q == StepSample) begin
+        if (strobe_q) begin
+          acc_q <= AccWidth'(real_q);
+          bit_valid_q <= start_valid_q;
+        end else begin
+          acc_q <= acc_q + AccWidth'(real_q);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_q == StepSample && strobe_q) begin
+      if (level_wide > LevelWideWidth'(LevelMax)) begin
+        bit_level_q <= LevelMax;
+      end else if (level_wide < -LevelWideWidth'(LevelMax)) begin
+        bit_level_q <= -LevelMax;
+      end else begin
+        bit_level_q <= SoftWidth'(level_wide);
+      end
+      bit_stamp_q <= start_stamp_q;
+    end
+  end
+
+  // Stamp the boundary that opens each bit
+  // The reference phase is taken from the sample before the anchor, because a phase detector
+  // that ignores amplitude is kicked by the reversal itself. One sample is exactly half a carrier
+  // period, so the candidate grid is unchanged modulo one sample.
+  assign refine_start = step_q == StepSample && strobe_q;
+
+  qf_st_refine #(
+      .CoarseWidth(CoarseWidth)
+  ) u_refine (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .analog_delay_i (chan_cfg_i.analog_delay),
+      .phase_delay_i  (chan_cfg_i.phase_delay),
+      .start_i        (refine_start),
+      .carrier_phase_i(prev_carrier_phase_q),
+      .coarse_i       (phase_q[PhaseFrac+:CoarseWidth]),
+      .anchor_time_i  (sample_time_q),
+      .done_o         (refine_done),
+      .stamp_o        (refine_stamp)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_valid_q <= 1'b0;
+    end else if (step_q == StepPhase && phase_jump_q) begin
+      start_valid_q <= 1'b0;
+    end else if (refine_done) begin
+      start_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (refine_done) begin
+      start_stamp_q <= refine_stamp;
+    end
+  end
+
+  // Report quality and lock
+  assign quality_clear  = step_q == StepPhase && (phase_jump_q || reacquire_pending_q);
+  assign quality_strobe = step_q == StepPhase && strobe_q && !hist_mode_q;
+
+  qf_st_quality #(
+      .ErrorWidth(AbsErrorWidth)
+  ) u_quality (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg_i      (cfg_i),
+      .clear_i    (quality_clear),
+      .crossing_i (step_q == StepGain && measured_q),
+      .abs_error_i(abs_error_q),
+      .strobe_i   (quality_strobe),
+      .reacquire_o(reacquire),
+      .status_o   (status_o)
+  );
+
+  always_comb begin
+    bit_o = '0;
+    bit_o.valid = bit_valid_q;
+    bit_o.level = bit_level_q;
+    bit_o.stamp = bit_stamp_q;
+  end
+
+  // Samples arrive no faster than the schedule runs
+  a_sample_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_i.valid |=> !ref_i.valid [* StepCount]);
+
+  // The stamp is anchored to the time base in the arrival cycle of the bit's first sample
+  a_stamp_anchor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_i.valid |=> refine_start == strobe_q);
+
+  a_stamp_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_i.valid |=> sample_time_q == $past(
+      time_i
+  ));
+
+  a_coarse_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refine_start |-> phase_q[PhaseWidth-1:PhaseFrac+CoarseWidth] == '0);
+
+  a_bit_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bit_o.valid |=> !bit_o.valid);
+
+  a_advance_forward :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_q == StepPhase && !phase_jump_q |-> advance_q != '0
+      && advance_q[PhaseWidth-1-:UnitWidth] < UnitWidth'(2 * UnitsPerSample));
+
+endmodule

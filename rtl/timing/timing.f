@@ -1,0 +1,3 @@
+rtl/timing/qf_st_refine.sv
+rtl/timing/qf_st_quality.sv
+rtl/timing/qf_symbol_timing.sv
