@@ -269,8 +269,30 @@ module qf_carrier_recovery #(
     $error("LatCarrier does not match the carrier recovery pipeline");
   end
 
+  // Carry the expected outputs and the sample gap in registers, because a long delay or
+  // repetition costs the simulators one tracked state per cycle.
+  localparam int unsigned GapLimit = CyclesPerIqSample - 1;
+  localparam int unsigned GapWidth = $clog2(GapLimit + 2);
+
+  logic [LatCarrier-1:0] expect_q;
+  logic [  GapWidth-1:0] sample_gap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_q <= '0;
+      sample_gap_q <= GapWidth'(GapLimit + 1);
+    end else begin
+      expect_q <= {expect_q[LatCarrier-2:0], iq_i.valid};
+      if (iq_i.valid) begin
+        sample_gap_q <= GapWidth'(1);
+      end else if (sample_gap_q <= GapWidth'(GapLimit)) begin
+        sample_gap_q <= sample_gap_q + 1'b1;
+      end
+    end
+  end
+
   a_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) iq_i.valid |-> ##LatCarrier ref_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) expect_q[LatCarrier-1] |-> ref_o.valid);
 
   // The long $past costs only simulation speed.
   /* verilator lint_off TICKCOUNT */
@@ -282,7 +304,7 @@ module qf_carrier_recovery #(
 
   a_sample_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      iq_i.valid |=> !iq_i.valid [* CyclesPerIqSample - 1]);
+      iq_i.valid |-> sample_gap_q > GapWidth'(GapLimit));
 
   a_loop_done_before_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni) iq_i.valid |-> !loop_busy && !detect_done);

@@ -146,7 +146,19 @@ module qf_cr_cordic #(
   a_no_restart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_q);
 
+  // Carry the expected done in a shift register, because a long delay costs the simulators one
+  // tracked state per cycle.
+  logic [Iterations:0] expect_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_q <= '0;
+    end else begin
+      expect_q <= {expect_q[Iterations-1:0], start_i};
+    end
+  end
+
   a_done_after_iterations :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> ##(Iterations+1) done_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) expect_q[Iterations] |-> done_o);
 
 endmodule

@@ -128,10 +128,22 @@ module qf_chan_frontend
     status_o.ev_fault = early || window_fault;
   end
 
-  // Fixed latency, one output for every fourth sample
+  // Fixed latency, one output for every fourth sample. The expected outputs travel in a shift
+  // register, because a long delay costs the simulators one tracked state per cycle.
+  localparam int unsigned ExpectDepth = LatFrontEnd - 1;
+
+  logic [ExpectDepth-1:0] expect_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_q <= '0;
+    end else begin
+      expect_q <= {expect_q[ExpectDepth-2:0], sample_valid && sample_phase[1:0] == 2'd3};
+    end
+  end
+
   a_output_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sample_valid && sample_phase[1:0] == 2'd3 |-> ##(LatFrontEnd - 1) iq_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) expect_q[ExpectDepth-1] |-> iq_o.valid);
 
   // The long $past is a 14-bit shift register in simulation only
   /* verilator lint_off TICKCOUNT */

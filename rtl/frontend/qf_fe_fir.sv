@@ -92,15 +92,11 @@ module qf_fe_fir
     return result;
   endfunction
 
-  // Select one line entry, reading zero past the end so that no position is undefined
+  // Select one line entry, reading zero past the end so that no position is undefined. The
+  // indexed read keeps the simulators from unrolling a compare for every tap.
   function automatic logic [DataWidth-1:0] pick(input logic [FirTaps-1:0][DataWidth-1:0] line,
                                                 input logic [PositionWidth-1:0] position);
-    logic [DataWidth-1:0] result;
-    result = '0;
-    for (int unsigned j = 0; j < FirTaps; j++) begin
-      if (position == PositionWidth'(j)) result = line[PositionWidth'(j)];
-    end
-    return result;
+    return (position < PositionWidth'(FirTaps)) ? line[position] : '0;
   endfunction
 
   logic [FirTaps-1:0][DataWidth-1:0] line_i_q;
