@@ -7,6 +7,7 @@ SEED ?= 1
 
 include tools/sim.mk
 -include tools/synth.mk
+-include tools/pnr.mk
 
 RTL_FLIST := rtl/qf_top.f
 SIM_FLIST := rtl/qf_sim.f
@@ -18,48 +19,63 @@ VERILATE_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-i
 
 UNIT_TESTS :=
 TOP_TESTS :=
+TARGET_TESTS :=
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/top/top.mk)
+include $(wildcard formal/formal.mk dv/coverage/coverage.mk)
 
-.PHONY: all ci lint test elab coverage mutants mutants-ci synth pnr model clean
+.PHONY: all ci lint test targets elab coverage mutants mutants-ci synth pnr model clean
 
 all: lint test
 
-# Unit testbenches: each dv/unit/NAME/unit.mk sets NAME_TOP, NAME_FLIST, NAME_CPP and NAME_ARGS
-define unit_rules
-$(BUILD)/unit/$(1)/tb: $$($(1)_CPP) $$($(1)_FLIST) $(RTL_SOURCES) $(wildcard dv/common/*.h) $$($(1)_DEPS)
-	@mkdir -p $(BUILD)/unit/$(1)
-	$(SIM_VERILATE) $(VERILATE_FLAGS) $$($(1)_VFLAGS) --top-module $$($(1)_TOP) -f $$($(1)_FLIST) \
-	  $$(abspath $$($(1)_CPP)) --Mdir $(BUILD)/unit/$(1) -o tb > $(BUILD)/unit/$(1)/build.log 2>&1 \
-	  || { tail -40 $(BUILD)/unit/$(1)/build.log; exit 1; }
+# Unit testbenches: each dv/unit/NAME/unit.mk sets NAME_TOP, NAME_FLIST, NAME_CPP and NAME_ARGS.
+# Tests that share one harness name it in NAME_BIN, so it is built once.
+SIM_BUILD := $(BUILD)/$(SIM)
+unit_bin = $(or $($(1)_BIN),$(1))
+UNIT_BINS := $(sort $(foreach t,$(UNIT_TESTS),$(call unit_bin,$(t))))
+bin_owner = $(firstword $(foreach t,$(UNIT_TESTS),$(if $(filter $(1),$(call unit_bin,$(t))),$(t))))
 
-.PHONY: unit-$(1)
-unit-$(1): $(BUILD)/unit/$(1)/tb
+define bin_rules
+$(SIM_BUILD)/unit/$(1)/tb: $$($(2)_CPP) $$($(2)_FLIST) $(RTL_SOURCES) $(wildcard dv/common/*.h) $$($(2)_DEPS)
+	@mkdir -p $(SIM_BUILD)/unit/$(1)
+	$(SIM_VERILATE) $(VERILATE_FLAGS) $$($(2)_VFLAGS) --top-module $$($(2)_TOP) -f $$($(2)_FLIST) \
+	  $$(abspath $$($(2)_CPP)) --Mdir $(SIM_BUILD)/unit/$(1) -o tb > $(SIM_BUILD)/unit/$(1)/build.log 2>&1 \
+	  || { tail -40 $(SIM_BUILD)/unit/$(1)/build.log; exit 1; }
+endef
+$(foreach b,$(UNIT_BINS),$(eval $(call bin_rules,$(b),$(call bin_owner,$(b)))))
+
+define unit_rules
+.PHONY: unit-$(1) build-unit-$(1)
+build-unit-$(1): $(SIM_BUILD)/unit/$(call unit_bin,$(1))/tb
+
+unit-$(1): $(SIM_BUILD)/unit/$(call unit_bin,$(1))/tb
 	@mkdir -p $(BUILD)/logs
 	@echo "== unit $(1)"
-	@$(BUILD)/unit/$(1)/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) $$($(1)_ARGS) 2>&1 | tee $(BUILD)/logs/unit-$(1).log; \
-	  test $$$${PIPESTATUS[0]} -eq 0
+	@$(SIM_BUILD)/unit/$(call unit_bin,$(1))/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) $$($(1)_ARGS) 2>&1 \
+	  | tee $(BUILD)/logs/unit-$(1).log; test $$$${PIPESTATUS[0]} -eq 0
 endef
 $(foreach u,$(UNIT_TESTS),$(eval $(call unit_rules,$(u))))
 
 test-units: $(addprefix unit-,$(UNIT_TESTS))
 
 # Top-level tests: dv/top/top.mk sets TOP_CPP, TOP_TESTS and NAME_ARGS for each test
-$(BUILD)/top/tb: $(TOP_CPP) $(RTL_SOURCES) $(wildcard dv/common/*.h dv/top/*/*.h dv/model/*/*.h)
-	@mkdir -p $(BUILD)/top
+$(SIM_BUILD)/top/tb: $(TOP_CPP) $(RTL_SOURCES) $(wildcard dv/common/*.h dv/top/*/*.h dv/model/*/*.h)
+	@mkdir -p $(SIM_BUILD)/top
 	$(SIM_VERILATE) $(VERILATE_FLAGS) -CFLAGS "-I$(abspath dv/top) -I$(abspath dv/model)" \
-	  --top-module qf_top -f $(SIM_FLIST) $(abspath $(TOP_CPP)) --Mdir $(BUILD)/top -o tb \
-	  > $(BUILD)/top/build.log 2>&1 || { tail -40 $(BUILD)/top/build.log; exit 1; }
+	  --top-module qf_top -f $(SIM_FLIST) $(abspath $(TOP_CPP)) --Mdir $(SIM_BUILD)/top -o tb \
+	  > $(SIM_BUILD)/top/build.log 2>&1 || { tail -40 $(SIM_BUILD)/top/build.log; exit 1; }
+
+build-top: $(SIM_BUILD)/top/tb
 
 define top_rules
 .PHONY: top-$(1)
-top-$(1): $(BUILD)/top/tb
+top-$(1): $(SIM_BUILD)/top/tb
 	@mkdir -p $(BUILD)/logs
 	@echo "== top $(1)"
-	@$(BUILD)/top/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$$(firstword $$(subst ., ,$(1))) $$($(1)_ARGS) 2>&1 \
+	@$(SIM_BUILD)/top/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$$(firstword $$(subst ., ,$(1))) $$($(1)_ARGS) 2>&1 \
 	  | tee $(BUILD)/logs/top-$(1).log; test $$$${PIPESTATUS[0]} -eq 0
 endef
-$(foreach t,$(TOP_TESTS),$(eval $(call top_rules,$(t))))
+$(foreach t,$(TOP_TESTS) $(TARGET_TESTS),$(eval $(call top_rules,$(t))))
 
 test-top: $(addprefix top-,$(TOP_TESTS))
 
@@ -69,6 +85,11 @@ test:
 	@rm -rf $(BUILD)/logs
 	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory $(ALL_TEST_TARGETS)
 	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(ALL_TEST_TARGETS)
+
+# Measure the stated targets, split into parallel parts
+targets:
+	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory $(addprefix top-,$(TARGET_TESTS))
+	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(addprefix top-,$(TARGET_TESTS))
 
 # The per-landing checks
 ci: lint elab test mutants-ci

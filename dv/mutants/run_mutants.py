@@ -47,8 +47,7 @@ def run_one(row, root, timeout):
         lines[index] = indent + row["new"] + "\n"
         target.write_text("".join(lines))
 
-        binary = "build/top/tb" if row["test"].startswith("top-") else \
-            f"build/unit/{row['test'].split('-', 1)[1]}/tb"
+        binary = "build-top" if row["test"].startswith("top-") else f"build-{row['test']}"
         build = subprocess.run(["make", "-C", str(work), "BUILD=build", "JOBS=2", binary],
                                capture_output=True, text=True, timeout=timeout)
         if build.returncode != 0:

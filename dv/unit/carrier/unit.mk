@@ -2,6 +2,7 @@ CARRIER_TESTS := lock step loss wrap reset
 UNIT_TESTS += $(addprefix carrier_,$(CARRIER_TESTS))
 
 $(foreach t,$(CARRIER_TESTS),$(eval carrier_$(t)_TOP := tb_carrier_top))
+$(foreach t,$(CARRIER_TESTS),$(eval carrier_$(t)_BIN := carrier))
 $(foreach t,$(CARRIER_TESTS),$(eval carrier_$(t)_FLIST := dv/unit/carrier/carrier.f))
 $(foreach t,$(CARRIER_TESTS),$(eval carrier_$(t)_CPP := dv/unit/carrier/tb_carrier.cpp dv/model/carrier_model.cpp))
 $(foreach t,$(CARRIER_TESTS),$(eval carrier_$(t)_DEPS := dv/model/carrier_model.h))

@@ -3,15 +3,15 @@
 module tb_event_comp_top
   import qf_pkg::*;
 (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic [15:0] analog_delay_i,
-    input  logic        req_valid_i,
-    input  qf_time_t    req_stamp_i,
-    input  logic [7:0]  req_tag_i,
-    output logic        rsp_valid_o,
-    output qf_time_t    rsp_stamp_o,
-    output logic [7:0]  rsp_tag_o
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic     [15:0] analog_delay_i,
+    input  logic            req_valid_i,
+    input  qf_time_t        req_stamp_i,
+    input  logic     [ 7:0] req_tag_i,
+    output logic            rsp_valid_o,
+    output qf_time_t        rsp_stamp_o,
+    output logic     [ 7:0] rsp_tag_o
 );
 
   qf_event_comp #(
