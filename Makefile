@@ -59,20 +59,21 @@ $(foreach u,$(UNIT_TESTS),$(eval $(call unit_rules,$(u))))
 test-units: $(addprefix unit-,$(UNIT_TESTS))
 
 # Top-level tests: dv/top/top.mk sets TOP_CPP, TOP_TESTS and NAME_ARGS for each test
-$(SIM_BUILD)/top/tb: $(TOP_CPP) $(RTL_SOURCES) $(wildcard dv/common/*.h dv/top/*/*.h dv/model/*/*.h)
-	@mkdir -p $(SIM_BUILD)/top
-	$(SIM_VERILATE) $(VERILATE_FLAGS) -CFLAGS "-I$(abspath dv/top) -I$(abspath dv/model)" \
-	  --top-module qf_top -f $(SIM_FLIST) $(abspath $(TOP_CPP)) --Mdir $(SIM_BUILD)/top -o tb \
-	  > $(SIM_BUILD)/top/build.log 2>&1 || { tail -40 $(SIM_BUILD)/top/build.log; exit 1; }
+TOP_BUILD := $(BUILD)/$(TOP_SIM)
+$(TOP_BUILD)/top/tb: $(TOP_CPP) $(RTL_SOURCES) $(wildcard dv/common/*.h dv/top/*/*.h dv/model/*/*.h)
+	@mkdir -p $(TOP_BUILD)/top
+	$(TOP_VERILATE) $(VERILATE_FLAGS) -CFLAGS "-I$(abspath dv/top) -I$(abspath dv/model)" \
+	  --top-module qf_top -f $(SIM_FLIST) $(abspath $(TOP_CPP)) --Mdir $(TOP_BUILD)/top -o tb \
+	  > $(TOP_BUILD)/top/build.log 2>&1 || { tail -40 $(TOP_BUILD)/top/build.log; exit 1; }
 
-build-top: $(SIM_BUILD)/top/tb
+build-top: $(TOP_BUILD)/top/tb
 
 define top_rules
 .PHONY: top-$(1)
-top-$(1): $(SIM_BUILD)/top/tb
+top-$(1): $(TOP_BUILD)/top/tb
 	@mkdir -p $(BUILD)/logs
 	@echo "== top $(1)"
-	@$(SIM_BUILD)/top/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$$(firstword $$(subst ., ,$(1))) $$($(1)_ARGS) 2>&1 \
+	@$(TOP_BUILD)/top/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$$(firstword $$(subst ., ,$(1))) $$($(1)_ARGS) 2>&1 \
 	  | tee $(BUILD)/logs/top-$(1).log; test $$$${PIPESTATUS[0]} -eq 0
 endef
 $(foreach t,$(TOP_TESTS) $(TARGET_TESTS),$(eval $(call top_rules,$(t))))

@@ -65,12 +65,18 @@ module qf_event_comp #(
   assign rsp_stamp_o = out_stamp_q;
   assign rsp_payload_o = out_payload_q;
 
-  // Fixed compensation latency
-  a_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_i |-> ##LatCompensation rsp_valid_o);
+  // Fixed compensation latency, checked against a plain delay line
+  logic [LatCompensation-1:0] expect_valid_q;
 
-  a_no_spurious :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_valid_o |-> $past(req_valid_i, LatCompensation));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_valid_q <= '0;
+    end else begin
+      expect_valid_q <= {expect_valid_q[LatCompensation-2:0], req_valid_i};
+    end
+  end
+
+  a_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o == expect_valid_q[LatCompensation-1]);
 
 endmodule
