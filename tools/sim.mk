@@ -8,6 +8,17 @@ else
 SIM_VERILATE := verilator
 endif
 
+# The top-level tests and target runs use Verilator. The team simulator was measured at about
+# 13,000 cycles per second on the full top level against Verilator's 150,000, which puts the
+# top-level suite outside the CI time.
+TOP_SIM ?= verilator
+
+ifeq ($(TOP_SIM),poppy)
+TOP_VERILATE := poppy verilate
+else
+TOP_VERILATE := verilator
+endif
+
 COVERAGE_VERILATE := verilator
 
 # Fail early when a tool the checks need is missing
