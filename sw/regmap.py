@@ -39,7 +39,7 @@ REGISTERS = [
         ("PASSAGE", 7, 7, W1C, 0, "A passage event was reported"),
     ]),
     ("IRQ_ENABLE", 0x014, 0, [
-        ("ENABLE", 7, 0, RW, "host.irq_enable", "Interrupt enable per cause, bit positions as IRQ_STATUS (configuration)"),
+        ("ENABLE", 7, 0, RW, 0x00, "Interrupt enable per cause, bit positions as IRQ_STATUS. Takes effect at once"),
     ]),
     ("BUF_STATUS", 0x020, 0, [
         ("SLOTS", 3, 0, RO, 0, "Complete records held in the buffer, 0 to 8"),
@@ -196,6 +196,9 @@ REGISTERS = [
         ("EV_REJECT", 0, 0, RO, None, "Reject event, one cycle (status.vote.ev_reject)"),
         ("EV_SELFTEST_OUTSIDE", 1, 1, RO, None, "Self-test telegram outside a self-test, one cycle (status.vote.ev_selftest_outside)"),
     ]),
+    ("VOTE_LOST", 0x50C, 0, [
+        ("COUNT", 15, 0, RO, None, "Completions the voter could not take (status.vote.lost_count)"),
+    ]),
     ("VOTE_DISAGREE", 0x510, 0x4, [
         ("COUNT", 15, 0, RO, None, "Disagreeing bits of channel c (status.vote.disagree_count[c])"),
     ]),
@@ -205,6 +208,9 @@ REGISTERS = [
         ("EV_PASSAGE", 2, 2, RO, None, "Passage event, one cycle (status.pass.ev_passage)"),
         ("CHAN_OPEN", 6, 4, RO, None, "Channels with an open passage (status.pass.chan_open)"),
         ("COUNT", 31, 16, RO, None, "Passages (status.pass.passage_count)"),
+    ]),
+    ("PASS_DROP", 0x524, 0, [
+        ("COUNT", 15, 0, RO, None, "Passage records dropped with the fusion queue full (status.pass.drop_count)"),
     ]),
     ("TB_STATUS", 0x540, 0, [
         ("HOLDOVER", 0, 0, RO, None, "No 1PPS for 1.5 s (status.tb.holdover)"),

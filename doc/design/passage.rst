@@ -193,8 +193,9 @@ full is dropped. Records are at least one envelope sample apart, except that a s
 come within a few tens of cycles of the record before or after it. The record builder drains the
 queue without waiting for the host, so in the receiver a drop needs a stall longer than one
 envelope sample.
-``ev_passage`` pulses once for every record that enters the queue. No count of dropped records
-is kept, because the status holds no field for it.
+``ev_passage`` pulses once for every record that enters the queue, and ``drop_count`` counts the
+dropped ones, saturating at 65,535. A record done in the cycle in which the head record's last
+word is taken still finds the queue full, because the place is freed at the end of that cycle.
 
 Status
 ~~~~~~
@@ -211,9 +212,9 @@ The testbench (``dv/unit/passage``) drives three channels, their compensation st
 delays 0, 37 and 1,234 ticks) and the fusion. Each channel gets piecewise-linear power profiles
 with random phase and Gaussian noise of 20 LSB per rail. The model (``dv/model/passage_model.h``)
 computes the envelope bit for bit, runs the channel rules with the centroid in double
-precision, and applies the fusion rules to predict every record. The testbench checks every
-channel event (kind, stamp, centre and cycle), every record word, and the open states and
-status once per envelope sample. The stream is held back at random throughout (ready low on 20 %
+precision, applies the fusion rules to predict every record, and follows the two-record queue to
+predict the drops. The testbench checks every channel event (kind, stamp, centre and cycle),
+every record word, and the open states and status once per envelope sample. The stream is held back at random throughout (ready low on 20 %
 of cycles and stalls of up to 150 cycles).
 
 .. list-table::
@@ -237,7 +238,9 @@ of cycles and stalls of up to 150 cycles).
    * - One enabled channel, then two with one silent
      - One passage, then none
    * - Stream held across two passages
-     - The first two records pass, and two are dropped
+     - The first two records pass, two are dropped, and ``drop_count`` counts 2
+   * - Stream held across a stopped passage
+     - Entry and stopped records pass, the exit record is dropped, and ``drop_count`` counts 1
    * - Reset with records queued
      - No record after reset
    * - Eight random passages
@@ -249,7 +252,7 @@ of cycles and stalls of up to 150 cycles).
    * - Target
      - Result (the simulator and Verilator)
    * - ``make unit-passage``
-     - 28,227 passed, 0 failed
+     - 36,798 passed, 0 failed
 
 Over 50 centres the largest error against the double-precision centroid is 9.99 ticks, within
 the 10-tick step. Seeds 2 to 6 also pass. The centre error of a whole passage at 12 dB is a top-level target and is not

@@ -79,6 +79,12 @@ the record builder holds ``rec_ready_i`` low for longer than about one
 telegram. Ignoring it keeps each channel's hold to one bank, which the framer
 relies on.
 
+Every ignored completion of an eligible channel adds 1 to ``lost_count``,
+one per channel and cycle, saturating at 65,535. A completion is lost exactly
+when ``done_i[c].valid`` is high, the channel is eligible and it does not join
+in that cycle. Completions of disabled or unhealthy channels are left out,
+because the voter ignores them by choice.
+
 Assertions
 ----------
 
@@ -132,11 +138,17 @@ predicts every record word, the rejections and the status.
      - Record type, flag and event
    * - Reset during the record under backpressure
      - Holds and output cleared, next vote accepted
+   * - A second telegram completes on all three channels while ready is held
+       low for 3,000 cycles, and a repeated completion in the collect phase
+     - First record intact, ``lost_count`` up by 3 and by 1
    * - 300 random groups with random backpressure and stamps across the wrap
      - Model, word by word
+   * - All three channels complete on every cycle for 22,000 cycles behind a
+       held record
+     - ``lost_count`` saturates at 65,535
 
 Both simulators pass. The last run of ``make unit-voter`` ended with
-``1024364 passed, 0 failed``, and the longest vote took 73 cycles without
+``1117895 passed, 0 failed``, and the longest vote took 73 cycles without
 the stalled cycles.
 
 Not done yet: block timing through the project's synthesis target, and a formal proof of

@@ -285,5 +285,33 @@ class Fusion {
   std::array<double, kChannels> centre_time_{};
 };
 
+// Two-record queue behind the fusion
+class RecordQueue {
+ public:
+  static constexpr int kDepth = 2;
+
+  void reset() { *this = RecordQueue(); }
+  uint16_t drop_count() const { return drop_count_; }
+
+  // Offer a decided record, false when both places are taken and it is dropped
+  bool offer() {
+    if (fill_ == kDepth) {
+      if (drop_count_ != 0xFFFF) ++drop_count_;
+      return false;
+    }
+    ++fill_;
+    return true;
+  }
+
+  // Free the head place once its last word has been taken
+  void take() {
+    if (fill_ > 0) --fill_;
+  }
+
+ private:
+  int fill_ = 0;
+  uint16_t drop_count_ = 0;
+};
+
 }  // namespace passage
 }  // namespace qf

@@ -34,6 +34,7 @@ struct VoteArrival {
 struct VoteGroup {
   unsigned joined = 0;
   std::array<VoteCompletion, kChannels> completion{};
+  std::array<uint64_t, kChannels> join_cycle{};
   uint64_t open_cycle = 0;
   uint64_t close_cycle = 0;  // the cycle in which the vote starts
 };
@@ -53,6 +54,7 @@ struct VoterStatus {
   uint16_t selftest_count = 0;
   uint16_t outlier_count = 0;
   std::array<uint16_t, kChannels> disagree_count{};
+  uint16_t lost_count = 0;
 };
 
 // Modular order of stamps: a before b when a - b is negative
@@ -104,6 +106,7 @@ class VoterModel {
       if (all_joined && a.cycle > group.close_cycle) break;
       if ((group.joined >> a.channel) & 1u) continue;
       group.joined |= 1u << a.channel;
+      group.join_cycle[a.channel] = a.cycle;
       group.completion[a.channel] = a.completion;
       if ((group.joined & eligible) == eligible && !all_joined) {
         all_joined = true;
@@ -112,6 +115,17 @@ class VoterModel {
     }
     if (!all_joined) group.close_cycle = group.open_cycle + last_join;
     return group;
+  }
+
+  // Count the completions driven while the group was open or its vote ran that did not join it.
+  // Completions of channels that are not eligible are left out, because the voter ignores them
+  // by choice and not for want of room.
+  void count_lost(const std::vector<VoteArrival>& driven, const VoteGroup& group, unsigned eligible) {
+    for (const VoteArrival& a : driven) {
+      if (!((eligible >> a.channel) & 1u) || a.cycle < group.open_cycle) continue;
+      bool joined = ((group.joined >> a.channel) & 1u) && group.join_cycle[a.channel] == a.cycle;
+      if (!joined && status_.lost_count != 0xFFFF) ++status_.lost_count;
+    }
   }
 
   VoteOutcome vote(const VoteGroup& group, uint16_t tolerance, bool selftest_active, uint32_t odo_count,

@@ -89,9 +89,11 @@ module qf_apb_regs #(
   localparam logic [11:0] AddrVoteCount = 12'h500;
   localparam logic [11:0] AddrVoteClass = 12'h504;
   localparam logic [11:0] AddrVoteEvents = 12'h508;
+  localparam logic [11:0] AddrVoteLost = 12'h50C;
   localparam logic [11:0] AddrVoteDisagree = 12'h510;
   localparam logic [11:0] VoteDisagreeStride = 12'h004;
   localparam logic [11:0] AddrPassStatus = 12'h520;
+  localparam logic [11:0] AddrPassDrop = 12'h524;
   localparam logic [11:0] AddrTbStatus = 12'h540;
   localparam logic [11:0] AddrTbIncrement = 12'h544;
   localparam logic [11:0] AddrTbPpsCount = 12'h548;
@@ -108,6 +110,7 @@ module qf_apb_regs #(
   logic pslverr_q;
   logic [31:0] time_high_q;
   logic [IrqCauses-1:0] irq_status_q;
+  logic [IrqCauses-1:0] irq_enable_q;
   logic irq_q;
   logic overflow_q;
   logic [15:0] lost_q;
@@ -136,6 +139,7 @@ module qf_apb_regs #(
   logic cfg_match;
   logic [IrqCauses-1:0] irq_set;
   logic [IrqCauses-1:0] irq_clear;
+  logic irq_enable_write;
   logic overflow_clear;
 
   assign addr = paddr_i;
@@ -158,7 +162,6 @@ module qf_apb_regs #(
     cfg_hit   = 1'b1;
     cfg_image = '0;
     case (addr)
-      AddrIrqEnable:        cfg_image[IrqCauses-1:0] = shadow_q.host.irq_enable;
       AddrChanEnable:       cfg_image[NumChannels-1:0] = shadow_q.chan_enable;
       AddrFeCfg: begin
         cfg_image[3:0]   = shadow_q.fe.dc_shift;
@@ -244,7 +247,6 @@ module qf_apb_regs #(
     shadow_d = shadow_q;
     if (write && cfg_hit) begin
       case (addr)
-        AddrIrqEnable:        shadow_d.host.irq_enable = cfg_merged[IrqCauses-1:0];
         AddrChanEnable:       shadow_d.chan_enable = cfg_merged[NumChannels-1:0];
         AddrFeCfg: begin
           shadow_d.fe.dc_shift   = cfg_merged[3:0];
@@ -338,6 +340,7 @@ module qf_apb_regs #(
         status_image[0] = status_i.vote.ev_reject;
         status_image[1] = status_i.vote.ev_selftest_outside;
       end
+      AddrVoteLost:    status_image[15:0] = status_i.vote.lost_count;
       AddrPassStatus: begin
         status_image[0]     = status_i.pass.active;
         status_image[1]     = status_i.pass.stopped;
@@ -345,6 +348,7 @@ module qf_apb_regs #(
         status_image[6:4]   = status_i.pass.chan_open;
         status_image[31:16] = status_i.pass.passage_count;
       end
+      AddrPassDrop:    status_image[15:0] = status_i.pass.drop_count;
       AddrTbStatus: begin
         status_image[0] = status_i.tb.holdover;
         status_image[1] = status_i.tb.pps_valid;
@@ -355,8 +359,8 @@ module qf_apb_regs #(
         status_image[15:0]  = status_i.tb.outlier_count;
         status_image[31:16] = status_i.tb.missing_count;
       end
-      AddrTbReseed: status_image[15:0] = status_i.tb.reseed_count;
-      default: status_hit = 1'b0;
+      AddrTbReseed:    status_image[15:0] = status_i.tb.reseed_count;
+      default:         status_hit = 1'b0;
     endcase
 
     for (int unsigned c = 0; c < NumChannels; c++) begin
@@ -449,6 +453,10 @@ module qf_apb_regs #(
         host_writable = 1'b1;
         host_image[IrqCauses-1:0] = irq_status_q;
       end
+      AddrIrqEnable: begin
+        host_writable = 1'b1;
+        host_image[IrqCauses-1:0] = irq_enable_q;
+      end
       AddrBufStatus: begin
         host_writable = 1'b1;
         host_image[3:0] = slots_used_i;
@@ -539,16 +547,24 @@ module qf_apb_regs #(
   assign irq_clear = (write && addr == AddrIrqStatus) ? write_ones[IrqCauses-1:0] : '0;
   assign overflow_clear = write && addr == AddrBufStatus && write_ones[BufOverflowBit];
 
+  // Keep the interrupt mask outside the shadow, so a write acts at once even while a long
+  // passage holds the apply back
+  assign irq_enable_write = write && addr == AddrIrqEnable;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       irq_status_q <= '0;
+      irq_enable_q <= '0;
       irq_q        <= 1'b0;
       overflow_q   <= 1'b0;
       lost_q       <= '0;
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
-      irq_q        <= |(irq_status_q & active_q.host.irq_enable);
-      overflow_q   <= (overflow_q && !overflow_clear) || ev_drop_i;
+      if (irq_enable_write) begin
+        irq_enable_q <= (irq_enable_q & ~strobe_mask[IrqCauses-1:0]) | write_ones[IrqCauses-1:0];
+      end
+      irq_q      <= |(irq_status_q & irq_enable_q);
+      overflow_q <= (overflow_q && !overflow_clear) || ev_drop_i;
       if (ev_drop_i && lost_q != '1) begin
         lost_q <= lost_q + 1'b1;
       end

@@ -77,6 +77,7 @@ module qf_passage_fusion
   logic           [               1:0]       fill_q;
   logic           [WordIndexWidth-1:0]       word_q;
   logic                                      ev_passage_q;
+  logic           [              15:0]       drop_count_q;
 
   logic           [               1:0]       enabled_count;
   logic           [               1:0]       entered_count;
@@ -89,6 +90,7 @@ module qf_passage_fusion
   logic                                      request_exit;
   logic                                      request;
   logic                                      push;
+  logic                                      drop;
   logic                                      pop;
   qf_rec_header_t                            header;
   record_t                                   record;
@@ -297,6 +299,7 @@ module qf_passage_fusion
 
   // Queue the record, or drop it when both slots are taken
   assign push = event_done && (fill_q != 2'(QueueDepth));
+  assign drop = event_done && (fill_q == 2'(QueueDepth));
   assign pop  = rec_o.valid && rec_ready_i && (word_q == WordIndexWidth'(PassageRecordWords - 1));
 
   always_ff @(posedge clk_i) begin
@@ -312,8 +315,12 @@ module qf_passage_fusion
       fill_q <= '0;
       word_q <= '0;
       ev_passage_q <= 1'b0;
+      drop_count_q <= '0;
     end else begin
       ev_passage_q <= push;
+      if (drop && drop_count_q != '1) begin
+        drop_count_q <= drop_count_q + 1'b1;
+      end
       if (push) begin
         tail_q <= ~tail_q;
       end
@@ -343,6 +350,7 @@ module qf_passage_fusion
     status_o.chan_open = chan_open_q;
     status_o.stopped = stop_reported_q;
     status_o.passage_count = passage_count_q;
+    status_o.drop_count = drop_count_q;
     status_o.ev_passage = ev_passage_q;
   end
 

@@ -130,10 +130,6 @@ package qf_pkg;
   } qf_tb_cfg_t;
 
   typedef struct packed {
-    logic [7:0] irq_enable;
-  } qf_host_cfg_t;
-
-  typedef struct packed {
     qf_chan_mask_t                  chan_enable;
     qf_chan_cfg_t [NumChannels-1:0] chan;
     qf_fe_cfg_t                     fe;
@@ -142,7 +138,6 @@ package qf_pkg;
     qf_vote_cfg_t                   vote;
     qf_pass_cfg_t                   pass;
     qf_tb_cfg_t                     tb;
-    qf_host_cfg_t                   host;
   } qf_cfg_t;
 
   localparam qf_chan_cfg_t ChanCfgReset = '{gain: 16'h0100, analog_delay: 16'd0, phase_delay: 16'd0};
@@ -186,8 +181,7 @@ package qf_pkg;
           exit_hold: 8'd4,
           stopped_limit: 24'd500_000
       },
-      tb: '{pps_enable: 1'b1, nominal_second: NominalSecondTicks, kp_shift: 5'd4, ki_shift: 5'd10},
-      host: '{irq_enable: 8'h00}
+      tb: '{pps_enable: 1'b1, nominal_second: NominalSecondTicks, kp_shift: 5'd4, ki_shift: 5'd10}
   };
 
   // Unit data between stages
@@ -338,6 +332,7 @@ package qf_pkg;
     logic [15:0]                  selftest_count;
     logic [15:0]                  outlier_count;
     logic [NumChannels-1:0][15:0] disagree_count;
+    logic [15:0]                  lost_count;
     logic                         ev_reject;
     logic                         ev_selftest_outside;
   } qf_vote_status_t;
@@ -347,6 +342,7 @@ package qf_pkg;
     qf_chan_mask_t chan_open;
     logic          stopped;
     logic [15:0]   passage_count;
+    logic [15:0]   drop_count;
     logic          ev_passage;
   } qf_pass_status_t;
 

@@ -94,11 +94,14 @@ module qf_voter #(
   logic           [       CountWidth-1:0]                    selftest_count_q;
   logic           [       CountWidth-1:0]                    outlier_count_q;
   logic           [      NumChannels-1:0][   CountWidth-1:0] disagree_count_q;
+  logic           [       CountWidth-1:0]                    lost_count_q;
   logic                                                      ev_reject_q;
   logic                                                      ev_outside_q;
 
   qf_chan_mask_t                                             eligible;
   qf_chan_mask_t                                             arrivals;
+  qf_chan_mask_t                                             lost;
+  logic           [                  1:0]                    lost_step;
   qf_chan_mask_t                                             joined_next;
   logic                                                      window_closed;
   qf_chan_mask_t                                             centre_mask;
@@ -132,6 +135,15 @@ module qf_voter #(
     for (int c = 0; c < NumChannels; c++) begin
       arrivals[c] = done_i[c].valid && eligible[c] && !joined_q[c] &&
           (state_q == VoteIdle || state_q == VoteCollect);
+    end
+  end
+
+  // Count eligible completions that find the group closed or their channel already in it
+  always_comb begin
+    lost_step = '0;
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      lost[c] = done_i[c].valid && eligible[c] && !arrivals[c];
+      lost_step += 2'(lost[c]);
     end
   end
 
@@ -285,6 +297,7 @@ module qf_voter #(
       selftest_count_q <= '0;
       outlier_count_q <= '0;
       disagree_count_q <= '0;
+      lost_count_q <= '0;
       ev_reject_q <= 1'b0;
       ev_outside_q <= 1'b0;
     end else begin
@@ -292,6 +305,7 @@ module qf_voter #(
       read_issue_q <= 1'b0;
       ev_reject_q <= 1'b0;
       ev_outside_q <= 1'b0;
+      lost_count_q <= saturate_add(lost_count_q, lost_step);
 
       // Hold the bank of each joining channel
       for (int c = 0; c < NumChannels; c++) begin
@@ -495,6 +509,7 @@ module qf_voter #(
     status_o.selftest_count = selftest_count_q;
     status_o.outlier_count = outlier_count_q;
     status_o.disagree_count = disagree_count_q;
+    status_o.lost_count = lost_count_q;
     status_o.ev_reject = ev_reject_q;
     status_o.ev_selftest_outside = ev_outside_q;
   end

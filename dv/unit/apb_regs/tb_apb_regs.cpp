@@ -15,8 +15,10 @@
 
 namespace {
 
-constexpr int kCfgBits = 540;
-constexpr int kStatusBits = 966;
+constexpr int kCfgBits = 532;
+constexpr int kStatusBits = 998;
+constexpr int kStatusWords = (kStatusBits + 31) / 32;
+constexpr uint32_t kStatusTopMask = (1u << (kStatusBits - 32 * (kStatusWords - 1))) - 1u;
 constexpr int kChannels = 3;
 
 // One register field as the header describes it
@@ -88,7 +90,6 @@ std::vector<Field> cfg_fields() {
   list.push_back(QF_FIELD(TB_NOMINAL_SECOND, VALUE, QF_TB_NOMINAL_SECOND_OFFSET, 32));
   list.push_back(QF_FIELD(TB_CTRL, KP_SHIFT, QF_TB_CTRL_OFFSET, 5));
   list.push_back(QF_FIELD(TB_CTRL, KI_SHIFT, QF_TB_CTRL_OFFSET, 5));
-  list.push_back(QF_FIELD(IRQ_ENABLE, ENABLE, QF_IRQ_ENABLE_OFFSET, 8));
   return list;
 }
 
@@ -136,12 +137,14 @@ std::vector<Field> status_fields() {
   for (int c = kChannels - 1; c >= 0; --c) {
     list.push_back(QF_LIVE(VOTE_DISAGREE, COUNT, QF_VOTE_DISAGREE_OFFSET(c), 16));
   }
+  list.push_back(QF_LIVE(VOTE_LOST, COUNT, QF_VOTE_LOST_OFFSET, 16));
   list.push_back(QF_LIVE(VOTE_EVENTS, EV_REJECT, QF_VOTE_EVENTS_OFFSET, 1));
   list.push_back(QF_LIVE(VOTE_EVENTS, EV_SELFTEST_OUTSIDE, QF_VOTE_EVENTS_OFFSET, 1));
   list.push_back(QF_LIVE(PASS_STATUS, ACTIVE, QF_PASS_STATUS_OFFSET, 1));
   list.push_back(QF_LIVE(PASS_STATUS, CHAN_OPEN, QF_PASS_STATUS_OFFSET, 3));
   list.push_back(QF_LIVE(PASS_STATUS, STOPPED, QF_PASS_STATUS_OFFSET, 1));
   list.push_back(QF_LIVE(PASS_STATUS, COUNT, QF_PASS_STATUS_OFFSET, 16));
+  list.push_back(QF_LIVE(PASS_DROP, COUNT, QF_PASS_DROP_OFFSET, 16));
   list.push_back(QF_LIVE(PASS_STATUS, EV_PASSAGE, QF_PASS_STATUS_OFFSET, 1));
   list.push_back(QF_LIVE(TB_STATUS, HOLDOVER, QF_TB_STATUS_OFFSET, 1));
   list.push_back(QF_LIVE(TB_STATUS, PPS_VALID, QF_TB_STATUS_OFFSET, 1));
@@ -170,6 +173,7 @@ std::vector<Field> host_fields() {
       QF_FIELD(IRQ_STATUS, PPS, QF_IRQ_STATUS_OFFSET, 1),
       QF_FIELD(IRQ_STATUS, SELFTEST_OUTSIDE, QF_IRQ_STATUS_OFFSET, 1),
       QF_FIELD(IRQ_STATUS, PASSAGE, QF_IRQ_STATUS_OFFSET, 1),
+      QF_FIELD(IRQ_ENABLE, ENABLE, QF_IRQ_ENABLE_OFFSET, 8),
       QF_FIELD(BUF_STATUS, SLOTS, QF_BUF_STATUS_OFFSET, 4),
       QF_FIELD(BUF_STATUS, OVERFLOW, QF_BUF_STATUS_OFFSET, 1),
       QF_FIELD(BUF_STATUS, LOST, QF_BUF_STATUS_OFFSET, 16),
@@ -429,7 +433,7 @@ int main(int argc, char** argv) {
   dut->ev_record_i = 0;
   dut->ev_drop_i = 0;
   bench.set_time(0x00000000FFFFFF00ull);
-  bench.drive_status(std::vector<uint32_t>(31, 0));
+  bench.drive_status(std::vector<uint32_t>(kStatusWords, 0));
   dut->eval();
   check.progress("access during reset");
   dut->psel_i = 1;
@@ -493,10 +497,10 @@ int main(int argc, char** argv) {
   // Every status field is readable where the header places it
   check.progress("status fields");
   for (int round = 0; round < 4; ++round) {
-    std::vector<uint32_t> words(31);
+    std::vector<uint32_t> words(kStatusWords);
     for (auto& w : words) w = static_cast<uint32_t>(rng());
-    words[30] &= (1u << (kStatusBits - 960)) - 1u;
-    if (round == 0) std::fill(words.begin(), words.end(), 0xFFFFFFFFu), words[30] = 0x3F;
+    if (round == 0) std::fill(words.begin(), words.end(), 0xFFFFFFFFu);
+    words[kStatusWords - 1] &= kStatusTopMask;
     bench.drive_status(words);
     std::map<uint32_t, uint32_t> expected;
     for (const auto& f : bench.status()) {
@@ -508,7 +512,7 @@ int main(int argc, char** argv) {
                   item.second);
     }
   }
-  bench.drive_status(std::vector<uint32_t>(31, 0));
+  bench.drive_status(std::vector<uint32_t>(kStatusWords, 0));
 
   // Host counters from the record path
   for (int round = 0; round < 4; ++round) {
@@ -669,9 +673,7 @@ int main(int argc, char** argv) {
   check.progress("interrupt causes");
   {
     bench.write(QF_IRQ_ENABLE_OFFSET, 0xFF);
-    model.shadow[QF_IRQ_ENABLE_OFFSET] = 0xFF;
-    bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
-    model.active = model.shadow;
+    check.check(bench.read(QF_IRQ_ENABLE_OFFSET) == 0xFF, "IRQ_ENABLE reads back without an apply");
     bench.write(QF_IRQ_STATUS_OFFSET, 0xFF);
     bench.step();
     check.check(bench.read(QF_IRQ_STATUS_OFFSET) == 0, "IRQ_STATUS clear");
@@ -711,7 +713,7 @@ int main(int argc, char** argv) {
       if (cause.input == 1) dut->ev_record_i = on;
       if (cause.input == 2) dut->ev_drop_i = on;
       if (cause.status_bit >= 0) {
-        std::vector<uint32_t> words(31, 0);
+        std::vector<uint32_t> words(kStatusWords, 0);
         if (on) set_bits(words.data(), cause.status_bit, 1, 1);
         bench.drive_status(words);
       }
@@ -758,15 +760,40 @@ int main(int argc, char** argv) {
 
     // Disabled causes latch but do not raise irq_o
     bench.write(QF_IRQ_ENABLE_OFFSET, 0xFE);
-    bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
-    model.shadow[QF_IRQ_ENABLE_OFFSET] = 0xFE;
-    model.active = model.shadow;
     pulse(causes[0], true);
     bench.step();
     pulse(causes[0], false);
     for (int i = 0; i < 3; ++i) bench.step();
     check.check(dut->irq_o == 0, "masked cause keeps irq low");
     check.check(bench.read(QF_IRQ_STATUS_OFFSET) == QF_IRQ_STATUS_RECORD_MASK, "masked cause latched");
+
+    // The mask acts at once, also while a passage holds the apply back
+    check.progress("interrupt mask during a passage");
+    dut->passage_active_i = 1;
+    dut->eval();
+    for (int i = 0; i < 10; ++i) bench.step();
+    bench.write(QF_IRQ_ENABLE_OFFSET, 0x01, 0x1);
+    check.check(dut->irq_o == 0, "irq still low at the edge of the enabling write");
+    bench.step();
+    check.check(dut->irq_o == 1, "irq one cycle after the enabling write in a passage");
+    check.check(bench.read(QF_IRQ_ENABLE_OFFSET) == 0x01, "IRQ_ENABLE 0x%02x expected 0x01",
+                bench.read(QF_IRQ_ENABLE_OFFSET));
+    check.check(cfg_status(bench) == QF_CFG_STATUS_MATCH_MASK, "IRQ_ENABLE write leaves the shadow alone");
+    expect_cfg_o(bench, model, "after an IRQ_ENABLE write");
+    bench.write(QF_IRQ_ENABLE_OFFSET, 0xFFFFFF00u, 0xE);
+    check.check(bench.read(QF_IRQ_ENABLE_OFFSET) == 0x01, "unstrobed byte of IRQ_ENABLE kept");
+    check.check(dut->irq_o == 1, "irq high while RECORD is enabled");
+    bench.write(QF_IRQ_ENABLE_OFFSET, 0xFFFFFFFEu);
+    check.check(dut->irq_o == 1, "irq still high at the edge of the masking write");
+    bench.step();
+    check.check(dut->irq_o == 0, "irq low one cycle after the masking write");
+    check.check(bench.read(QF_IRQ_ENABLE_OFFSET) == 0xFE, "reserved bits of IRQ_ENABLE read 0");
+    bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
+    dut->passage_active_i = 0;
+    dut->eval();
+    bench.step();
+    check.check(bench.read(QF_IRQ_ENABLE_OFFSET) == 0xFE, "apply leaves IRQ_ENABLE alone");
+    check.check(dut->irq_o == 0, "masked cause keeps irq low after the apply");
     bench.write(QF_IRQ_STATUS_OFFSET, 0xFF, 0xE);
     check.check(bench.read(QF_IRQ_STATUS_OFFSET) == QF_IRQ_STATUS_RECORD_MASK,
                 "W1C in an unstrobed byte has no effect");
@@ -836,6 +863,7 @@ int main(int argc, char** argv) {
     uint32_t value = bench.read(QF_CR_FREQ_CLAMP_OFFSET);
     check.check(value == QF_CR_FREQ_CLAMP_VALUE_RESET, "write cut by reset left no trace: 0x%08x", value);
     check.check(bench.read(QF_IRQ_STATUS_OFFSET) == 0, "IRQ_STATUS reset");
+    check.check(bench.read(QF_IRQ_ENABLE_OFFSET) == 0, "IRQ_ENABLE reset");
     check.check(dut->irq_o == 0, "irq low after reset");
   }
 

@@ -119,11 +119,8 @@ class Bench {
     reset(4);
   }
 
-  // Hold the stream back; the queue keeps two records and drops later ones
-  void set_hold(bool hold) {
-    hold_ = hold;
-    held_records_ = 0;
-  }
+  // Hold the stream back, so the queue fills and drops later records
+  void set_hold(bool hold) { hold_ = hold; }
 
   void set_enable(unsigned enable) {
     enable_ = enable;
@@ -143,6 +140,7 @@ class Bench {
     for (auto& e : envelopes_) e.reset();
     for (auto& c : channels_) c.reset();
     fusion_.reset();
+    queue_.reset();
     for (auto& q : expected_events_) q.clear();
     queued_ -= static_cast<int>(expected_records_.size());
     expected_records_.clear();
@@ -171,6 +169,7 @@ class Bench {
   uint64_t cycle() const { return cycle_; }
   int records_of(int type) const { return record_types_[type]; }
   uint16_t passage_count() const { return dut_.status_passage_count_o; }
+  uint16_t drop_count() const { return dut_.status_drop_count_o; }
   uint64_t last_exit_cycle(int c) const { return last_exit_cycle_[c]; }
   uint64_t active_fall_cycle() const { return active_fall_cycle_; }
   const std::vector<uint64_t>& last_record() const { return last_record_; }
@@ -223,7 +222,7 @@ class Bench {
       std::deque<Record> fresh;
       fusion_.decide(enable_, odo_count_, odo_stamp_, fresh);
       for (const Record& record : fresh) {
-        if (hold_ && held_records_++ >= 2) {
+        if (!queue_.offer()) {
           ++dropped_;
           continue;
         }
@@ -269,6 +268,7 @@ class Bench {
       words_.push_back(data);
       checker_.check(last == (words_.size() == 8), "cycle %llu last on word %zu", ull(cycle_), words_.size());
       if (last || words_.size() == 8) {
+        queue_.take();
         compare_record();
         words_.clear();
       }
@@ -319,6 +319,8 @@ class Bench {
                      dut_.status_stopped_o, fusion_.stopped());
       checker_.check(dut_.status_passage_count_o == fusion_.passage_count(), "cycle %llu passage count %u expected %u",
                      ull(cycle_), dut_.status_passage_count_o, fusion_.passage_count());
+      checker_.check(dut_.status_drop_count_o == queue_.drop_count(), "cycle %llu drop count %u expected %u",
+                     ull(cycle_), dut_.status_drop_count_o, queue_.drop_count());
       ++odo_count_;
       odo_stamp_ = kTimeOrigin + cycle_ * 3 + 11;
       dut_.odo_count_i = odo_count_;
@@ -377,6 +379,7 @@ class Bench {
   std::array<qf::passage::Envelope, kChannels> envelopes_{};
   std::array<qf::passage::Channel, kChannels> channels_;
   qf::passage::Fusion fusion_;
+  qf::passage::RecordQueue queue_;
   std::array<std::deque<ExpectedEvent>, kChannels> expected_events_;
   std::deque<Record> expected_records_;
   std::vector<uint64_t> words_;
@@ -395,7 +398,6 @@ class Bench {
   int records_ = 0;
 
   bool hold_ = false;
-  int held_records_ = 0;
   int dropped_ = 0;
   int queued_ = 0;
   int resets_ = 0;
@@ -503,6 +505,15 @@ int main(int argc, char** argv) {
   schedule.at(schedule.slots - 5, [&] { bench.set_hold(false); });
   mark("backlog", begin);
   schedule.gap(20);
+
+  // Stream held across a stopped passage: entry and stopped records wait, the exit is dropped
+  begin = schedule.slots;
+  schedule.at(begin + 2, [&] { bench.set_hold(true); });
+  schedule.block(560, {trapezoid(10, 20, 480, 20, 9e6), trapezoid(11, 20, 480, 20, 9e6),
+                       trapezoid(12, 20, 480, 20, 9e6)});
+  schedule.at(schedule.slots - 5, [&] { bench.set_hold(false); });
+  mark("held stop", begin);
+  schedule.gap(20);
   begin = schedule.slots;
   schedule.at(begin + 2, [&] { bench.set_hold(true); });
   schedule.block(120, {trapezoid(10, 20, 30, 20, 9e6), trapezoid(10, 20, 30, 20, 9e6), {}});
@@ -537,6 +548,7 @@ int main(int argc, char** argv) {
   for (const auto& [name, span] : spans) ends[span[1] + 10] = name;
   std::array<int, 8> before_types{};
   uint16_t before_count = 0;
+  uint16_t before_drops = 0;
   for (const auto& [slot, name] : ends) {
     std::string part = name;
     auto previous = schedule.actions.find(slot);
@@ -548,8 +560,10 @@ int main(int argc, char** argv) {
       // The count restarts at a reset
       uint16_t passages = bench.passage_count() >= before_count ? static_cast<uint16_t>(bench.passage_count() - before_count)
                                                                  : bench.passage_count();
-      checker.progress("%s: %u passages, records entry %d stopped %d exit %d, centre error max %.2f ticks over %d",
-                       part.c_str(), passages, types[3], types[5], types[4], bench.max_centre_error(),
+      uint16_t drops = bench.drop_count() >= before_drops ? static_cast<uint16_t>(bench.drop_count() - before_drops)
+                                                          : bench.drop_count();
+      checker.progress("%s: %u passages, records entry %d stopped %d exit %d dropped %u, centre error max %.2f ticks over %d",
+                       part.c_str(), passages, types[3], types[5], types[4], drops, bench.max_centre_error(),
                        bench.centres_checked());
       if (part == "review") {
         const auto& r = bench.last_record();
@@ -568,8 +582,13 @@ int main(int argc, char** argv) {
         checker.check(r.size() == 8 && (r[0] >> 32 & 1) == 0 && r[2] == 0, "stopped: exit with a centre");
       }
       if (part == "backlog") {
-        checker.check(types[3] == 1 && types[4] == 1 && bench.dropped() == 2,
-                      "backlog: the first two records should pass and two drop (dropped %d)", bench.dropped());
+        checker.check(types[3] == 1 && types[4] == 1 && bench.dropped() == 2 && drops == 2,
+                      "backlog: the first two records should pass and two drop (dropped %d, counted %u)",
+                      bench.dropped(), drops);
+      }
+      if (part == "held stop") {
+        checker.check(types[3] == 1 && types[5] == 1 && types[4] == 0 && drops == 1,
+                      "held stop: entry and stopped should pass and the exit drop (counted %u)", drops);
       }
       if (part == "reset with records queued") {
         checker.check(types[3] + types[4] + types[5] == 0, "reset with records queued: records after reset");
@@ -579,6 +598,7 @@ int main(int argc, char** argv) {
       if (part == "one enabled") checker.check(passages == 1, "one enabled: %u passages", passages);
       for (int t = 3; t <= 5; ++t) before_types[t] = bench.records_of(t);
       before_count = bench.passage_count();
+      before_drops = bench.drop_count();
     });
   }
   before_count = 0;

@@ -33,6 +33,7 @@ module tb_passage_top
     output qf_chan_mask_t                                status_chan_open_o,
     output logic                                         status_stopped_o,
     output logic          [           15:0]              status_passage_count_o,
+    output logic          [           15:0]              status_drop_count_o,
     output logic                                         status_ev_passage_o,
     output logic          [           31:0]              lat_front_end_o,
     output logic          [           31:0]              fir_taps_o
@@ -126,6 +127,7 @@ module tb_passage_top
   assign status_chan_open_o = status.chan_open;
   assign status_stopped_o = status.stopped;
   assign status_passage_count_o = status.passage_count;
+  assign status_drop_count_o = status.drop_count;
   assign status_ev_passage_o = status.ev_passage;
   assign lat_front_end_o = LatFrontEnd;
   assign fir_taps_o = FirTaps;

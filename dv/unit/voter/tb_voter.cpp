@@ -49,6 +49,7 @@ struct Plan {
   unsigned healthy = 7;
   bool selftest_active = false;
   int ready_percent = 100;
+  uint64_t stall_cycles = 0;  // ready held low from the group start
   uint16_t window = kWindow;
   uint16_t tolerance = kTolerance;
 };
@@ -105,6 +106,7 @@ class Bench {
 
     // Let the stand-in framers write their banks, never a held one
     uint64_t start = cycle_ + 2;
+    stall_until_ = start + plan.stall_cycles;
     for (auto& a : plan.arrivals) {
       a.cycle += start;
       checker_.check(!((dut_->hold_o >> (2 * a.channel + a.completion.bank)) & 1u),
@@ -139,6 +141,7 @@ class Bench {
     rejected_ = false;
     stalls_ = 0;
     unsigned expected_hold = 0;
+    std::vector<qf::VoteArrival> driven;
     size_t next = 0;
     uint64_t limit = vote_start + kVoteLimit + 200000;
     while (!ended_ && cycle_ < limit) {
@@ -146,6 +149,7 @@ class Bench {
       while (next < plan.arrivals.size() && plan.arrivals[next].cycle == cycle_) {
         const qf::VoteArrival& a = plan.arrivals[next];
         drive_done(a);
+        driven.push_back(a);
         if (((group.joined >> a.channel) & 1u) && group.completion[a.channel].stamp == a.completion.stamp &&
             group.completion[a.channel].bank == a.completion.bank && a.cycle <= group.close_cycle) {
           expected_hold |= 1u << (2 * a.channel + a.completion.bank);
@@ -180,6 +184,7 @@ class Bench {
     checker_.check(outside_events_ == (expected.selftest_outside ? 1 : 0), "self-test outside event count %d",
                    outside_events_);
     outside_events_ = 0;
+    model_.count_lost(driven, group, plan.enable & plan.healthy);
     check_status();
 
     // Leave a gap before the next group
@@ -189,6 +194,7 @@ class Bench {
 
   uint64_t cycle() const { return cycle_; }
   uint64_t longest_vote() const { return longest_vote_; }
+  uint16_t lost_count() const { return dut_->lost_count_o; }
 
  private:
   static uint32_t odo_count(uint64_t cycle) { return static_cast<uint32_t>(cycle * 7 + 3); }
@@ -215,7 +221,8 @@ class Bench {
   }
 
   void tick() {
-    dut_->rec_ready_i = (static_cast<int>(rng_() % 100) < ready_percent_) ? 1 : 0;
+    bool ready = static_cast<int>(rng_() % 100) < ready_percent_;
+    dut_->rec_ready_i = (ready && cycle_ >= stall_until_) ? 1 : 0;
     dut_->odo_count_i = odo_count(cycle_);
     dut_->odo_stamp_i = odo_stamp(cycle_);
     dut_->clk_i = 0;
@@ -283,14 +290,16 @@ class Bench {
   void check_status() {
     const qf::VoterStatus& s = model_.status();
     bool ok = dut_->accepted_count_o == s.accepted_count && dut_->rejected_count_o == s.rejected_count &&
-              dut_->selftest_count_o == s.selftest_count && dut_->outlier_count_o == s.outlier_count;
+              dut_->selftest_count_o == s.selftest_count && dut_->outlier_count_o == s.outlier_count &&
+              dut_->lost_count_o == s.lost_count;
     for (int c = 0; c < qf::kChannels; ++c) {
       ok = ok && ((dut_->disagree_count_o >> (16 * c)) & 0xFFFF) == s.disagree_count[c];
     }
-    checker_.check(ok, "status accepted %u/%u rejected %u/%u selftest %u/%u outlier %u/%u disagree %012llx",
+    checker_.check(ok,
+                   "status accepted %u/%u rejected %u/%u selftest %u/%u outlier %u/%u lost %u/%u disagree %012llx",
                    dut_->accepted_count_o, s.accepted_count, dut_->rejected_count_o, s.rejected_count,
                    dut_->selftest_count_o, s.selftest_count, dut_->outlier_count_o, s.outlier_count,
-                   ull(dut_->disagree_count_o));
+                   dut_->lost_count_o, s.lost_count, ull(dut_->disagree_count_o));
   }
 
   VerilatedContext context_;
@@ -302,6 +311,7 @@ class Bench {
   std::array<std::array<Words, 2>, qf::kChannels> banks_{};
   std::array<int, qf::kChannels> next_bank_{};
   int ready_percent_ = 100;
+  uint64_t stall_until_ = 0;
   std::vector<uint64_t> received_;
   bool ended_ = false;
   bool rejected_ = false;
@@ -474,6 +484,33 @@ int main(int argc, char** argv) {
     checker.check(o.accepted, "the vote after a reset is accepted");
   }
 
+  // A second telegram completes while the record waits for ready
+  checker.progress("completions behind a held record");
+  {
+    Words t = make_telegram(rng, false);
+    Words u = make_telegram(rng, false);
+    Plan p;
+    p.stall_cycles = 3000;
+    p.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 1, t, true, base + 1),
+                  bench.arrival(2, 2, t, true, base + 2), bench.arrival(0, 1500, u, true, base + 1500),
+                  bench.arrival(1, 1501, u, true, base + 1501), bench.arrival(2, 1502, u, true, base + 1502)};
+    uint16_t before = bench.lost_count();
+    qf::VoteOutcome o = bench.run(p);
+    checker.check(o.accepted && o.member == 7, "the held record carries the first telegram");
+    checker.check(bench.lost_count() == before + 3, "lost count rose by %u, expected 3",
+                  static_cast<unsigned>(bench.lost_count() - before));
+
+    // A completion in the group's collect phase from a channel that already joined
+    Plan q;
+    q.enable = 3;
+    q.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(0, 5, u, true, base + 5),
+                  bench.arrival(1, 9, t, true, base + 9)};
+    before = bench.lost_count();
+    o = bench.run(q);
+    checker.check(o.accepted && bench.lost_count() == before + 1, "repeated completion counted once, rose by %u",
+                  static_cast<unsigned>(bench.lost_count() - before));
+  }
+
   // Random groups with backpressure
   checker.progress("random groups");
   for (int round = 0; round < 300; ++round) {
@@ -503,6 +540,29 @@ int main(int argc, char** argv) {
     if (p.arrivals.empty()) continue;
     bench.run(p);
     if (round % 50 == 0) checker.progress("round %d, cycle %llu", round, ull(bench.cycle()));
+  }
+
+  // Every channel completes on every cycle behind a held record until the count saturates
+  checker.progress("lost count saturation");
+  {
+    Words t = make_telegram(rng, false);
+    Words u = make_telegram(rng, false);
+    Plan p;
+    p.stall_cycles = 23000;
+    p.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 1, t, true, base + 1),
+                  bench.arrival(2, 2, t, true, base + 2)};
+    std::array<qf::VoteArrival, qf::kChannels> flood = {bench.arrival(0, 100, u, true, base + 100),
+                                                        bench.arrival(1, 100, u, true, base + 100),
+                                                        bench.arrival(2, 100, u, true, base + 100)};
+    for (uint64_t cycle = 100; cycle < 22100; ++cycle) {
+      for (auto a : flood) {
+        a.cycle = cycle;
+        p.arrivals.push_back(a);
+      }
+    }
+    qf::VoteOutcome o = bench.run(p);
+    checker.check(o.accepted && bench.lost_count() == 0xFFFF, "lost count %u after 66,000 lost completions",
+                  bench.lost_count());
   }
 
   checker.progress("longest vote %llu cycles, stalls left out", ull(bench.longest_vote()));

@@ -37,6 +37,7 @@ module tb_voter_top
     output logic          [                             15:0] selftest_count_o,
     output logic          [                             15:0] outlier_count_o,
     output logic          [               16*NumChannels-1:0] disagree_count_o,
+    output logic          [                             15:0] lost_count_o,
     output logic                                              ev_reject_o,
     output logic                                              ev_selftest_outside_o
 );
@@ -97,6 +98,7 @@ module tb_voter_top
   assign rejected_count_o = status.rejected_count;
   assign selftest_count_o = status.selftest_count;
   assign outlier_count_o = status.outlier_count;
+  assign lost_count_o = status.lost_count;
   assign ev_reject_o = status.ev_reject;
   assign ev_selftest_outside_o = status.ev_selftest_outside;
 
