@@ -1,0 +1,157 @@
+#!/usr/bin/env python3
+"""Merge the coverage of every test run and report it per RTL file."""
+
+import argparse
+import fnmatch
+import pathlib
+import re
+import subprocess
+import sys
+
+
+def read_exclusions(path):
+    """Each line holds a file pattern, optionally :LINE or :FIRST-LAST, then its reason."""
+    rules = []
+    for number, raw in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split(None, 1)
+        if len(parts) < 2:
+            sys.exit("coverage: exclusion on line %d has no reason" % number)
+        pattern, reason = parts
+        first, last = 0, 1 << 30
+        match = re.fullmatch(r"(.+?):(\d+)(?:-(\d+))?", pattern)
+        if match:
+            pattern = match.group(1)
+            first = int(match.group(2))
+            last = int(match.group(3) or match.group(2))
+        rules.append((pattern, first, last, reason))
+    return rules
+
+
+def excluded(rules, path, line):
+    for pattern, first, last, _ in rules:
+        if fnmatch.fnmatch(path, pattern) and first <= line <= last:
+            return True
+    return False
+
+
+def read_points(path):
+    """Return {(file, line, column, kind, comment): count}, merged over instances."""
+    points = {}
+    for raw in pathlib.Path(path).read_text(errors="replace").splitlines():
+        if not raw.startswith("C '"):
+            continue
+        match = re.fullmatch(r"C '(.*)' (\d+)", raw)
+        if not match:
+            sys.exit("coverage: unparsed line in %s: %s" % (path, raw[:80]))
+        fields = {}
+        for item in match.group(1).split("\x01"):
+            if "\x02" in item:
+                key, value = item.split("\x02", 1)
+                fields[key] = value
+        key = (fields.get("f", "?"), int(fields.get("l", "0")), fields.get("n", ""), fields.get("t", "?"),
+               fields.get("o", ""))
+        points[key] = max(points.get(key, 0), int(match.group(2)))
+    return points
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--runs", required=True)
+    parser.add_argument("--logs", required=True)
+    parser.add_argument("--exclude", required=True)
+    parser.add_argument("--merged", required=True)
+    parser.add_argument("--minimum", type=float, default=90.0)
+    parser.add_argument("names", nargs="+")
+    args = parser.parse_args()
+
+    rules = read_exclusions(args.exclude)
+    problems = []
+
+    # Collect one counter file per run
+    files = []
+    for name in args.names:
+        data = pathlib.Path(args.runs) / name / "coverage.dat"
+        log = pathlib.Path(args.logs) / (name + ".log")
+        closing = log.read_text(errors="replace").strip().splitlines()[-1:] if log.exists() else []
+        if not data.exists():
+            problems.append("%s wrote no coverage file" % name)
+            print("[coverage] %s: no coverage file" % name)
+            continue
+        if not closing or not re.fullmatch(r"\d+ passed, 0 failed", closing[0]):
+            print("[coverage] %s: test did not pass (%s), its coverage still counts" %
+                  (name, closing[0] if closing else "no log"))
+        files.append(str(data))
+    print("[coverage] merging %d of %d runs" % (len(files), len(args.names)), flush=True)
+    if not files:
+        sys.exit("coverage: nothing to merge")
+    subprocess.run(["verilator_coverage", "--write", args.merged] + files, check=True)
+
+    # Sum line and branch points per RTL file
+    table = {}
+    user_hit = user_total = 0
+    skipped = 0
+    for (path, line, _, kind, _), count in read_points(args.merged).items():
+        if kind == "user":
+            user_total += 1
+            user_hit += count > 0
+            continue
+        if not path.startswith("rtl/"):
+            continue
+        if excluded(rules, path, line):
+            skipped += 1
+            continue
+        if kind not in ("line", "branch"):
+            continue
+        row = table.setdefault(path, {"line": [0, 0], "branch": [0, 0]})
+        row[kind][1] += 1
+        row[kind][0] += count > 0
+
+    print()
+    print("%-44s %15s %8s %15s %8s" % ("RTL file", "lines", "%", "branches", "%"))
+    totals = {"line": [0, 0], "branch": [0, 0]}
+    for path in sorted(table):
+        row = table[path]
+        for kind in totals:
+            totals[kind][0] += row[kind][0]
+            totals[kind][1] += row[kind][1]
+        print("%-44s %7d/%-7d %7.1f %7d/%-7d %7.1f" % (
+            path, row["line"][0], row["line"][1], percent(*row["line"]),
+            row["branch"][0], row["branch"][1], percent(*row["branch"])))
+    line_total = percent(*totals["line"])
+    branch_total = percent(*totals["branch"])
+    print("%-44s %7d/%-7d %7.1f %7d/%-7d %7.1f" % (
+        "total", totals["line"][0], totals["line"][1], line_total,
+        totals["branch"][0], totals["branch"][1], branch_total))
+    print()
+
+    # Name the least covered files
+    ranked = sorted(table, key=lambda p: min(percent(*table[p]["line"]), percent(*table[p]["branch"])))
+    for path in ranked[:5]:
+        print("[coverage] least covered: %s (lines %.1f%%, branches %.1f%%)" % (
+            path, percent(*table[path]["line"]), percent(*table[path]["branch"])))
+    print("[coverage] %d points excluded by %d rules" % (skipped, len(rules)))
+    print("[coverage] cover points hit: %d of %d" % (user_hit, user_total))
+
+    passed = failed = 0
+    for kind, value in (("line", line_total), ("branch", branch_total)):
+        if value >= args.minimum:
+            passed += 1
+        else:
+            failed += 1
+            print("[coverage] total %s coverage %.1f%% is below %.0f%%" % (kind, value, args.minimum))
+    for problem in problems:
+        failed += 1
+        print("[coverage] %s" % problem)
+    print("%d passed, %d failed" % (passed, failed))
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,4 @@
+-f rtl/common/sim.f
+-f rtl/common/common.f
+-f rtl/host/host.f
+formal/qf_fv_record_order.sv

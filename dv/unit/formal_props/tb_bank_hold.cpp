@@ -1,0 +1,130 @@
+// Held bank harness under repeated telegrams
+
+#include <cstdint>
+#include <random>
+#include <vector>
+
+#include "Vqf_fv_bank_hold.h"
+#include "tb_check.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kPreambleBits = 56;
+constexpr uint32_t kSyncWord = 0xCF74284Fu;
+constexpr int kPayloadBits = 960;
+constexpr int kBankWords = 16;
+
+// CRC-32 over bits in air order, MSB first
+uint32_t crc_bits(const std::vector<int>& bits) {
+  uint32_t crc = 0xFFFFFFFFu;
+  for (int bit : bits) {
+    bool feedback = ((crc >> 31) & 1) ^ bit;
+    crc <<= 1;
+    if (feedback) crc ^= 0x04C11DB7u;
+  }
+  return crc ^ 0xFFFFFFFFu;
+}
+
+// Build one telegram: sync word, payload, CRC
+std::vector<int> telegram(std::mt19937_64& rng, bool corrupt) {
+  std::vector<int> payload(kPayloadBits);
+  for (int& bit : payload) bit = static_cast<int>(rng() & 1);
+  uint32_t crc = crc_bits(payload);
+  if (corrupt) crc ^= 1u << (rng() % 32);
+  std::vector<int> bits;
+  for (int b = 31; b >= 0; --b) bits.push_back((kSyncWord >> b) & 1);
+  bits.insert(bits.end(), payload.begin(), payload.end());
+  for (int b = 31; b >= 0; --b) bits.push_back((crc >> b) & 1);
+  return bits;
+}
+
+void drive_bit(VlWide<3>& port, bool valid, int16_t level, uint64_t stamp) {
+  port[0] = static_cast<uint32_t>(stamp);
+  port[1] = static_cast<uint32_t>(stamp >> 32);
+  port[2] = static_cast<uint16_t>(level) | (valid ? 1u << 16 : 0u);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  VerilatedContext context;
+  context.commandArgs(argc, argv);
+  Vqf_fv_bank_hold dut(&context);
+  qf::Checker checker("formal_props_bank_hold");
+  std::mt19937_64 rng(qf::plusarg(argc, argv, "seed", 1));
+
+  // Queue the preamble and a run of telegrams, a few with a bad CRC
+  std::vector<int> stream(kPreambleBits, 1);
+  for (int t = 0; t < 40; ++t) {
+    std::vector<int> bits = telegram(rng, rng() % 6 == 0);
+    stream.insert(stream.end(), bits.begin(), bits.end());
+  }
+
+  size_t next_bit = 0;
+  int sign = 1;
+  int gap = 0;
+  int hold_bank = -1;
+  uint64_t hold_left = 0;
+  uint64_t done_count = 0;
+  uint64_t holds = 0;
+  uint64_t cycle = 0;
+
+  dut.clk_i = 0;
+  dut.rst_ni = 0;
+  dut.hold_i = 0;
+  dut.read_i = 0;
+  drive_bit(dut.bit_i, false, 0, 0);
+  dut.eval();
+
+  while (next_bit < stream.size()) {
+    bool reset = cycle < 4;
+    dut.rst_ni = !reset;
+
+    // Send a bit every 8 to 12 cycles, a one reverses the phase
+    bool send = !reset && gap >= 7 + static_cast<int>(rng() % 5);
+    if (send) {
+      if (stream[next_bit]) sign = -sign;
+      int16_t level = static_cast<int16_t>(sign * (6000 + static_cast<int>(rng() % 2000)));
+      drive_bit(dut.bit_i, true, level, cycle);
+      ++next_bit;
+      gap = 0;
+    } else {
+      drive_bit(dut.bit_i, false, 0, cycle);
+      gap = reset ? 0 : gap + 1;
+    }
+
+    // Hold like the voter: take the reported bank, read it, let go after a while
+    if (hold_bank >= 0 && hold_left == 0) hold_bank = -1;
+    if (hold_bank >= 0) --hold_left;
+    dut.hold_i = hold_bank < 0 ? 0 : 1u << hold_bank;
+    bool read = hold_bank >= 0 && rng() % 3 == 0;
+    dut.read_i = read ? (1u << 5) | (static_cast<unsigned>(hold_bank) << 4) | (rng() % kBankWords) : 0;
+
+    dut.clk_i = 1;
+    dut.eval();
+    dut.clk_i = 0;
+    dut.eval();
+    ++cycle;
+
+    // Done pulses start a hold on the next cycle
+    bool done_valid = (dut.done_o[2] >> 21) & 1;
+    int done_bank = (dut.done_o[2] >> 20) & 1;
+    if (!reset && done_valid) {
+      ++done_count;
+      if (hold_bank < 0 && rng() % 4 != 0) {
+        hold_bank = done_bank;
+        hold_left = 200 + rng() % 20000;
+        ++holds;
+      }
+    }
+    if (cycle % 100000 == 0) checker.progress("cycle %llu, %llu telegrams, %llu holds", (unsigned long long)cycle,
+                                              (unsigned long long)done_count, (unsigned long long)holds);
+  }
+
+  // The harness assertions stop the run on a violation, so reaching here checks traffic volume
+  checker.check(done_count >= 30, "only %llu telegrams completed", (unsigned long long)done_count);
+  checker.check(holds >= 10, "only %llu holds", (unsigned long long)holds);
+  dut.final();
+  return checker.finish();
+}
