@@ -149,6 +149,11 @@ module qf_record_builder #(
   a_one_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(vote_rec_ready_o && pass_rec_ready_o));
 
+  // The buffer counts a slot as used one cycle after the last word, so its full check is
+  // only right while a record boundary leaves one idle cycle
+  a_boundary_gap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept && source.last |=> !accept);
+
   a_voter_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_q == GrantNone && vote_rec_i.valid |=> grant_q == GrantVote);
