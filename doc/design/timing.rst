@@ -19,6 +19,9 @@ Structure
    * - ``qf_symbol_timing``
      - Sample schedule, crossing detection and division, bit phase and loop, histogram,
        integrate-and-dump, bit output
+   * - ``qf_st_phase``
+     - Carrier phase of the sample before the anchor, from the reference and the residual angle
+       of earlier samples, smoothed across bits
    * - ``qf_st_refine``
      - Delay term from the channel configuration, candidate choice and stamp
    * - ``qf_st_quality``
@@ -103,9 +106,13 @@ reads as 0xFFFF. The wider quality window keeps a lost loop visible. With a narr
 a lost loop would still see small errors from noise crossings.
 
 A window is good when ``quality < lock_thresh``. Lock is declared after ``lock_hold`` good
-windows in a row, and dropped after ``lock_hold`` bad windows in a row. A bad window while
-unlocked restarts the histogram and clears the frequency integrator, and so does a lock loss.
-A lock loss also pulses ``ev_lock_loss`` and increments ``lock_loss_count`` (saturating).
+windows in a row, and dropped after ``lock_hold`` bad windows in a row. While unlocked, a bad
+window that follows another bad window (or the histogram) restarts the histogram and clears
+the frequency integrator, and so does a lock loss. A bad window that follows a good one only
+resets the count of good windows. At 10 dB about one window in eight reads bad although the
+phase is right (in ``unit-timing_chain_lock`` with ``+quality=1``, locked windows gave a
+median quality of 185 with 10% above 268, and noise alone 385), and restarting the histogram on such a window cost a whole acquisition. A lock loss also
+pulses ``ev_lock_loss`` and increments ``lock_loss_count`` (saturating).
 
 Boundary stamp
 --------------
@@ -147,16 +154,41 @@ nearest candidate relative to the coarse estimate, and forms ``R = d - p · 2^11
 candidate is chosen, so a tuned winding (τg = 318 ns, τp = 0 modulo 125 ns) picks the
 candidate nearest ``antenna time + τg``.
 
-``P`` is taken from the sample before the anchor. A phase detector that ignores amplitude
-gets a large error when a reversal drives the sample through zero with a carrier offset, and
-the reference of the anchor sample already carries that kick. One sample is exactly π of
-carrier, so the grid modulo one sample is the same. The carrier offset moves it by
-``2π · Δf · 40`` ticks, 0.05 tick at 5 kHz.
+``P`` is the carrier phase of the sample before the anchor, estimated by ``qf_st_phase``.
+The reference phase alone is not good enough, because the carrier loop's phase detector ignores
+amplitude and is kicked by every reversal when the carrier is offset. Through the real front
+end and carrier recovery that kick moved noise-free stamps by up to 1.5 ticks at ±5 kHz. The
+estimate uses the eight samples from three to ten before the sample ahead of the anchor, which
+lie clear of both the reversal at the anchor and the one a bit earlier. It adds three terms
+(all modulo 2^15):
+
+* the mean reference phase of the window,
+* the mean residual angle ``Σ q·sgn(i) / Σ |i|``, scaled by 10430 (65536/2π) and formed by a
+  12-step shift-subtract division, which is the carrier's own phase against the reference,
+* 6.5 samples of the reference's phase slope, taken from the samples four apart in the window,
+  which carries the estimate from the window centre to the sample before the anchor.
+
+The residual is clamped to ±4095 units (22.5°). One sample is exactly π of carrier, so the
+grid modulo one sample is the same for every sample.
+
+Eight samples are too few at 12 dB. Their estimate scatters by about 3 ticks RMS, which on top
+of the crossing error picks a neighbouring candidate now and then. The estimate is therefore
+smoothed across bits. From one anchor to the next the smoothed phase follows the step of the
+reference phase of the sample before the anchor, which is quiet because the loop is narrow.
+Each new eight-sample estimate then pulls it a quarter of the way (``TrackShift`` = 2), which
+removes the reversal kick from the reference without its noise. The first estimate after
+reset is taken as it is. With an eighth, ``unit-timing_chain_noise`` gave 3.9 instead of
+4.5 ns RMS, but the smoothed phase followed the change of kick at the carrier loop's gear
+change too slowly, and ``unit-timing_chain_clean`` reached 1.05 ticks at +5 kHz. The estimate takes 23 cycles after the anchor sample and the
+refinement 7 more, well inside the bit.
 
 The candidate is chosen correctly while the crossing estimate lies within ±20 ticks of
 ``antenna time + τg``. That holds the envelope crossing of the analog path to within that
 distance of its group delay. A path whose envelope crossing sits far from its group delay
-shifts the stamp by whole multiples of 40 ticks.
+shifts the stamp by whole multiples of 40 ticks. A winding tuned to the carrier is such a path.
+Its envelope responds to a reversal like a first-order low-pass with a time constant equal to
+τg, so the envelope crosses zero at τg·ln 2, about 31 ticks early for τg = 102 ticks, and
+every stamp lands one candidate (40 ticks) early.
 
 Ports
 -----
@@ -200,9 +232,15 @@ Ports
 Measured results
 ----------------
 
-All figures come from ``make unit-timing`` (seed 1), which drives the unit with ADC samples
-built in double precision, filtered by the front end's FIR coefficients and derotated by a
-squaring carrier loop stand-in (``dv/model/timing_model.cpp``).
+The chain figures come from ``make unit-timing_chain_clean``, ``unit-timing_chain_noise``,
+``unit-timing_chain_lock`` and ``unit-timing_chain_winding`` (seed 1). They are the same with
+the default simulator and with ``SIM=verilator``. That testbench drives ADC samples from the
+project's stimulus generator (analog path in continuous time, noise as the specification
+defines it, amplitude 700 codes) through ``qf_chan_frontend``, ``qf_carrier_recovery``,
+``qf_symbol_timing`` and ``qf_event_comp`` with the reset configuration. The pure delay is 57
+ticks (``analog_delay`` = ``phase_delay`` = 57). Every stamp output while timing lock is
+asserted is compared with the true antenna-plane boundary. The harness prints every quality
+window when it is run with ``+quality=1``.
 
 .. list-table::
    :header-rows: 1
@@ -210,25 +248,53 @@ squaring carrier loop stand-in (``dv/model/timing_model.cpp``).
    * - Case
      - Target
      - Result
-   * - Noise-free, 0 Hz, ten sub-sample positions over one ADC sample
+   * - Noise-free, pure delay, 10 positions over one ADC sample, 0 Hz
      - within 1 tick
-     - worst 0.38 tick
-   * - Noise-free, ±5 kHz and ±2.5 kHz with four delay pairs, from bit 56
+     - worst 0.00 tick (1,556 stamps)
+   * - Same at +5 kHz and -5 kHz
      - within 1 tick
-     - worst 1.33 tick, 5 of about 2,100 stamps over 1 tick (fails)
-   * - Crossing estimate minus stamp at ±5 kHz, last 350 bits
-     - no steady-state error
-     - mean 0.07 and 0.05 tick
-   * - 12 dB, ±5 kHz, 1,500 boundaries each
+     - worst 0.85 and 0.76 tick
+   * - 12 dB, ±5 kHz, 1,500 boundaries each, from bit 100
      - 25 ns RMS
-     - 7.0 ns and 7.1 ns RMS, worst 120 ns
-   * - Timing lock at 10 dB from field onset, 20 passages, ±5 kHz
-     - 95% within 96 bits
-     - 18 of 20, median bit 50 (fails)
-   * - Reset for 53 cycles in mid-traffic
-     - no output in reset, relock
-     - no output, relock after 66 bits
+     - 4.54 and 4.63 ns RMS, worst 16 ns, no stamp beyond 20 ticks
+   * - 10 dB from field onset, 40 passages, ±5 kHz random
+     - carrier lock, timing lock and sync within 96 bits in 95%
+     - 39 of 40, 95th percentile 88.8 bits
+   * - Tuned winding (τg = 102 ticks, τp = 0), noise-free, 0 and ±5 kHz
+     - within 1 tick
+     - every stamp 40 ticks early (fails)
+   * - Tuned winding, 12 dB, ±5 kHz
+     - 25 ns RMS
+     - timing lock is not held (fails)
 
-The 12 dB figure covers every boundary, not only the first boundary of the sync word over 200
-telegrams. The carrier loop in the testbench is a stand-in, so the figures must be measured
-again through the real front end and carrier recovery.
+The 10 dB miss is passage 27, in which timing lock was never declared. Its windows after
+carrier lock read 232, 308 and 273. The 95th percentile of timing lock alone is 72.8 bits.
+
+In the winding case at 0 Hz and the first stimulus position the carrier recovery never locks,
+so that position gives no stamps at all. With the winding at 12 dB the crossings are slowed by
+the winding's time constant (2.5 samples) and the quality windows read 200 to 350, against 385
+for noise alone, so timing lock comes late and is lost again.
+
+``make unit-timing`` drives the unit alone with the carrier loop stand-in of
+``dv/model/timing_model.cpp``. All of its noise-free cases pass (worst 0.94 tick at ±5 kHz),
+and 19 of 20 passages acquire within 96 bits at 10 dB, which passes its check. Its 12 dB case
+gives 9.1 and 10.1 ns RMS with a worst stamp of 117.5 ns, so a few stamps there are one
+candidate off. The stand-in's loop is wider (Kp = 1/16)
+than the carrier recovery's tracking gear, so its reference is noisier, and the model itself
+shows 6.9 ns.
+
+Envelope crossing and group delay
+---------------------------------
+
+The candidate choice needs the coarse estimate within 20 ticks of ``antenna time + τg``, and the
+crossings give the envelope's zero crossing instead. For the tuned winding the two are 31 ticks
+apart. An area-balance estimate, whose delay through any linear path is its group delay, was
+tried as a slowly averaged correction to the coarse estimate. It sums the sixteen samples
+around each reversal and divides by the level of the four farthest samples before it. On the
+noise-free winding it brought every stamp within 0.9 tick. At 12 dB, however, a single reversal
+scatters by about 22 units (1.4 samples) and the ratio is biased by the noise in its level.
+Averaged over the reversals that a 96-bit acquisition allows, it moved pure-delay stamps by
+whole candidates (181 and 701 of 1,500 beyond 20 ticks in ``unit-timing_chain_noise``), so it
+is not in the design. A usable
+correction needs either averaging over several hundred reversals with a value held across
+passages, or a configured value for the path.

@@ -220,8 +220,8 @@ bool TimingModel::step(double real, double phase_rad, double centre_time, ModelB
       if (good) {
         if (++good_ >= hold) lock_ = true, good_ = 0, bad_ = 0;
       } else {
+        reacquire = good_ == 0;
         good_ = 0;
-        reacquire = true;
       }
     } else if (!good) {
       if (++bad_ >= hold) lock_ = false, bad_ = 0, good_ = 0, reacquire = true;

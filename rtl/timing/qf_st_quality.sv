@@ -153,8 +153,10 @@ module qf_st_quality
               bad_count_q <= '0;
             end
           end else begin
+            // Keep the histogram after a single bad window that follows a good one, because at
+            // 10 dB about one window in eight reads bad with the phase right
             good_count_q <= '0;
-            reacquire_q  <= 1'b1;
+            reacquire_q  <= good_count_q == '0;
           end
         end else if (!window_good) begin
           bad_count_q <= bad_count_q + 1'b1;

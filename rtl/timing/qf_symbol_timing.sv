@@ -1,7 +1,7 @@
 // Symbol timing
 
-// The channel gain, the quadrature rail and the top phase bit are not used here: the gain acts
-// in the front end, only the real part carries data, and the grid is taken modulo half a period.
+// The channel gain and the top phase bit are not used here. The gain acts in the front end, and
+// the grid is taken modulo half a period.
 /* verilator lint_off UNUSEDSIGNAL */
 module qf_symbol_timing #(
     parameter type ref_t = qf_pkg::qf_ref_iq_t,
@@ -73,8 +73,6 @@ module qf_symbol_timing #(
   logic have_prev_q;
   logic signed [IqWidth-1:0] real_q;
   logic signed [IqWidth-1:0] prev_real_q;
-  logic [14:0] carrier_phase_q;
-  logic [14:0] prev_carrier_phase_q;
   qf_time_t sample_time_q;
 
   logic [PhaseWidth-1:0] phase_q;
@@ -125,6 +123,12 @@ module qf_symbol_timing #(
   qf_time_t bit_stamp_q;
 
   logic refine_start;
+  logic phase_done;
+  logic [14:0] phase_estimate;
+  logic [CoarseWidth-1:0] coarse_hold_q;
+  qf_time_t anchor_hold_q;
+  logic refine_busy_q;
+  logic refine_cancel_q;
   logic refine_done;
   qf_time_t refine_stamp;
   logic quality_clear;
@@ -153,8 +157,6 @@ module qf_symbol_timing #(
     if (ref_i.valid) begin
       real_q <= ref_i.i;
       prev_real_q <= real_q;
-      carrier_phase_q <= ref_i.phase[14:0];
-      prev_carrier_phase_q <= carrier_phase_q;
       sample_time_q <= time_i;
     end
   end
@@ -409,10 +411,31 @@ module qf_symbol_timing #(
   end
 
   // Stamp the boundary that opens each bit
-  // The reference phase is taken from the sample before the anchor, because a phase detector
-  // that ignores amplitude is kicked by the reversal itself. One sample is exactly half a carrier
-  // period, so the candidate grid is unchanged modulo one sample.
+  // The carrier phase is estimated from samples three to ten before the anchor, carried to the
+  // sample before it and smoothed across bits. The loop reference alone is kicked at every
+  // reversal by a detector that ignores amplitude, and the residual angle of clean samples
+  // removes that kick. One sample is exactly half a carrier period, so the candidate grid is
+  // unchanged modulo one sample.
   assign refine_start = step_q == StepSample && strobe_q;
+
+  qf_st_phase u_phase (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .sample_valid_i(ref_i.valid),
+      .sample_i_i    (ref_i.i),
+      .sample_q_i    (ref_i.q),
+      .sample_phase_i(ref_i.phase[14:0]),
+      .start_i       (refine_start),
+      .done_o        (phase_done),
+      .phase_o       (phase_estimate)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (refine_start) begin
+      coarse_hold_q <= phase_q[PhaseFrac+:CoarseWidth];
+      anchor_hold_q <= sample_time_q;
+    end
+  end
 
   qf_st_refine #(
       .CoarseWidth(CoarseWidth)
@@ -421,21 +444,33 @@ module qf_symbol_timing #(
       .rst_ni         (rst_ni),
       .analog_delay_i (chan_cfg_i.analog_delay),
       .phase_delay_i  (chan_cfg_i.phase_delay),
-      .start_i        (refine_start),
-      .carrier_phase_i(prev_carrier_phase_q),
-      .coarse_i       (phase_q[PhaseFrac+:CoarseWidth]),
-      .anchor_time_i  (sample_time_q),
+      .start_i        (phase_done),
+      .carrier_phase_i(phase_estimate),
+      .coarse_i       (coarse_hold_q),
+      .anchor_time_i  (anchor_hold_q),
       .done_o         (refine_done),
       .stamp_o        (refine_stamp)
   );
 
+  // Drop the stamp of a bit that the histogram moved while it was being refined
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      start_valid_q <= 1'b0;
-    end else if (step_q == StepPhase && phase_jump_q) begin
-      start_valid_q <= 1'b0;
-    end else if (refine_done) begin
-      start_valid_q <= 1'b1;
+      start_valid_q   <= 1'b0;
+      refine_busy_q   <= 1'b0;
+      refine_cancel_q <= 1'b0;
+    end else begin
+      if (refine_start) begin
+        refine_busy_q   <= 1'b1;
+        refine_cancel_q <= 1'b0;
+      end else if (refine_done) begin
+        refine_busy_q <= 1'b0;
+      end
+      if (step_q == StepPhase && phase_jump_q) begin
+        start_valid_q   <= 1'b0;
+        refine_cancel_q <= refine_busy_q || refine_start;
+      end else if (refine_done) begin
+        start_valid_q <= !refine_cancel_q;
+      end
     end
   end
 
@@ -486,6 +521,9 @@ module qf_symbol_timing #(
   a_coarse_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       refine_start |-> phase_q[PhaseWidth-1:PhaseFrac+CoarseWidth] == '0);
+
+  a_stamp_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refine_start |-> !refine_busy_q);
 
   a_bit_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bit_o.valid |=> !bit_o.valid);

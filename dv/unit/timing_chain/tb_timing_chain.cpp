@@ -1,0 +1,367 @@
+// Symbol timing through the channel chain
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_timing_chain_top.h"
+#include "stim/stim.h"
+#include "tb_check.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kCyclesPerStrobe = 10;
+constexpr double kTickNs = qf::stim::kTickNs;
+constexpr double kAdcSampleNs = kCyclesPerStrobe * kTickNs;
+constexpr uint64_t kTimeOffset = 0x0000'1234'5678'9ABCull;
+constexpr double kNoiseFreeTicks = 1.0;
+constexpr double kTargetRmsNs = 25.0;
+constexpr double kAcquisitionBits = 96.0;
+constexpr int kSyncMaxErrors = 2;
+constexpr double kWindingGroupNs = 102 * kTickNs;
+
+struct Passage {
+  double offset_hz = 0.0;
+  double start_ns = 20000.0;
+  double lead_bits = 0.0;
+  bool noise = false;
+  double ebn0_db = 12.0;
+  double amplitude = 700.0;
+  bool winding = false;
+  int analog_delay = 57;
+  int phase_delay = 57;
+  double delay_ns = 57 * kTickNs;
+  double bits = 200.0;
+  uint64_t seed = 1;
+};
+
+struct Stamp {
+  double cycle_bit = 0.0;  // bits since field onset when the stamp left
+  long boundary = 0;
+  double error_ticks = 0.0;
+  int16_t level = 0;
+  bool st_lock = false;
+};
+
+struct Outcome {
+  std::vector<Stamp> stamps;
+  double cr_lock_bit = -1.0;
+  double st_lock_bit = -1.0;
+  double sync_bit = -1.0;
+  bool sync_correct = false;
+  int st_lock_rises = 0;
+  int st_lock_falls = 0;
+};
+
+double rms(const std::vector<double>& values) {
+  double sum = 0.0;
+  for (double value : values) sum += value * value;
+  return values.empty() ? 0.0 : std::sqrt(sum / values.size());
+}
+
+double mean(const std::vector<double>& values) {
+  double sum = 0.0;
+  for (double value : values) sum += value;
+  return values.empty() ? 0.0 : sum / values.size();
+}
+
+double max_abs(const std::vector<double>& values) {
+  double worst = 0.0;
+  for (double value : values) worst = std::max(worst, std::fabs(value));
+  return worst;
+}
+
+double percentile(std::vector<double> values, double fraction) {
+  if (values.empty()) return -1.0;
+  std::sort(values.begin(), values.end());
+  size_t index = static_cast<size_t>(std::ceil(fraction * values.size())) - 1;
+  return values[std::min(index, values.size() - 1)];
+}
+
+class Chain {
+ public:
+  explicit Chain(VerilatedContext* context) : dut_(new Vtb_timing_chain_top(context)) {
+    dut_->clk_i = 0;
+    dut_->rst_ni = 0;
+    dut_->adc_strobe_i = 0;
+    dut_->eval();
+    lat_boundary_ = static_cast<int>(dut_->lat_boundary_o);
+  }
+
+  ~Chain() { dut_->final(); }
+
+  int lat_boundary() const { return lat_boundary_; }
+  void set_trace(bool trace) { trace_ = trace; }
+  void set_quality_trace(bool trace) { quality_trace_ = trace; }
+
+  // Run one passage from reset and score every compensated stamp
+  Outcome run(const Passage& passage) {
+    namespace stim = qf::stim;
+    std::mt19937_64 rng(passage.seed);
+    stim::Setup setup;
+    setup.telegrams.push_back(stim::random_payload(rng));
+    setup.carrier_offset_hz = passage.offset_hz;
+    setup.start_ns = passage.start_ns;
+    setup.seed = rng();
+    for (int c = 0; c < 3; ++c) {
+      setup.path[c] = passage.winding ? winding_path() : stim::AnalogPath::identity();
+      setup.channel[c].amplitude = passage.amplitude;
+      setup.channel[c].noise = passage.noise;
+      setup.channel[c].ebn0_db = passage.ebn0_db;
+      setup.channel[c].delay_ns = passage.delay_ns;
+      setup.channel[c].dc_offset = 0.0;
+    }
+    stim::Generator generator(setup);
+    double period_ns = generator.bit_period_ns();
+    double onset_ns = generator.field_on_ns();
+
+    dut_->analog_delay_i = passage.analog_delay;
+    dut_->phase_delay_i = passage.phase_delay;
+    cycle_ = 0;
+    dut_->rst_ni = 0;
+    for (int i = 0; i < 7; ++i) tick(0, 0);
+    dut_->rst_ni = 1;
+
+    Outcome outcome;
+    uint64_t end = static_cast<uint64_t>((onset_ns + passage.bits * period_ns) / kTickNs);
+    uint32_t shift = 0;
+    int shifted = 0;
+    int16_t last_level = 0;
+    bool have_level = false;
+    bool was_locked = false;
+    long last_boundary = -1000;
+    unsigned last_quality = 0xFFFF;
+    while (cycle_ < end) {
+      uint64_t cycle = cycle_;
+      bool strobe = cycle % kCyclesPerStrobe == 3;
+      int code = strobe ? generator.sample(cycle)[0] : 0;
+      tick(strobe, code);
+      double bit_now = (static_cast<double>(cycle) * kTickNs - onset_ns) / period_ns;
+
+      if (dut_->cr_lock_o && outcome.cr_lock_bit < 0.0) outcome.cr_lock_bit = bit_now;
+      if (dut_->st_lock_o && !was_locked) {
+        ++outcome.st_lock_rises;
+        if (outcome.st_lock_bit < 0.0) outcome.st_lock_bit = bit_now;
+      }
+      if (!dut_->st_lock_o && was_locked) ++outcome.st_lock_falls;
+      was_locked = dut_->st_lock_o;
+      if (quality_trace_ && dut_->st_quality_o != last_quality) {
+        std::printf("quality bit %.1f value %u timing lock %d carrier lock %d\n", bit_now, dut_->st_quality_o,
+                    dut_->st_lock_o ? 1 : 0, dut_->cr_lock_o ? 1 : 0);
+        last_quality = dut_->st_quality_o;
+      }
+
+      if (!dut_->comp_valid_o) continue;
+      double antenna_ns = static_cast<double>(dut_->comp_stamp_o - kTimeOffset) * kTickNs;
+      Stamp stamp;
+      stamp.cycle_bit = bit_now;
+      stamp.boundary = std::lround((antenna_ns - setup.start_ns) / period_ns);
+      stamp.error_ticks = (antenna_ns - generator.boundary_ns(stamp.boundary)) / kTickNs;
+      stamp.level = static_cast<int16_t>(dut_->comp_level_o);
+      stamp.st_lock = dut_->st_lock_o;
+      outcome.stamps.push_back(stamp);
+      if (trace_)
+        std::printf("stamp boundary %ld bit %d error %+.3f level %d lock %d\n", stamp.boundary,
+                    generator.bit_value(stamp.boundary), stamp.error_ticks, stamp.level, stamp.st_lock ? 1 : 0);
+
+      // Decode the bits differentially and look for the sync word
+      if (have_level && stamp.boundary == last_boundary + 1) {
+        shift = (shift << 1) | ((stamp.level < 0) != (last_level < 0) ? 1u : 0u);
+        ++shifted;
+      } else {
+        shifted = 0;
+      }
+      if (outcome.sync_bit < 0.0 && shifted >= 32 &&
+          stim::hamming_distance(shift, stim::kSyncWord) <= kSyncMaxErrors) {
+        outcome.sync_bit = bit_now;
+        long first = stamp.boundary - 31;
+        outcome.sync_correct = first == stim::kPreambleBits && std::fabs(outcome.stamps.rbegin()[31].error_ticks) < 20.0;
+      }
+      last_level = stamp.level;
+      last_boundary = stamp.boundary;
+      have_level = true;
+    }
+    (void)passage.lead_bits;
+    return outcome;
+  }
+
+  static qf::stim::AnalogPath winding_path() {
+    // Tune the quality so the group delay at the carrier is exactly 102 ticks
+    constexpr double kPi = 3.14159265358979323846;
+    double quality = kPi * qf::stim::kCarrierHz * kWindingGroupNs * 1e-9;
+    return qf::stim::AnalogPath::butterworth_with_winding(0, 11.0e6, quality);
+  }
+
+ private:
+  void tick(bool strobe, int code) {
+    dut_->adc_strobe_i = strobe;
+    dut_->adc_data_i = static_cast<uint32_t>(code) & 0xFFFu;
+    dut_->time_i = cycle_ + kTimeOffset;
+    dut_->eval();
+    dut_->clk_i = 1;
+    dut_->eval();
+    dut_->clk_i = 0;
+    dut_->eval();
+    ++cycle_;
+  }
+
+  std::unique_ptr<Vtb_timing_chain_top> dut_;
+  int lat_boundary_ = 0;
+  uint64_t cycle_ = 0;
+  bool trace_ = false;
+  bool quality_trace_ = false;
+};
+
+// Stamps while timing lock is asserted, from the given boundary on
+std::vector<double> locked_errors(const Outcome& outcome, long from_boundary) {
+  std::vector<double> errors;
+  for (const Stamp& stamp : outcome.stamps)
+    if (stamp.st_lock && stamp.boundary >= from_boundary) errors.push_back(stamp.error_ticks);
+  return errors;
+}
+
+// Noise-free stamps over one ADC sample of sub-sample positions and three offsets
+void test_clean(qf::Checker& checker, Chain& chain, int positions, bool winding) {
+  std::vector<double> all;
+  for (double offset : {0.0, 5000.0, -5000.0}) {
+    std::vector<double> sweep;
+    for (int step = 0; step < positions; ++step) {
+      Passage passage;
+      passage.offset_hz = offset;
+      passage.start_ns = 20000.0 + step * kAdcSampleNs / positions;
+      passage.bits = 200.0;
+      passage.seed = 100 + step;
+      if (winding) {
+        passage.winding = true;
+        passage.delay_ns = 0.0;
+        passage.analog_delay = 102;
+        passage.phase_delay = 0;
+      }
+      Outcome outcome = chain.run(passage);
+      std::vector<double> errors = locked_errors(outcome, 0);
+      int over = 0;
+      for (double error : errors) over += std::fabs(error) > kNoiseFreeTicks;
+      checker.progress("%+.0f Hz position %.3f ns: timing lock bit %.1f, %zu locked stamps, mean %+.2f, worst %.2f ticks",
+                       offset, step * kAdcSampleNs / positions, outcome.st_lock_bit, errors.size(), mean(errors),
+                       max_abs(errors));
+      checker.check(errors.size() > 100, "%+.0f Hz position %d: only %zu locked stamps", offset, step, errors.size());
+      checker.check(over == 0, "%+.0f Hz position %d: %d of %zu stamps off by more than %.0f tick (worst %.2f)", offset,
+                    step, over, errors.size(), kNoiseFreeTicks, max_abs(errors));
+      checker.check(outcome.st_lock_falls == 0, "%+.0f Hz position %d: %d lock losses", offset, step,
+                    outcome.st_lock_falls);
+      sweep.insert(sweep.end(), errors.begin(), errors.end());
+    }
+    checker.progress("%+.0f Hz: %zu stamps, mean %+.3f, rms %.3f, worst %.3f ticks", offset, sweep.size(), mean(sweep),
+                     rms(sweep), max_abs(sweep));
+    all.insert(all.end(), sweep.begin(), sweep.end());
+  }
+  checker.progress("%s noise-free: %zu stamps, mean %+.3f, rms %.3f, worst %.3f ticks", winding ? "winding" : "pure delay",
+                   all.size(), mean(all), rms(all), max_abs(all));
+}
+
+// Stamp jitter of every locked boundary at 12 dB and the largest offsets
+void test_noise(qf::Checker& checker, Chain& chain, long bits, bool winding) {
+  for (double offset : {5000.0, -5000.0}) {
+    Passage passage;
+    passage.offset_hz = offset;
+    passage.noise = true;
+    passage.ebn0_db = 12.0;
+    passage.bits = static_cast<double>(bits);
+    passage.start_ns = 20000.0 + (offset > 0 ? 7.3 : 21.9);
+    passage.seed = offset > 0 ? 71 : 72;
+    if (winding) {
+      passage.winding = true;
+      passage.delay_ns = 0.0;
+      passage.analog_delay = 102;
+      passage.phase_delay = 0;
+    }
+    Outcome outcome = chain.run(passage);
+    std::vector<double> errors = locked_errors(outcome, 100);
+    std::vector<double> errors_ns;
+    int over_20 = 0;
+    for (double error : errors) {
+      errors_ns.push_back(error * kTickNs);
+      over_20 += std::fabs(error) > 20.0;
+    }
+    checker.progress("12 dB %+.0f Hz%s: %zu locked stamps, rms %.2f ns, mean %+.2f ns, worst %.1f ns, %d beyond 20 ticks, "
+                     "lock losses %d",
+                     offset, winding ? " winding" : "", errors.size(), rms(errors_ns), mean(errors_ns),
+                     max_abs(errors_ns), over_20, outcome.st_lock_falls);
+    checker.check(errors.size() > static_cast<size_t>(bits * 8 / 10), "12 dB %+.0f Hz: only %zu locked stamps", offset,
+                  errors.size());
+    checker.check(!errors.empty() && rms(errors_ns) <= kTargetRmsNs, "12 dB %+.0f Hz: stamp rms %.2f ns above %.0f ns",
+                  offset, rms(errors_ns), kTargetRmsNs);
+    checker.check(outcome.st_lock_falls == 0, "12 dB %+.0f Hz: %d lock losses", offset, outcome.st_lock_falls);
+  }
+}
+
+// Carrier lock, timing lock and sync after field onset at 10 dB
+void test_lock(qf::Checker& checker, Chain& chain, int passages) {
+  std::mt19937_64 rng(4242);
+  std::vector<double> cr_bits;
+  std::vector<double> st_bits;
+  std::vector<double> sync_bits;
+  std::vector<double> all_bits;
+  int in_time = 0;
+  for (int index = 0; index < passages; ++index) {
+    Passage passage;
+    passage.offset_hz = std::uniform_real_distribution<double>(-5000.0, 5000.0)(rng);
+    passage.lead_bits = std::uniform_real_distribution<double>(20.0, 60.0)(rng);
+    passage.start_ns = 2000.0 * passage.lead_bits + std::uniform_real_distribution<double>(0.0, 125.0)(rng);
+    passage.noise = true;
+    passage.ebn0_db = 10.0;
+    passage.bits = 110.0;
+    passage.seed = 1000 + index;
+    Outcome outcome = chain.run(passage);
+    auto late = [](double bit) { return bit < 0.0 ? 1e9 : bit; };
+    double worst = std::max({late(outcome.cr_lock_bit), late(outcome.st_lock_bit),
+                             outcome.sync_correct ? late(outcome.sync_bit) : 1e9});
+    cr_bits.push_back(late(outcome.cr_lock_bit));
+    st_bits.push_back(late(outcome.st_lock_bit));
+    sync_bits.push_back(outcome.sync_correct ? late(outcome.sync_bit) : 1e9);
+    all_bits.push_back(worst);
+    in_time += worst <= kAcquisitionBits;
+    checker.progress("passage %d, %+.0f Hz: carrier lock %.1f, timing lock %.1f, sync %.1f (%s) bits after onset", index,
+                     passage.offset_hz, outcome.cr_lock_bit, outcome.st_lock_bit, outcome.sync_bit,
+                     outcome.sync_correct ? "correct" : "missing or wrong");
+  }
+  checker.progress("10 dB acquisition over %d passages, 95th percentile in bits: carrier lock %.1f, timing lock %.1f, "
+                   "sync %.1f, all three %.1f",
+                   passages, percentile(cr_bits, 0.95), percentile(st_bits, 0.95), percentile(sync_bits, 0.95),
+                   percentile(all_bits, 0.95));
+  checker.check(in_time * 100 >= 95 * passages, "10 dB acquisition: %d of %d passages within %.0f bits", in_time,
+                passages, kAcquisitionBits);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  VerilatedContext context;
+  context.commandArgs(argc, argv);
+  std::string test = qf::plusarg_string(argc, argv, "test", "clean");
+  qf::Checker checker(("timing_chain_" + test).c_str());
+  Chain chain(&context);
+  checker.progress("LatBoundary %d cycles", chain.lat_boundary());
+  chain.set_trace(qf::plusarg(argc, argv, "trace", 0) != 0);
+  chain.set_quality_trace(qf::plusarg(argc, argv, "quality", 0) != 0);
+
+  if (test == "clean") {
+    test_clean(checker, chain, static_cast<int>(qf::plusarg(argc, argv, "positions", 10)), false);
+  } else if (test == "noise") {
+    test_noise(checker, chain, qf::plusarg(argc, argv, "bits", 1600), false);
+  } else if (test == "lock") {
+    test_lock(checker, chain, static_cast<int>(qf::plusarg(argc, argv, "passages", 40)));
+  } else if (test == "winding") {
+    test_clean(checker, chain, static_cast<int>(qf::plusarg(argc, argv, "positions", 4)), true);
+    test_noise(checker, chain, qf::plusarg(argc, argv, "bits", 800), true);
+  } else {
+    checker.check(false, "unknown test %s", test.c_str());
+  }
+  return checker.finish();
+}

@@ -1,0 +1,92 @@
+// Channel chain to symbol timing
+
+module tb_timing_chain_top
+  import qf_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      adc_strobe_i,
+    input  logic     [AdcWidth-1:0]   adc_data_i,
+    input  qf_time_t                  time_i,
+    input  logic     [          15:0] analog_delay_i,
+    input  logic     [          15:0] phase_delay_i,
+    output logic                      bit_valid_o,
+    output logic     [ SoftWidth-1:0] bit_level_o,
+    output qf_time_t                  bit_stamp_o,
+    output logic                      comp_valid_o,
+    output qf_time_t                  comp_stamp_o,
+    output logic     [ SoftWidth-1:0] comp_level_o,
+    output logic                      st_lock_o,
+    output logic     [          15:0] st_quality_o,
+    output logic                      cr_lock_o,
+    output logic     [          31:0] lat_boundary_o
+);
+
+  qf_chan_cfg_t chan_cfg;
+  qf_iq_t fe_iq;
+  qf_ref_iq_t cr_ref;
+  qf_bit_t st_bit;
+  qf_fe_status_t fe_status;
+  qf_cr_status_t cr_status;
+  qf_st_status_t st_status;
+  logic [SoftWidth-1:0] comp_level;
+
+  assign chan_cfg = '{gain: ChanCfgReset.gain, analog_delay: analog_delay_i, phase_delay: phase_delay_i};
+
+  qf_chan_frontend u_frontend (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (CfgReset.fe),
+      .chan_cfg_i  (chan_cfg),
+      .adc_strobe_i(adc_strobe_i),
+      .adc_data_i  (adc_data_i),
+      .iq_o        (fe_iq),
+      .status_o    (fe_status)
+  );
+
+  qf_carrier_recovery u_carrier (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .cfg_i   (CfgReset.cr),
+      .iq_i    (fe_iq),
+      .ref_o   (cr_ref),
+      .status_o(cr_status)
+  );
+
+  qf_symbol_timing u_timing (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .cfg_i     (CfgReset.st),
+      .chan_cfg_i(chan_cfg),
+      .time_i    (time_i),
+      .ref_i     (cr_ref),
+      .bit_o     (st_bit),
+      .status_o  (st_status)
+  );
+
+  // Refer the stamp to the antenna plane
+  qf_event_comp #(
+      .payload_t  (logic [SoftWidth-1:0]),
+      .PathLatency(LatBoundary)
+  ) u_comp (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .analog_delay_i(analog_delay_i),
+      .req_valid_i   (st_bit.valid),
+      .req_stamp_i   (st_bit.stamp),
+      .req_payload_i (st_bit.level),
+      .rsp_valid_o   (comp_valid_o),
+      .rsp_stamp_o   (comp_stamp_o),
+      .rsp_payload_o (comp_level)
+  );
+
+  assign bit_valid_o = st_bit.valid;
+  assign bit_level_o = st_bit.level;
+  assign bit_stamp_o = st_bit.stamp;
+  assign comp_level_o = comp_level;
+  assign st_lock_o = st_status.lock;
+  assign st_quality_o = st_status.quality;
+  assign cr_lock_o = cr_status.lock;
+  assign lat_boundary_o = LatBoundary;
+
+endmodule
