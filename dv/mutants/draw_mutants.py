@@ -36,9 +36,12 @@ SKIP = re.compile(r"^\s*(//|import|module|endmodule|input|output|parameter|local
 
 def candidate_lines(units):
     rows = []
-    for unit, folder in units:
+    for unit, folder, _ in units:
         for path in sorted(pathlib.Path(folder).glob("*.sv")):
             text = path.read_text().splitlines()
+            # Constant tables written by a generator are not hand-written logic
+            if any("enerated" in line for line in text[:4]):
+                continue
             in_assert = False
             for number, line in enumerate(text, start=1):
                 stripped = line.strip()
@@ -79,14 +82,17 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("units", nargs="+", help="unit=folder")
+    parser.add_argument("units", nargs="+", help="unit=folder=test,test")
     args = parser.parse_args()
 
-    units = [tuple(u.split("=", 1)) for u in args.units]
+    units = [tuple(u.split("=", 2)) for u in args.units]
+    tests = {unit: test_list for unit, _, test_list in units}
     table = pathlib.Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else []
+    notice = "# Deliberate test bugs. Each row is a one-line fault that is planted in a copy of the RTL, never in the product."
     header = "id\tunit\tfile\tline\tkind\told\tnew\ttest"
-    taken = {(r.split("\t")[2], r.split("\t")[3]) for r in existing[1:]}
+    rows_present = [r for r in existing if r and not r.startswith("#")][1:]
+    taken = {(r.split("\t")[2], r.split("\t")[3]) for r in rows_present}
 
     rows = [r for r in candidate_lines(units) if (r[1], str(r[2])) not in taken]
     control = shuffled([r for r in rows if r[3] == "control"], args.seed)
@@ -96,13 +102,13 @@ def main():
     print(f"drew {len(chosen)} lines: {min(half, len(control))} control, {len(chosen) - min(half, len(control))} data",
           file=sys.stderr)
 
-    out = existing if existing else [header]
-    next_id = len(out)
+    out = existing if existing else [notice, header]
+    next_id = len(rows_present) + 1
     for unit, path, number, kind, line in chosen:
         old, new = pick_operator(line)
         old_text = line.strip()
         new_text = old_text.replace(old, new, 1)
-        out.append("\t".join([f"M{next_id:02d}", unit, path, str(number), kind, old_text, new_text, f"unit-{unit}"]))
+        out.append("\t".join([f"M{next_id:02d}", unit, path, str(number), kind, old_text, new_text, tests[unit]]))
         next_id += 1
     table.write_text("\n".join(out) + "\n")
     print(f"table {table}: {len(out) - 1} rows", file=sys.stderr)

@@ -12,7 +12,7 @@ COPIED = ["Makefile", "rtl", "dv", "tools", "sw", "doc"]
 
 
 def load_rows(table):
-    lines = pathlib.Path(table).read_text().splitlines()
+    lines = [l for l in pathlib.Path(table).read_text().splitlines() if not l.startswith("#")]
     keys = lines[0].split("\t")
     return [dict(zip(keys, line.split("\t"))) for line in lines[1:] if line.strip()]
 
@@ -47,14 +47,19 @@ def run_one(row, root, timeout):
         lines[index] = indent + row["new"] + "\n"
         target.write_text("".join(lines))
 
-        binary = "build-top" if row["test"].startswith("top-") else f"build-{row['test']}"
-        build = subprocess.run(["make", "-C", str(work), "BUILD=build", "JOBS=2", binary],
+        # Build every listed test first, so that a build error is never taken for a kill
+        tests = row["test"].split(",")
+        builds = ["build-top" if t.startswith("top-") else f"build-{t}" for t in tests]
+        build = subprocess.run(["make", "-C", str(work), "BUILD=build", "JOBS=2"] + builds,
                                capture_output=True, text=True, timeout=timeout)
         if build.returncode != 0:
             return row, "no build", build.stdout[-400:] + build.stderr[-400:]
-        test = subprocess.run(["make", "-C", str(work), "BUILD=build", row["test"]],
-                              capture_output=True, text=True, timeout=timeout)
-        return row, ("killed" if test.returncode != 0 else "survived"), test.stdout[-300:]
+        for test_name in tests:
+            test = subprocess.run(["make", "-C", str(work), "BUILD=build", test_name],
+                                  capture_output=True, text=True, timeout=timeout)
+            if test.returncode != 0:
+                return row, f"killed by {test_name}", test.stdout[-300:]
+        return row, "survived", ""
     except subprocess.TimeoutExpired:
         return row, "wall-clock time-out", ""
     finally:
@@ -87,7 +92,7 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             row, outcome, tail = future.result()
             note = ""
-            if outcome == "killed":
+            if outcome.startswith("killed"):
                 killed += 1
             elif outcome == "survived" and row["id"] in waivers:
                 killed += 1
