@@ -182,26 +182,962 @@ The block takes a raw stamp where an event is seen, subtracts the fixed latency 
      - Latency (cycles)
      - From, to
    * - Front end
-     - ``LatFrontEnd``
+     - ``LatFrontEnd`` = 15
      - strobe of ADC sample ``4n+3`` to front-end output ``n``
    * - Carrier recovery
-     - ``LatCarrier``
+     - ``LatCarrier`` = 21
      - front-end output to derotated output
    * - Bit boundary and sync stamp
-     - ``LatBoundary``
-     - as defined under symbol timing
+     - ``LatBoundary`` = 411
+     - as defined under symbol timing (the front-end and carrier latencies plus the filter's group delay of 375 cycles)
    * - Envelope
-     - ``LatEnvelope``
+     - ``LatEnvelope`` = 90
      - as defined under passage
    * - 1PPS
-     - ``LatPps``
+     - ``LatPps`` = 3
      - rising edge at ``pps_i`` to its capture
    * - Odometer
-     - ``LatOdometer``
+     - ``LatOdometer`` = 3
      - rising edge at ``odo_pulse_i`` to its capture
    * - Compensation
-     - ``LatCompensation``
-     - raw stamp to compensated stamp (2)
+     - ``LatCompensation`` = 2
+     - raw stamp to compensated stamp
+
+Channel front end
+-----------------
+
+Each channel front end takes the channel's ADC word on every accepted strobe and delivers one
+complex sample on ``iq_o`` for every fourth accepted sample. Its configuration is shared by the
+three channels (``fe``) except for the gain (``chan[c].gain``).
+
+Configuration
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``fe.dc_shift``
+     - 4
+     - 10
+     - Leak shift s of the DC estimate. The estimate moves by 2^-s of the error on every
+       accepted sample (time constant about 2^s samples).
+   * - ``fe.clip_limit``
+     - 12
+     - 16
+     - Number of full-scale samples per window that is still no fault. ``clip_fault`` is set
+       when ``clip_count`` exceeds it.
+   * - ``chan[c].gain``
+     - 16
+     - 0x0100
+     - Unsigned gain in Q8.8 (0x0100 = 1.0) applied after the filter.
+
+Each field is sampled where it is used. ``dc_shift`` is sampled two cycles after each accepted
+strobe, ``clip_limit`` three cycles after the strobe that ends a window, and ``gain`` eleven
+cycles after the strobe of sample 4n+3 of each output.
+
+Sample acceptance
+~~~~~~~~~~~~~~~~~
+
+A strobe is accepted when it comes at least ten cycles after the last accepted strobe, or when
+it is the first strobe since reset. A strobe fewer than ten cycles after the last accepted one
+is dropped, ``strobe_early_count`` is incremented (it saturates at 0xFFFF) and ``ev_fault``
+pulses in the next cycle. While ``rst_ni`` is low no strobe is accepted or counted. A strobe in
+the first cycle after reset is accepted. The accepted samples are numbered k = 0, 1, 2, ... from
+reset.
+
+Output definition
+~~~~~~~~~~~~~~~~~
+
+The output is defined with integer arithmetic, and floor(v / 2^s) is written v >> s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Definition
+   * - DC removal
+     - e_k = x_k·2^18 - a_k, d_k = e_k >> 15, a_{k+1} = a_k + (e_k >> dc_shift), a_0 = 0
+   * - Mixer
+     - c_k = (d_k·11585 + 2^13) >> 14. For k mod 8 = 0 to 7, x'_k is (d, 0), (c, -c),
+       (0, -d), (-c, -c), (-d, 0), (-c, c), (0, d), (c, c) as (I, Q).
+   * - Filter
+     - A_n = sum over m = 0 to 75 of h[m]·x'_{4n+3-m}, with x'_k = 0 for k < 0
+   * - Rounding
+     - w_n = (A_n + 2^15) >> 16
+   * - Gain
+     - y_n = saturate((w_n·gain + 2^8) >> 9) to -32,768 to 32,767, for I and Q separately
+
+The taps h[m] = h[75-m] are the 16-bit integers of the generated coefficient table, with a sum
+of exactly 2^17 (unity gain at DC). The group delay centre of output n is ADC sample
+4n + 3 - 37.5.
+
+Scaling
+~~~~~~~
+
+d_k is in units of 1/8 ADC LSB. At gain 1.0 the output is in the same units, so a 4 MHz tone of
+amplitude A LSB at the ADC gives \|I/Q\| = 4·A (8,188 for a full-scale tone, about 2^13). A weak
+field of 1/1000 of full scale (A = 2) gives \|I/Q\| = 8 at gain 1.0, and the gain can raise it
+by up to 256. The DC high-pass raises a 4 MHz tone by about 2^-(dc_shift+1), which is 0.8 % at a
+shift of 6.
+
+Latency
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Cycles
+     - Definition
+   * - ``LatFrontEnd``
+     - 15
+     - ``iq_o.valid`` for output n is high exactly 15 cycles after the cycle in which the strobe
+       of accepted sample 4n+3 was high.
+
+``iq_o.valid`` is a one-cycle pulse, and ``iq_o.i`` and ``iq_o.q`` hold their values until the
+next pulse. Strobe gaps longer than ten cycles do not change the latency.
+
+Status
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``strobe_early_count``
+     - 16
+     - Dropped strobes since reset, saturating
+   * - ``stuck_mask``
+     - 12
+     - Bit b set when bit b of the ADC word never changed in the last window although the
+       span (maximum minus minimum, as signed values) was at least 2^(b+1) for b = 0 to 10,
+       or at least 1,024 for the sign bit (b = 11)
+   * - ``frozen``
+     - 1
+     - No bit of the ADC word changed in the last window
+   * - ``clip_count``
+     - 16
+     - Samples at -2,048 or +2,047 in the last window
+   * - ``clip_fault``
+     - 1
+     - ``clip_count`` > ``fe.clip_limit`` in the last window
+   * - ``sat_count``
+     - 16
+     - Outputs in which I or Q (or both) saturated, since reset, saturating
+   * - ``ev_fault``
+     - 1
+     - One-cycle pulse, see below
+
+A window is 4,096 accepted samples, counted from reset. ``stuck_mask``, ``frozen``,
+``clip_count`` and ``clip_fault`` change together, four cycles after the strobe of the last
+sample of a window, and hold the result of the last completed window. A bit counts as changed
+when it took both values in the window.
+
+``ev_fault`` is high for one cycle when a window ends with a stuck bit, ``frozen`` or
+``clip_fault`` that was not set in the previous result, and in the cycle after a dropped
+strobe. When both happen in the same cycle, one pulse is given.
+
+Reset
+~~~~~
+
+Reset clears the DC estimate, the delay line, the sample and window counters and every status
+field, and sets ``iq_o`` to zero. Samples in flight are lost and give no output. After reset the
+first accepted sample is k = 0 again.
+
+Carrier recovery
+----------------
+
+Each channel has one carrier recovery block (``qf_carrier_recovery``). It takes the front end's I/Q samples, locks a second-order loop to the squared signal, and passes every sample on derotated by the halved reference phase, together with that phase.
+
+Ports
+~~~~~
+
+=============  =========  ==================  ==================================================
+Port           Direction  Type                Meaning
+=============  =========  ==================  ==================================================
+``clk_i``      in         ``logic``           320 MHz clock
+``rst_ni``     in         ``logic``           Asynchronous reset, active low
+``cfg_i``      in         ``qf_cr_cfg_t``     Loop, lock and slip settings (``cfg.cr``)
+``iq_i``       in         ``qf_iq_t``         Sample from the front end, one ``valid`` cycle each
+``ref_o``      out        ``qf_ref_iq_t``     Derotated sample and the reference phase used
+``status_o``   out        ``qf_cr_status_t``  Lock, gear, metric, frequency, counters, events
+=============  =========  ==================  ==================================================
+
+Samples and latency
+~~~~~~~~~~~~~~~~~~~
+
+``iq_i.valid`` must be asserted for one cycle per sample, with at least 40 cycles (``CyclesPerIqSample``) between two samples. Every sample produces exactly one ``ref_o.valid`` cycle, ``LatCarrier`` = 21 cycles after the cycle in which ``iq_i.valid`` was asserted. No other ``ref_o.valid`` cycles occur, and the other ``ref_o`` fields are defined only in the ``valid`` cycle.
+
+``ref_o.phase`` is the 16-bit halved reference phase in force when the sample arrived (65536 units per turn). ``ref_o.i + j ref_o.q`` equals ``(iq_i.i + j iq_i.q) * exp(-j 2 pi phase / 65536)`` with unit gain, rounded to the nearest integer and saturated to the signed 16-bit range. The difference from the exact value is at most 3 LSB plus 2e-4 of the input magnitude.
+
+The loop is updated from each sample before the next one arrives. The phase for sample n+1 is therefore the phase after the update by sample n.
+
+Loop
+~~~~
+
+The loop measures the doubled-phase error e (the angle of z squared minus twice the reference phase, in 2^20 units per turn, wrapped to plus or minus half a turn). The error is scaled to the 32-bit doubled-phase word (e times 2^12) and then, per sample:
+
+1. ``freq = clamp(freq + (e * 2^12 >>> ki_shift), -freq_clamp, +freq_clamp)``
+2. ``nco = nco + freq + (e * 2^12 >>> kp_shift)``, modulo 2^33
+
+``nco`` is 33 bits wide and ``ref_o.phase`` is ``nco[32:17]``. The shifts are the acquisition pair while ``status_o.tracking`` is low and the tracking pair while it is high. A doubled tone of f Hz corresponds to ``freq = f / 8e6 * 2^32``, and a carrier offset of Δf Hz to a doubled tone of 2Δf.
+
+Lock and gear
+~~~~~~~~~~~~~
+
+The lock metric is the mean of cos(e) in Q1.15 over a block window of ``2^lock_window_log2`` bits (16 samples per bit). Windows run back to back from reset. At the end of each window:
+
+* While unlocked, lock is declared when the metric has been at or above ``lock_enter_thresh`` in ``lock_enter_hold`` consecutive windows.
+* While locked, lock is lost when the metric has been below ``lock_exit_thresh`` in ``lock_exit_hold`` consecutive windows. ``lock`` and ``tracking`` then fall together, ``ev_lock_loss`` is asserted for one cycle and ``lock_loss_count`` increments.
+* While locked and not tracking, ``tracking`` is asserted once lock has held for ``gear_hold`` further windows. With ``gear_hold`` = 0 it is asserted together with lock.
+
+A hold count of 0 acts as 1. Thresholds are signed.
+
+Slip flag
+~~~~~~~~~
+
+The doubled-phase error is summed over half windows of ``2^slip_window_log2 / 2`` bits. At the end of each half window, the mean over that half and the one before it (one full window) is compared with a quarter turn (90 degrees of doubled phase). If its magnitude is larger and ``tracking`` was asserted throughout both halves and is still asserted, ``ev_slip`` is asserted for one cycle and ``slip_count`` increments.
+
+Configuration (``cfg.cr``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  ======  =============  ==========================================================
+Field                  Width   Reset value    Meaning
+=====================  ======  =============  ==========================================================
+``kp_acq_shift``       5       4              Proportional gain 2^-shift in acquisition
+``ki_acq_shift``       5       9              Integral gain 2^-shift in acquisition
+``kp_trk_shift``       5       7              Proportional gain 2^-shift in tracking
+``ki_trk_shift``       5       14             Integral gain 2^-shift in tracking
+``lock_window_log2``   4       4              Lock window of 2^n bits (16 bits)
+``lock_enter_thresh``  16      0x2000         Lock entry level of the metric, Q1.15 (0.25)
+``lock_exit_thresh``   16      0x0800         Lock exit level of the metric, Q1.15 (0.0625)
+``lock_enter_hold``    8       2              Consecutive windows at or above entry level
+``lock_exit_hold``     8       4              Consecutive windows below exit level
+``gear_hold``          8       1              Windows of lock before the tracking gains apply
+``slip_window_log2``   4       2              Slip window of 2^n bits (4 bits), checked every half window
+``freq_clamp``         32      0x00624DD3     Limit of the frequency integrator in doubled-tone units
+                                              (6,442,451, a 6 kHz carrier offset). Values of 2^31 and
+                                              above act as 2^31 - 1.
+=====================  ======  =============  ==========================================================
+
+Status (``status.cr[c]``)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===================  ======  ===================================================================
+Field                Width   Meaning
+===================  ======  ===================================================================
+``lock``             1       Carrier lock
+``tracking``         1       Tracking gains in use (never asserted without ``lock``)
+``lock_metric``      16      Metric of the last completed lock window, signed Q1.15
+``freq_estimate``    32      Frequency integrator, signed, doubled-tone units per sample
+``lock_loss_count``  16      Lock losses since reset, saturating at 0xFFFF
+``slip_count``       16      Slip flags since reset, saturating at 0xFFFF
+``ev_lock_loss``     1       One-cycle pulse at each lock loss
+``ev_slip``          1       One-cycle pulse at each slip flag
+===================  ======  ===================================================================
+
+Reset
+~~~~~
+
+While ``rst_ni`` is low, ``ref_o.valid`` and both event pulses are low, and every status field reads zero. A sample in flight when reset is asserted is lost. After reset the NCO phase and frequency are zero, so the first sample is derotated with phase 0, the loop is in acquisition, and both windows start with the first sample. A sample in the first cycle after reset is served normally.
+
+Symbol timing
+-------------
+
+Each channel's symbol timing takes one derotated sample per ``ref_i.valid`` and emits one soft
+bit per bit period on ``bit_o``. Samples must be at least 18 cycles apart. A unit
+time is 1/16 of an IQ sample (2.5 ticks nominally), and 256 units make one bit.
+
+Configuration (``cfg.st``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+     - Reset value
+   * - ``kp_acq_shift``, ``kp_trk_shift``
+     - Proportional gain, the crossing error in units shifted right by this amount, applied
+       to the bit phase once per counted crossing (acquisition, tracking)
+     - 2, 4
+   * - ``ki_acq_shift``, ``ki_trk_shift``
+     - Integral gain, the crossing error in units shifted right by this amount, added to the
+       frequency term, which is applied to the bit phase on every sample
+     - 11, 13
+   * - ``step_shift``
+     - A sign change counts as a crossing when the step between the two samples exceeds the
+       running mean of \|``ref_i.i``\| (weight 1/16 per sample) shifted right by this amount
+     - 1
+   * - ``window_half``
+     - After the histogram, only crossings within ±``window_half`` units of the expected
+       boundary steer the loop, and crossings within ±2·``window_half`` enter the quality
+     - 24
+   * - ``hist_crossings``
+     - Number of crossings in the acquisition histogram (0 skips it)
+     - 16
+   * - ``quality_window_log2``
+     - Quality window length, 2^n bits
+     - 4
+   * - ``lock_thresh``
+     - A window is good when ``quality`` is below this value (1/256-sample units)
+     - 0x0100
+   * - ``lock_hold``
+     - Consecutive good windows to declare lock, and consecutive bad windows to drop it (0
+       acts as 1)
+     - 2
+   * - ``gear_hold``
+     - Bits of lock before the tracking gains apply
+     - 16
+
+Two channel fields are used (``cfg.chan[c]``), both in ticks and both with reset value 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``analog_delay``
+     - Group delay τg of the analog path from the antenna plane to the ADC. It is subtracted
+       downstream, and the symbol timing uses it to choose the candidate boundary.
+   * - ``phase_delay``
+     - Carrier phase delay τp of the same path: the carrier phase at the ADC equals the
+       transponder's carrier phase τp earlier. For a pure delay it equals ``analog_delay``.
+       Only its value modulo 40 ticks matters.
+
+Configuration changes take effect on the next sample. A change of either delay reaches the
+stamps of bits that start at least 30 cycles after the change.
+
+Status (``status.st[c]``)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+     - Reset value
+   * - ``lock``
+     - Timing lock
+     - 0
+   * - ``tracking``
+     - Tracking gains in use. It is never 1 while ``lock`` is 0.
+     - 0
+   * - ``quality``
+     - floor(16 · mean \|e\|) over the crossings of the last quality window that lay within
+       ±2·``window_half``, with e in units, so the value is in 1/256-sample units. It reads
+       0xFFFF after a window with no such crossing and saturates there.
+     - 0xFFFF
+   * - ``lock_loss_count``
+     - Lock losses since reset, saturating
+     - 0
+   * - ``ev_lock_loss``
+     - One-cycle pulse in the cycle ``lock`` falls
+     - 0
+
+While ``lock`` is 0, a bad window restarts the acquisition histogram unless the window before
+it was good. A bad window after a good one only resets the count of good windows. Every lock
+loss restarts the histogram.
+
+Bit output and stamp
+~~~~~~~~~~~~~~~~~~~~
+
+``bit_o.valid`` is asserted for one cycle, two cycles after the ``ref_i.valid`` of the first
+sample of the next bit. ``bit_o.level`` is the sum of ``ref_i.i`` over the samples of the bit,
+shifted right arithmetically by 4 and saturated to ±32,767, so a 16-sample bit carries the mean
+of its real part.
+
+``bit_o.stamp`` is the raw stamp of the boundary at the start of the bit whose soft value
+``bit_o.level`` carries. The antenna-plane time of that boundary is
+``bit_o.stamp - LatBoundary - analog_delay`` (one tick per cycle), with
+
+``LatBoundary = LatFrontEnd + LatCarrier + CyclesPerAdcSample · (FirTaps - 1) / 2``
+
+in cycles (411 with the current package). It is the time from the group-delay centre of an IQ
+sample, at the ADC, to the ``ref_i.valid`` of that sample. The raw stamp is the value of
+``time_i`` in the cycle in which ``ref_i.valid`` of the bit's first sample is asserted, plus a
+signed offset of -62 to +20 ticks given by the carrier phase and the crossing estimate. The
+carrier phase is estimated from the eight samples three to ten before the bit's second-last
+sample and smoothed over the preceding bits, each bit's estimate moving the smoothed value a
+quarter of the way towards it. A new value of ``analog_delay`` or ``phase_delay`` applies to
+bits that start at least 30 cycles after it. The stamp is exact to one tick on a noise-free
+stimulus when the crossing estimate lies within 20 ticks of the antenna time plus
+``analog_delay``. A path whose envelope zero crossing lies more than 20 ticks from its group
+delay (a winding tuned to the carrier with τg = 102 ticks crosses about 31 ticks early) gives
+stamps that are wrong by a multiple of 40 ticks.
+
+After reset no bit is output until one whole bit has been framed by two strobes after the
+histogram. The first bit after the histogram moves the bit phase is not output.
+
+Framer
+------
+
+Each channel has one framer. It takes one soft bit per bit period on
+``bit_i``, finds the telegram, stores it in one of its two banks and reports
+the completion on ``done_o``. Bits must be at least 10 cycles apart (the
+symbol timing delivers them about 640 cycles apart).
+
+Detection
+~~~~~~~~~
+
+Bits are numbered k = 0, 1, 2, ... from reset. For bit k with soft value
+l(k), the soft differential value is l(k) x l(k-1), with l(-1) = 0. The hard
+bit h(k) is 1 when that product is negative. The magnitude used for quality
+is m(k) = floor(\|l(k)\| x \|l(k-1)\| / 2^15), which lies in 0 to 32,768.
+
+The window ending at bit k holds h(k-31) as its bit 31 and h(k) as bit 0. Its
+sync error count is the number of bits in which it differs from SyncWord
+(0xCF74284F). A window qualifies as a sync when k >= 32 and the count is at
+most 2. The sync position is k, and the telegram at position k holds payload
+bits k+1 to k+960 (P[959] first) and CRC bits k+961 to k+992 (bit 31 first).
+The next sync position is k+1,024.
+
+Framing rules
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Behaviour
+   * - ``FrameHunt``
+     - Every qualifying window starts a capture and the state becomes
+       ``FrameUnconfirmed``. After a CRC failure at an unconfirmed phase
+       the window at position s+1,024 (s the failed sync position) is
+       ignored, once.
+   * - ``FrameUnconfirmed``
+     - The first capture after hunting. A CRC-valid telegram moves to
+       ``FrameConfirmed``. A CRC failure returns to ``FrameHunt`` and sets
+       the ignored position.
+   * - ``FrameConfirmed``
+     - Only the window at the expected position is examined. If it
+       qualifies, a capture starts. If it does not and fewer than two syncs
+       in a row have been missed, a capture starts there anyway (coasted).
+       A third missing sync in a row returns to ``FrameHunt``. A CRC failure
+       after a CRC failure (two in a row) also returns to ``FrameHunt``,
+       without an ignored position.
+
+No window is examined while a capture is in progress (positions 1 to 992). A
+found sync clears the count of missing syncs, and a CRC-valid telegram clears
+the count of CRC failures.
+
+Banks and repeat check
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank holds 16 words. Words 0 to 14 carry P[959:0] with P[959] at word 0
+bit 63. Word 15 is {received CRC[31:0], 32'b0}. The computed CRC (polynomial
+0x04C11DB7 MSB-first, initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF, over the
+960 payload bits) is compared with the received one.
+
+The reference bank holds the last CRC-valid telegram of the channel. At the
+start of a capture the framer chooses the other bank. If ``hold_i`` holds that
+bank at that moment, it writes the reference bank instead and forgets the
+reference. After reset the first capture writes bank 0 and there is no
+reference.
+
+``repeat_match`` is 1 when the telegram is CRC-valid, a reference existed at
+the start of the capture and was not overwritten, and all 16 words equal the
+reference bank's words. A CRC-valid telegram becomes the new reference.
+
+Voter read port and holds
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``read_data_o`` carries the word addressed by ``read_i`` in the cycle after
+``read_i.enable``. In any other cycle it may change, because the framer uses
+the port for its repeat compare when ``read_i.enable`` is low.
+
+``hold_i[b]`` high means the voter holds bank b. The voter must raise it within
+600 cycles of ``done_o`` (before the next bit), never hold both banks, and
+never raise it for a bank that is being written. A word write into a held bank
+is suppressed and that telegram then gives no ``done_o.valid``, but the
+assertion ``a_held_bank_write`` reports it as a protocol error.
+
+Completion
+~~~~~~~~~~
+
+``done_o.valid`` is a one-cycle pulse exactly 9 cycles after the cycle in
+which ``bit_i.valid`` carries the last CRC bit (position 992). Its fields
+are valid in that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``bank``
+     - Bank holding the telegram
+   * - ``crc_ok``
+     - Computed CRC equals the received CRC
+   * - ``repeat_match``
+     - See above
+   * - ``sync_errors``
+     - Error count of the sync window (0 to 2), or 3 for a coasted capture
+   * - ``quality``
+     - floor(sum of m(i) for i = s-31 to s+992, divided by 1,024), s the sync
+       position
+   * - ``stamp``
+     - Raw stamp of bit s-31, the first bit of the sync word
+
+Status
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``state``
+     - ``FrameHunt``, ``FrameUnconfirmed`` or ``FrameConfirmed``
+   * - ``sync_count``
+     - Qualifying windows that started a capture (coasted captures not counted)
+   * - ``crc_ok_count``
+     - Completed telegrams with a valid CRC
+   * - ``crc_fail_count``
+     - Completed telegrams with a failed CRC
+   * - ``repeat_count``
+     - Completions with ``repeat_match``
+   * - ``ev_crc_fail``
+     - One-cycle pulse in the cycle of ``done_o.valid`` when the CRC failed
+
+The counters are 16 bits and saturate at 65,535. The state changes 7 cycles
+after the bit that starts a capture or misses a sync, and 9 cycles after the
+last CRC bit (with ``done_o``).
+
+Reset
+~~~~~
+
+Reset returns the framer to ``FrameHunt`` with all counters zero, no
+capture, no ignored position and no reference. The previous soft level is
+taken as zero, and windows qualify again only from the 33rd bit after reset.
+The bank contents are kept but are not used for the repeat check.
+
+Voter
+-----
+
+The voter collects the compensated completions ``done_i`` (the framers'
+``done_o`` delayed by ``LatCompensation`` cycles, stamps referred to the
+antenna plane) into groups and votes each group.
+
+Configuration
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Reset
+     - Meaning
+   * - ``vote.window_cycles``
+     - 3,840
+     - Cycles, counted from the first completion of a group, during which
+       completions join (six bit periods)
+   * - ``vote.join_tolerance``
+     - 2,880
+     - Largest distance in ticks of a member's stamp from the group centre
+       (4.5 bit periods)
+
+Groups
+~~~~~~
+
+A channel is eligible in a cycle when ``chan_enable_i`` and
+``chan_healthy_i`` are both set for it. The first eligible completion, in
+cycle t0, opens a group. An eligible completion in cycle t joins when its
+channel has not joined yet and t - t0 < ``window_cycles`` (t = t0 always
+joins). The group closes in the cycle in which every eligible channel has
+joined, or in cycle t0 + ``window_cycles`` - 1, whichever is first. The vote
+starts in the next cycle.
+
+Completions are ignored (not joined, bank not held) when the channel is not
+eligible, when it has already joined the open group, and from the close of a
+group until its vote has ended.
+
+An ignored completion of an eligible channel is lost and adds 1 to
+``lost_count``. This covers a completion in cycle t when its channel has
+already joined the open group, or when t lies from the first cycle of the vote
+up to and including the cycle in which the last record word is accepted (for a
+rejected group, up to the cycle before ``ev_reject``). Completions of several
+channels in one cycle add one each. Completions of a channel that is not
+eligible are never counted. A vote whose record waits for ``rec_ready_i``
+therefore counts every completion that arrives while it waits.
+
+``hold_o[c][b]`` is set in the cycle after channel c joins with bank b and is
+cleared in the cycle after the last record word is accepted, or in the cycle
+of ``ev_reject`` for a rejected group. Every joined channel is held,
+outliers included. A channel never has both banks held.
+
+Members and centre
+~~~~~~~~~~~~~~~~~~
+
+The centre of a set of stamps is the median of three, the mean of two rounded
+down (first + floor((second - first) / 2) with the difference taken as a
+signed 64-bit value), or the single stamp. Stamps are ordered by the sign of
+their 64-bit difference, which is correct across the wrap of the time base.
+
+A joined channel is a member when its stamp lies within ``join_tolerance``
+ticks of the centre of the joined stamps (distance <= ``join_tolerance``).
+Otherwise it is an outlier. With two joined channels further apart than twice
+the tolerance both are outliers and the group is rejected.
+
+Decision
+~~~~~~~~
+
+The words of all members are compared in full (16 words). The telegram is
+accepted when two members have ``crc_ok`` set and identical copies. The agree
+mask holds the members whose copy equals the accepted copy. The disagreement
+count of a member is the number of bits, over all 16 words, in which its copy
+differs from the bitwise majority of the members' copies. With two members the
+lower channel's bit counts as the majority.
+
+A header ``P[959:956]`` of 4'hF makes the record a self-test record
+(``RecSelfTest``). If ``selftest_active_i`` is low in the decision cycle, the
+record also sets ``flags[FlagSelfTestOutside]`` and ``ev_selftest_outside``
+pulses. Other accepted telegrams are ``RecTelegram``. A rejected group leaves
+no record and pulses ``ev_reject``.
+
+``odo_i`` is latched in the first cycle of the vote.
+
+Timing
+~~~~~~
+
+With ``rec_ready_i`` high a vote takes about 75 cycles from its start to the
+last record word (73 in the unit test), and it always ends within 4,500
+cycles, not counting cycles in which a record word waits for ready. While a
+record waits, the voter keeps its holds and starts no other vote.
+
+Status
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``accepted_count``
+     - Accepted telegrams, self-test records included
+   * - ``rejected_count``
+     - Rejected groups
+   * - ``selftest_count``
+     - Accepted self-test records
+   * - ``outlier_count``
+     - Joined channels dropped as outliers, one per channel
+   * - ``disagree_count[c]``
+     - Accepted telegrams in which channel c was a member and not in the
+       agree mask
+   * - ``lost_count``
+     - Completions of eligible channels that were lost (see Groups)
+   * - ``ev_reject``
+     - One-cycle pulse per rejected group
+   * - ``ev_selftest_outside``
+     - One-cycle pulse per self-test record accepted with
+       ``selftest_active_i`` low
+
+The counters are 16 bits and saturate at 65,535.
+
+Reset
+~~~~~
+
+Reset clears every hold, the record output, the open group and the counters.
+A vote in progress is abandoned and leaves no record.
+
+Field profile and passage
+-------------------------
+
+Each channel forms an envelope from its own I/Q samples and opens and closes on two thresholds.
+The fusion combines the channels into one passage, drives ``passage_active`` and writes passage
+records. All passage stamps are compensated by ``LatEnvelope`` and the channel's
+``chan[c].analog_delay``, so they refer to the antenna plane.
+
+Configuration
+~~~~~~~~~~~~~
+
+The three channels share ``pass``. Each channel registers it on every cycle, so a change applies
+one cycle later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``pass.entry_thresh``
+     - 32
+     - 0x0010_0000
+     - Envelope level (mean of I² + Q², in LSB² of the 16-bit I/Q) at or above which a sample
+       counts toward entry. It must not be below ``exit_thresh``.
+   * - ``pass.exit_thresh``
+     - 32
+     - 0x0008_0000
+     - Envelope level below which a sample counts toward exit. It is also the base of the
+       centroid weight.
+   * - ``pass.entry_hold``
+     - 8
+     - 4
+     - Consecutive samples at or above ``entry_thresh`` needed to open a channel (0 acts as 1)
+   * - ``pass.exit_hold``
+     - 8
+     - 4
+     - Consecutive samples below ``exit_thresh`` needed to close a channel (0 acts as 1)
+   * - ``pass.stopped_limit``
+     - 24
+     - 500,000
+     - Envelope samples (2 µs each) from the first sample of the entry run after which an open
+       channel is stopped. The reset value is one second.
+
+Envelope and LatEnvelope
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+After reset, the I/Q samples of each channel are taken in groups of 16, the first sample after
+reset starting the first group. The envelope sample of a group is floor(Σ (I² + Q²) / 16) over
+its 16 samples. Its raw stamp is ``time_i`` in the cycle in which ``iq_i.valid`` is asserted for
+the first sample of the group. Envelope samples are numbered k = 0, 1, ... from the first sample
+of the current entry run.
+
+``LatEnvelope`` is the distance in cycles from the capture of the centre of a group to its raw
+stamp. The centre is ADC sample 4n + 33 - (FirTaps - 1)/2 for a group that starts with I/Q sample
+n. Then
+
+LatEnvelope = LatFrontEnd + (CyclesPerAdcSample · (FirTaps - 1) - CyclesPerIqSample ·
+(SamplesPerBit - 1)) / 2,
+
+which is 90 cycles with LatFrontEnd = 15 and FirTaps = 76.
+
+Channel rules
+~~~~~~~~~~~~~
+
+A closed channel opens when ``entry_hold`` consecutive samples are at or above ``entry_thresh``.
+It then reports ``PassEntry``, stamped with the first sample of that run. An open channel closes
+when ``exit_hold`` consecutive samples are below ``exit_thresh``. It then reports ``PassExit``,
+stamped with the first sample of that run (sample X). An open channel whose sample index reaches
+k ≥ ``stopped_limit`` before its exit completes reports ``PassStopped``, stamped with that
+sample. Its later ``PassExit`` has ``centre_valid`` = 0.
+
+The weight of a sample is w_k = max(envelope_k - ``exit_thresh``, 0). The weights are summed from
+the first sample of the entry run through the closing sample, and the centre index is
+ĉ = Σ w_k·k / Σ w_k. ``PassExit`` carries
+
+``centre_before`` = 10 · floor(64 · (X - ĉ)) ticks,
+
+which lies between 0 and 10 ticks below the exact value 640 · (X - ĉ). ``centre_valid`` is 0
+when the channel had stopped, when every weight was 0, or when the value does not fit 32 bits.
+
+``open_o`` is high from ``PassEntry`` to the decision to close. Each event is a one-cycle pulse on
+``event_o``. Counted from the cycle in which ``iq_i.valid`` is asserted for the last I/Q sample of
+the deciding envelope sample, ``PassEntry`` and ``PassStopped`` come 6 cycles later, ``PassExit``
+without a centre 12 cycles later and ``PassExit`` with a centre 47 cycles later. ``open_o``
+changes 6 cycles after the same reference.
+
+Fusion rules
+~~~~~~~~~~~~
+
+A channel that reports ``PassEntry`` while enabled (``chan_enable``) becomes a member.
+
+- With no passage open, a member that reports ``PassExit`` stops being a member. A member whose
+  channel is disabled also stops being one.
+- A passage opens when the members number at least 2 of 2 or 3 enabled channels, or 1 of 1
+  enabled channel. With no channel enabled no passage opens. The opening writes an entry record
+  and adds 1 to ``passage_count``.
+- While the passage is open, a channel that enters joins the members. Every member's events
+  count until the passage ends, whatever its enable.
+- A member has a complete profile when its ``PassExit`` has ``centre_valid`` = 1.
+- The first ``PassStopped`` from a member while the passage is open writes a stopped record.
+- The passage stays open (``passage_active`` = 1) until every member has reported ``PassExit`` or
+  ``PassStopped``. Channels that never entered are not waited for.
+- If no member stopped, the exit record is written when the passage closes.
+- If a member stopped, ``passage_active`` falls when every member has left or stopped. The exit
+  record, with no centre, is written when every member has reported ``PassExit``.
+
+A fused time over a set of channels is the median of three values, the mean of two rounded down
+to whole ticks, or the single value. Each channel's centre time is its compensated exit stamp
+minus ``centre_before``. The odometer count and stamp are taken from the time base in the cycle of
+each decision.
+
+Passage records
+~~~~~~~~~~~~~~~
+
+Every passage record has ``PassageRecordWords`` (8) words, sent on the record stream in decision
+order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Entry and stopped record
+     - Exit record
+   * - 0
+     - Header, ``flags`` = 0, ``agree`` = 0
+     - Header, ``agree`` = members with a complete profile, ``flags[FlagCentreValid]`` = 1 when
+       ``agree`` is not 0
+   * - 1
+     - Fused entry time of the members
+     - Fused exit time of the members
+   * - 2
+     - 0
+     - Fused centre time of the ``agree`` channels, or 0
+   * - 3, 4, 5
+     - Entry time of channel 0, 1, 2, or 0 for a non-member
+     - Centre time of channel 0, 1, 2, or 0 outside ``agree``
+   * - 6
+     - {32'b0, odometer count}
+     - {32'b0, odometer count}
+   * - 7
+     - Odometer last-pulse stamp
+     - Odometer last-pulse stamp
+
+In the header, ``rec_type`` is ``RecPassEntry``, ``RecPassStopped`` or ``RecPassExit``,
+``length`` is 8, and ``member`` holds the members at the time of the record. ``seq_num``,
+``crc_ok``, ``repeat_match``, ``outlier`` and ``reserved`` are 0. In the exit record of a passage
+that was stopped, ``agree``, the flag and words 2 to 5 are 0.
+
+The fusion holds up to two records. Each word is held on ``rec_o`` until ``rec_ready_i`` takes it,
+and ``last`` marks word 7. A record that finds both places taken is dropped and adds 1 to
+``pass.drop_count``, and ``ev_passage`` does not pulse for it. A place is free from the cycle after
+the one in which its last word is taken, so a record completed in that same cycle is still dropped.
+
+Status
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``pass.active``
+     - Equal to ``passage_active``
+   * - ``pass.chan_open``
+     - Each channel's ``open_o``, one cycle late
+   * - ``pass.stopped``
+     - High from the stopped record to the exit record
+   * - ``pass.passage_count``
+     - Passages opened since reset, wrapping at 16 bits
+   * - ``pass.drop_count``
+     - Records dropped because both places of the queue were taken, saturating at 65,535
+   * - ``pass.ev_passage``
+     - One-cycle pulse for each record that enters the fusion's queue
+
+Reset
+~~~~~
+
+Reset closes every channel, restarts the envelope groups, ends any passage without a record,
+empties the record queue (``rec_o.valid`` is low in reset) and clears the status. A passage in
+progress at reset is seen afresh afterwards: a channel that is still in the field enters again
+after ``entry_hold`` samples.
+
+Time base and event capture
+---------------------------
+
+The time base counts ticks of 3.125 ns. It adds a fractional increment near one tick on every
+cycle and trims the increment so that the count follows the 1PPS pin. It also counts and stamps
+odometer pulses.
+
+Configuration
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``tb.pps_enable``
+     - 1
+     - 1
+     - Uses the 1PPS pin. When 0, the pin is ignored, the phase reference is forgotten,
+       ``holdover`` and ``pps_valid`` are 0, and the increment and counters hold.
+   * - ``tb.nominal_second``
+     - 32
+     - 320,000,000
+     - Ticks in one second (N). It must be at least 16,384. Every window below derives from it.
+   * - ``tb.kp_shift``
+     - 5
+     - 4
+     - Proportional gain 2^-kp_shift of the normalized phase error
+   * - ``tb.ki_shift``
+     - 5
+     - 10
+     - Integral gain 2^-ki_shift of the normalized phase error
+
+Time
+~~~~
+
+``time_o`` is the integer part of a 96-bit count with 32 fraction bits. On every cycle the count
+grows by 1 + d/2^32 ticks, where d is ``tb.increment`` as a signed number. d stays within
+±4,294,967 (±1000 ppm), so ``time_o`` grows by 0, 1 or 2 per cycle and never shows one value in
+three consecutive cycles. After reset ``time_o`` is 0 for three cycles and then counts from 1, with
+d = 0.
+
+LatPps and LatOdometer
+~~~~~~~~~~~~~~~~~~~~~~
+
+Let cycle j be the cycle at whose closing clock edge the pin is first sampled high after being
+sampled low. The edge's stamp is ``time_o`` in cycle j + 3 minus ``LatPps`` (3) for the 1PPS, or
+minus ``LatOdometer`` (3) for the odometer. ``odo_o.count`` (edges since reset) and ``odo_o.stamp``
+change together in cycle j + 6. Each pin must stay high for at least two cycles and low for at
+least two cycles between edges.
+
+1PPS rules
+~~~~~~~~~~
+
+Let N be ``nominal_second``, W = floor(N/1024) and I the stamp of a pulse minus the stamp of the
+last accepted pulse.
+
+- The first pulse after reset or after ``pps_enable`` rises seeds the phase reference.
+- A pulse with \|I - N\| ≤ W is good. A pulse with \|I - 2N\| ≤ W is good and counts one missing
+  pulse (``missing_count``).
+- Any other pulse is an outlier. It adds 1 to ``outlier_count``, pulses ``ev_pps_fault`` and is
+  not used.
+- Outliers form a chain while each lies within N ± W of the previous outlier. The third outlier
+  of a chain (still counted as an outlier) re-seeds the phase reference at itself and adds 1 to
+  ``reseed_count``.
+- A pulse within 14 cycles of the previous one (after compensation) is an outlier.
+- The phase error e is the sum of I - N over good pulses (I - 2N for a missing pulse) since the
+  last seed, saturated at ±(2^31 - 1). With L the bit length of N and s = min(32 - L, 20), the
+  loop sets integral = clamp(integral - ((e·2^s) >>> ki_shift)) and
+  d = clamp(integral - ((e·2^s) >>> kp_shift)), both clamps at ±4,294,967. It runs for each good
+  pulse, and with e = 0 for each seed and re-seed. The time is never stepped.
+- ``holdover`` is set, with ``ev_pps_fault``, when no pulse has been accepted (good, seeding or
+  re-seeding) for N + floor(N/2) cycles. It rises in cycle j + 14 + N + floor(N/2), where j
+  belongs to the last accepted pulse. d then holds. The next good pulse or a re-seed clears it.
+- ``pps_valid`` is set at the fourth consecutive good pulse with \|e\| ≤ V, where
+  V = max(floor(N/65536), 4). Outliers do not break the run. It is cleared by a good pulse with \|e\| > 4V, by holdover, by a
+  re-seed and when the pin is disabled.
+
+Status
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``tb.holdover``
+     - No accepted pulse for 1.5 nominal seconds
+   * - ``tb.pps_valid``
+     - The loop is locked to the 1PPS
+   * - ``tb.increment``
+     - d, the signed increment offset in units of 2^-32 tick per cycle
+   * - ``tb.outlier_count``
+     - Outliers since reset, wrapping at 16 bits
+   * - ``tb.missing_count``
+     - Missing pulses since reset, wrapping at 16 bits
+   * - ``tb.reseed_count``
+     - Re-seeds since reset, wrapping at 16 bits
+   * - ``tb.ev_pps_fault``
+     - One-cycle pulse on each outlier and on entering holdover
+
+Reset
+~~~~~
+
+Reset sets ``time_o``, d, the odometer count and stamp, every counter and every flag to 0, and
+forgets the phase reference. An edge whose pin is still high when reset ends is taken as an edge
+in the first cycle after reset.
 
 Records
 -------
@@ -272,20 +1208,1008 @@ Channel ``c`` is bit ``c`` of each three-bit mask.
    * - W10 to W24
      - payload words 0 to 14: word ``j`` holds ``P[959-64j : 896-64j]``, so the header is in bits 63:48 of W10
 
-.. list-table:: Passage record (8 words)
-   :header-rows: 1
+Passage records have eight words, laid out as the passage section describes under
+Passage records.
 
-   * - Word
-     - Content
-   * - W0
-     - header
-   * - W1
-     - fused entry time (entry and stopped records) or fused exit time (exit record)
-   * - W2
-     - fused centre time, zero unless the centre is valid
-   * - W3 to W5
-     - per-channel entry time (entry and stopped records) or centre time (exit record) of channels 0, 1 and 2, zero where there is none
-   * - W6
-     - odometer count in bits 31:0, latched at the event
-   * - W7
-     - stamp of the last odometer pulse, latched with the count
+Record stream
+-------------
+
+Records leave the block on a 64-bit AXI4-Stream master (``tvalid_o``, ``tready_i``, ``tdata_o``, ``tlast_o``). The record builder takes telegram records from the voter and passage records from the passage fusion, stamps each with a sequence number and writes it into one of eight slots of the record buffer. The egress sends complete records in the order in which they were completed, one word per beat, with TLAST on the last word of each record.
+
+Sources
+~~~~~~~
+
+Each source offers its record as a stream of ``qf_rec_word_t`` words with a ready handshake, and a word moves in a cycle where ``valid`` and ready are both high. A source holds its first word, with ``valid`` high, until it is granted. The builder grants one source at a record boundary. It samples the requests in a cycle where no record is in progress and raises the granted source's ready in the next cycle. When both sources request in the same cycle, the voter is granted first. Ready then stays high until the word with ``last`` is accepted, and the builder returns to the boundary in the following cycle. A granted source should send one word per cycle. A cycle with ``valid`` low inside a record is allowed and only delays the record.
+
+Sequence numbers
+~~~~~~~~~~~~~~~~
+
+The builder overwrites ``seq_num`` in the first word of every record (16 bits starting at bit ``RecSequenceLsb``, bit 38) with its sequence counter and then advances the counter. The counter starts at 0 after reset, wraps at 65,536 and advances for every record, including dropped ones, so a gap in the numbers on the stream shows how many records were lost.
+
+Slots and overflow
+~~~~~~~~~~~~~~~~~~
+
+A slot holds one record of up to 32 words. The decision to keep or drop a record is made in the cycle its first word is accepted. If all eight slots then hold complete records that the stream has not released, the record is dropped. Its words are still accepted and discarded, BUF_STATUS.OVERFLOW and IRQ_STATUS.OVERFLOW are set, and BUF_STATUS.LOST rises. A record is complete, and counts as a held slot, from the second cycle after the cycle its last word was accepted. A slot is released at the edge that ends the cycle of its TLAST handshake, so it is free from the next cycle. A slot released by a TLAST handshake in the same cycle as a record's first word is not yet free for that record. IRQ_STATUS.RECORD is set when a record is completed.
+
+A slot becomes visible to the egress only when its record is complete. A slot is written only while it is invisible and is reused only after its TLAST handshake, so a read and a write never address one RAM row in the same cycle. Words of a record beyond the 32nd are discarded and an assertion reports the overrun. No source produces such a record (telegram records have 25 words and passage records 8).
+
+Stream
+~~~~~~
+
+The egress presents complete records in slot order. ``tdata_o`` and ``tlast_o`` are stable while ``tvalid_o`` is high and ``tready_i`` is low. While ``tready_i`` stays high and complete words are waiting, one word moves in every cycle, also across record boundaries. When the stream is idle, the first word of a record appears (``tvalid_o`` high) in the fourth cycle after the cycle in which the source's last word was accepted.
+
+Reset
+~~~~~
+
+While ``rst_ni`` is low, ``tvalid_o`` is low and both source readies are low. Reset empties the buffer, clears the sequence counter, BUF_STATUS and IRQ_STATUS, and returns the builder to the record boundary. A record that was partly sent on the stream when reset was asserted is never completed, so the sink sees a packet without TLAST and must discard it. The first record after reset carries sequence number 0.
+
+Registers
+---------
+
+You reach the block through an APB4 target with a 12-bit byte address (``paddr_i``) and 32-bit registers at word-aligned addresses. Every field of the configuration struct is a register field, every field of the status struct can be read, and the host interface adds its own control, interrupt, buffer and time registers. The map is listed in full at the end of this section. The C header ``sw/qf_regs.h`` gives the same offsets, field positions, access types and reset values, because both are generated by ``sw/regmap.py`` from one table and the package reset values.
+
+Access
+~~~~~~
+
+The target has no wait states. Once reset is released, ``pready_o`` is high in every access phase. While ``rst_ni`` is low, ``pready_o`` and ``pslverr_o`` are low and no transfer has any effect. A transfer whose setup phase falls in the first cycle after reset is served normally. If a transfer was already in its access phase when reset was released, it sees one wait state and then completes normally.
+
+Read data is sampled at the end of the setup phase and presented in the access phase. A read therefore returns the state of the setup cycle, including any write that completed in an earlier cycle. Writes take effect at the clock edge that ends the access phase.
+
+.. list-table:: Transfer outcomes
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Transfer
+     - PSLVERR
+     - Effect
+   * - Read of a mapped register
+     - low
+     - Register value, reserved bits read 0
+   * - Write to a register with at least one RW, W1C or W1S field
+     - low
+     - Strobed bytes are written, writes to RO and reserved bits are ignored
+   * - Write to a register whose fields are all RO
+     - high
+     - None
+   * - Any access to an unmapped address
+     - high
+     - None, read data 0
+   * - Any access with ``paddr_i[1:0]`` not zero
+     - high
+     - None, read data 0
+
+``pstrb_i`` selects the bytes that a write changes. Bits of a W1C or W1S field in a byte whose strobe is low count as written with 0. A write with all strobes low has no effect and no error. ``pstrb_i`` is ignored on reads. ``pprot_i`` is ignored, so every access is served whatever its protection attributes.
+
+Configuration and apply
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The configuration registers are shadow registers. Writes change only the shadow, and reads of a configuration register return the shadow. The units see the active configuration (``cfg_o``), which takes the whole shadow at once when you write 1 to CTRL.APPLY. After reset both hold the package reset values, which form a working configuration.
+
+The active configuration is loaded at the clock edge that ends a cycle in which the apply request is pending and both ``passage_active_i`` and ``selftest_active_i`` are low. The request is pending from the edge that ends the write to CTRL.APPLY, so the earliest load is one cycle after that write. While a passage or a self-test runs, the request waits and CFG_STATUS.APPLY_PENDING (and CTRL.APPLY) read 1. It cannot be withdrawn. Note the following cases:
+
+* If ``passage_active_i`` rises in the cycle in which a pending apply would be taken, the load does not happen and waits for the end of the passage. The active configuration therefore never changes at an edge that ends a cycle with ``passage_active_i`` high.
+* Shadow writes made while the request is pending are taken by that same load. A shadow write that completes at the same edge as the load takes effect in the shadow only, so the active configuration keeps the value from before the write and CFG_STATUS.MATCH reads 0.
+* A write of 1 to CTRL.APPLY at the same edge as a load leaves the request pending, and a second load follows.
+
+CFG_STATUS.MATCH reads 1 when the shadow equals the active configuration bit for bit.
+
+IRQ_ENABLE is not part of the configuration. It is a host register that takes effect at the clock edge that ends its write, also while a passage or a self-test holds an apply back, because a train stopped over a transponder can keep a passage open for a long time. The apply neither loads nor compares it, so it plays no part in CFG_STATUS.MATCH.
+
+Interrupts
+~~~~~~~~~~
+
+IRQ_STATUS holds one latched bit per cause. A bit is set at the clock edge that ends the cycle in which its event is high, and you clear it by writing 1 to it. When an event of a cause occurs in the same cycle as a write of 1 to its bit, the bit stays set, so no event is lost. ``irq_o`` is a register that is high when any latched cause is also enabled in IRQ_ENABLE. It rises one cycle after the bit is set or enabled and falls one cycle after the last enabled bit is cleared or masked. IRQ_ENABLE is 0 after reset, so every cause is masked until you enable it.
+
+.. list-table:: Interrupt causes
+   :header-rows: 1
+   :widths: 10 25 65
+
+   * - Bit
+     - Cause
+     - Event
+   * - 0
+     - RECORD
+     - A record was completed in the record buffer
+   * - 1
+     - OVERFLOW
+     - A record was dropped because all eight slots were full
+   * - 2
+     - REJECT
+     - ``status.vote.ev_reject``
+   * - 3
+     - ADC_FAULT
+     - ``status.fe[c].ev_fault`` of any channel
+   * - 4
+     - LOCK_LOSS
+     - ``status.cr[c].ev_lock_loss`` or ``status.st[c].ev_lock_loss`` of any channel
+   * - 5
+     - PPS
+     - ``status.tb.ev_pps_fault``
+   * - 6
+     - SELFTEST_OUTSIDE
+     - ``status.vote.ev_selftest_outside``
+   * - 7
+     - PASSAGE
+     - ``status.pass.ev_passage``
+
+Buffer status and sequence
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+BUF_STATUS.SLOTS gives the number of complete records held in the record buffer and not yet released by the stream. BUF_STATUS.OVERFLOW latches when a record is dropped and is cleared by writing 1, with the same rule as IRQ_STATUS when a drop meets the clear. BUF_STATUS.LOST counts dropped records and saturates at 65,535. It is cleared only by reset. REC_SEQ.NEXT is the sequence number that the next record will carry.
+
+Time and 64-bit values
+~~~~~~~~~~~~~~~~~~~~~~
+
+TIME_LO returns bits 31 to 0 of ``time_i`` in the setup cycle of the read, and the same read latches bits 63 to 32 of that value. A later read of TIME_HI returns the latched word, so the pair TIME_LO then TIME_HI gives one consistent 64-bit time. TIME_HI keeps its value until the next TIME_LO read and reads 0 after reset. TIME_LO and TIME_HI are the only latched pair, because no other register holds a 64-bit value.
+
+Status
+~~~~~~
+
+Status registers show the unit status fields as they are in the setup cycle of the read. Fields whose names begin with ``EV_`` are one-cycle event pulses, so a read rarely sees them high. Their latched form is the matching IRQ_STATUS bit where one exists. Counters are the units' own, with their own widths and wrap rules.
+
+Register map
+~~~~~~~~~~~~
+
+Addresses are byte addresses. Reset values marked live are status values supplied by the units. Per-channel registers repeat at the given stride for channels 0 to 2. Bits that no field names are reserved, read 0 and ignore writes. The tables are generated by ``sw/regmap.py --rst``.
+
+.. list-table:: Host registers
+   :header-rows: 1
+   :widths: 14 18 20 7 7 12 42
+
+   * - Address
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x000
+     - ID
+     - VALUE
+     - 31:0
+     - RO
+     - 0x51464254
+     - Block identifier, ASCII QFBT
+   * - 0x004
+     - VERSION
+     - MINOR
+     - 15:0
+     - RO
+     - 0x0
+     - Register map minor version
+   * -
+     -
+     - MAJOR
+     - 31:16
+     - RO
+     - 0x1
+     - Register map major version
+   * - 0x008
+     - CTRL
+     - APPLY
+     - 0
+     - W1S
+     - 0x0
+     - Write 1 to apply the shadow configuration. Reads 1 until the shadow is taken
+   * - 0x00C
+     - CFG_STATUS
+     - APPLY_PENDING
+     - 0
+     - RO
+     - 0x0
+     - An apply request waits for the passage or self-test to end
+   * -
+     -
+     - MATCH
+     - 1
+     - RO
+     - 0x1
+     - Shadow configuration equals the active configuration
+   * - 0x010
+     - IRQ_STATUS
+     - RECORD
+     - 0
+     - W1C
+     - 0x0
+     - A record was written into the buffer
+   * -
+     -
+     - OVERFLOW
+     - 1
+     - W1C
+     - 0x0
+     - A record was dropped because all slots were full
+   * -
+     -
+     - REJECT
+     - 2
+     - W1C
+     - 0x0
+     - The voter rejected a telegram group
+   * -
+     -
+     - ADC_FAULT
+     - 3
+     - W1C
+     - 0x0
+     - A channel front end reported an ADC fault
+   * -
+     -
+     - LOCK_LOSS
+     - 4
+     - W1C
+     - 0x0
+     - A channel lost carrier or timing lock
+   * -
+     -
+     - PPS
+     - 5
+     - W1C
+     - 0x0
+     - The time base reported a 1PPS fault
+   * -
+     -
+     - SELFTEST_OUTSIDE
+     - 6
+     - W1C
+     - 0x0
+     - A self-test telegram was accepted outside a self-test
+   * -
+     -
+     - PASSAGE
+     - 7
+     - W1C
+     - 0x0
+     - A passage event was reported
+   * - 0x014
+     - IRQ_ENABLE
+     - ENABLE
+     - 7:0
+     - RW
+     - 0x0
+     - Interrupt enable per cause, bit positions as IRQ_STATUS. Takes effect at once
+   * - 0x020
+     - BUF_STATUS
+     - SLOTS
+     - 3:0
+     - RO
+     - 0x0
+     - Complete records held in the buffer, 0 to 8
+   * -
+     -
+     - OVERFLOW
+     - 8
+     - W1C
+     - 0x0
+     - A record was dropped since the last clear
+   * -
+     -
+     - LOST
+     - 31:16
+     - RO
+     - 0x0
+     - Dropped records, saturating at 65,535
+   * - 0x024
+     - REC_SEQ
+     - NEXT
+     - 15:0
+     - RO
+     - 0x0
+     - Sequence number that the next record will carry
+   * - 0x030
+     - TIME_LO
+     - VALUE
+     - 31:0
+     - RO
+     - live
+     - Current time bits 31 to 0. A read latches bits 63 to 32
+   * - 0x034
+     - TIME_HI
+     - VALUE
+     - 31:0
+     - RO
+     - 0x0
+     - Time bits 63 to 32 latched by the last TIME_LO read
+
+.. list-table:: Configuration registers (shadow)
+   :header-rows: 1
+   :widths: 14 18 20 7 7 12 42
+
+   * - Address
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x100
+     - CHAN_ENABLE
+     - MASK
+     - 2:0
+     - RW
+     - 0x7
+     - Channels taking part in the vote and passage fusion (cfg.chan_enable)
+   * - 0x104
+     - FE_CFG
+     - DC_SHIFT
+     - 3:0
+     - RW
+     - 0xA
+     - DC removal integrator shift (cfg.fe.dc_shift)
+   * -
+     -
+     - CLIP_LIMIT
+     - 27:16
+     - RW
+     - 0x10
+     - Full-scale samples per window that flag clipping (cfg.fe.clip_limit)
+   * - 0x110 + 0x10 c
+     - CHAN_GAIN
+     - GAIN
+     - 15:0
+     - RW
+     - 0x100
+     - Front-end gain, 0x0100 is unity (cfg.chan[c].gain)
+   * - 0x114 + 0x10 c
+     - CHAN_DELAY
+     - ANALOG
+     - 15:0
+     - RW
+     - 0x0
+     - Analog group delay in ticks (cfg.chan[c].analog_delay)
+   * -
+     -
+     - PHASE
+     - 31:16
+     - RW
+     - 0x0
+     - Carrier phase delay (cfg.chan[c].phase_delay)
+   * - 0x140
+     - CR_GAIN
+     - KP_ACQ_SHIFT
+     - 4:0
+     - RW
+     - 0x4
+     - Proportional gain shift in acquisition (cfg.cr.kp_acq_shift)
+   * -
+     -
+     - KI_ACQ_SHIFT
+     - 12:8
+     - RW
+     - 0x9
+     - Integral gain shift in acquisition (cfg.cr.ki_acq_shift)
+   * -
+     -
+     - KP_TRK_SHIFT
+     - 20:16
+     - RW
+     - 0x7
+     - Proportional gain shift in tracking (cfg.cr.kp_trk_shift)
+   * -
+     -
+     - KI_TRK_SHIFT
+     - 28:24
+     - RW
+     - 0xE
+     - Integral gain shift in tracking (cfg.cr.ki_trk_shift)
+   * - 0x144
+     - CR_WINDOW
+     - LOCK_WINDOW_LOG2
+     - 3:0
+     - RW
+     - 0x4
+     - Lock detector window, log2 of bits (cfg.cr.lock_window_log2)
+   * -
+     -
+     - SLIP_WINDOW_LOG2
+     - 11:8
+     - RW
+     - 0x2
+     - Slip detector window, log2 of bits (cfg.cr.slip_window_log2)
+   * - 0x148
+     - CR_LOCK_THRESH
+     - ENTER
+     - 15:0
+     - RW
+     - 0x2000
+     - Lock entry threshold (cfg.cr.lock_enter_thresh)
+   * -
+     -
+     - EXIT
+     - 31:16
+     - RW
+     - 0x800
+     - Lock exit threshold (cfg.cr.lock_exit_thresh)
+   * - 0x14C
+     - CR_HOLD
+     - LOCK_ENTER_HOLD
+     - 7:0
+     - RW
+     - 0x2
+     - Windows above the entry threshold to declare lock (cfg.cr.lock_enter_hold)
+   * -
+     -
+     - LOCK_EXIT_HOLD
+     - 15:8
+     - RW
+     - 0x4
+     - Windows below the exit threshold to lose lock (cfg.cr.lock_exit_hold)
+   * -
+     -
+     - GEAR_HOLD
+     - 23:16
+     - RW
+     - 0x1
+     - Locked windows before the tracking gains apply (cfg.cr.gear_hold)
+   * - 0x150
+     - CR_FREQ_CLAMP
+     - VALUE
+     - 31:0
+     - RW
+     - 0x624DD3
+     - Frequency integrator clamp (cfg.cr.freq_clamp)
+   * - 0x160
+     - ST_GAIN
+     - KP_ACQ_SHIFT
+     - 4:0
+     - RW
+     - 0x2
+     - Proportional gain shift in acquisition (cfg.st.kp_acq_shift)
+   * -
+     -
+     - KI_ACQ_SHIFT
+     - 12:8
+     - RW
+     - 0xB
+     - Integral gain shift in acquisition (cfg.st.ki_acq_shift)
+   * -
+     -
+     - KP_TRK_SHIFT
+     - 20:16
+     - RW
+     - 0x4
+     - Proportional gain shift in tracking (cfg.st.kp_trk_shift)
+   * -
+     -
+     - KI_TRK_SHIFT
+     - 28:24
+     - RW
+     - 0xD
+     - Integral gain shift in tracking (cfg.st.ki_trk_shift)
+   * - 0x164
+     - ST_WINDOW
+     - STEP_SHIFT
+     - 3:0
+     - RW
+     - 0x1
+     - Strobe step shift (cfg.st.step_shift)
+   * -
+     -
+     - QUALITY_WINDOW_LOG2
+     - 11:8
+     - RW
+     - 0x4
+     - Quality window, log2 of bits (cfg.st.quality_window_log2)
+   * -
+     -
+     - WINDOW_HALF
+     - 23:16
+     - RW
+     - 0x18
+     - Half width of the crossing window (cfg.st.window_half)
+   * -
+     -
+     - HIST_CROSSINGS
+     - 29:24
+     - RW
+     - 0x10
+     - Crossings collected in acquisition (cfg.st.hist_crossings)
+   * - 0x168
+     - ST_LOCK
+     - LOCK_THRESH
+     - 15:0
+     - RW
+     - 0x100
+     - Timing lock threshold (cfg.st.lock_thresh)
+   * -
+     -
+     - LOCK_HOLD
+     - 23:16
+     - RW
+     - 0x2
+     - Windows below the threshold to declare lock (cfg.st.lock_hold)
+   * -
+     -
+     - GEAR_HOLD
+     - 31:24
+     - RW
+     - 0x10
+     - Locked windows before the tracking gains apply (cfg.st.gear_hold)
+   * - 0x170
+     - VOTE_CFG
+     - WINDOW_CYCLES
+     - 15:0
+     - RW
+     - 0xF00
+     - Group window in cycles (cfg.vote.window_cycles)
+   * -
+     -
+     - JOIN_TOLERANCE
+     - 31:16
+     - RW
+     - 0xB40
+     - Join tolerance in ticks (cfg.vote.join_tolerance)
+   * - 0x180
+     - PASS_ENTRY_THRESH
+     - VALUE
+     - 31:0
+     - RW
+     - 0x100000
+     - Envelope entry threshold (cfg.pass.entry_thresh)
+   * - 0x184
+     - PASS_EXIT_THRESH
+     - VALUE
+     - 31:0
+     - RW
+     - 0x80000
+     - Envelope exit threshold (cfg.pass.exit_thresh)
+   * - 0x188
+     - PASS_HOLD
+     - ENTRY_HOLD
+     - 7:0
+     - RW
+     - 0x4
+     - Envelope samples above entry to open (cfg.pass.entry_hold)
+   * -
+     -
+     - EXIT_HOLD
+     - 15:8
+     - RW
+     - 0x4
+     - Envelope samples below exit to close (cfg.pass.exit_hold)
+   * - 0x18C
+     - PASS_STOPPED_LIMIT
+     - VALUE
+     - 23:0
+     - RW
+     - 0x7A120
+     - Envelope samples before a passage counts as stopped (cfg.pass.stopped_limit)
+   * - 0x190
+     - TB_CTRL
+     - PPS_ENABLE
+     - 0
+     - RW
+     - 0x1
+     - Discipline the time base to 1PPS (cfg.tb.pps_enable)
+   * -
+     -
+     - KP_SHIFT
+     - 12:8
+     - RW
+     - 0x4
+     - Proportional gain shift (cfg.tb.kp_shift)
+   * -
+     -
+     - KI_SHIFT
+     - 20:16
+     - RW
+     - 0xA
+     - Integral gain shift (cfg.tb.ki_shift)
+   * - 0x194
+     - TB_NOMINAL_SECOND
+     - VALUE
+     - 31:0
+     - RW
+     - 0x1312D000
+     - Ticks in one nominal second (cfg.tb.nominal_second)
+
+.. list-table:: Channel status registers (c = 0 to 2)
+   :header-rows: 1
+   :widths: 14 18 20 7 7 12 42
+
+   * - Address
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x400 + 0x40 c
+     - FE_STATUS
+     - STUCK_MASK
+     - 11:0
+     - RO
+     - live
+     - ADC bits found stuck (status.fe[c].stuck_mask)
+   * -
+     -
+     - FROZEN
+     - 16
+     - RO
+     - live
+     - ADC output frozen (status.fe[c].frozen)
+   * -
+     -
+     - CLIP_FAULT
+     - 17
+     - RO
+     - live
+     - Clipping fault (status.fe[c].clip_fault)
+   * -
+     -
+     - EV_FAULT
+     - 18
+     - RO
+     - live
+     - Fault event, one cycle (status.fe[c].ev_fault)
+   * - 0x404 + 0x40 c
+     - FE_STROBE_EARLY
+     - COUNT
+     - 15:0
+     - RO
+     - live
+     - Early strobes (status.fe[c].strobe_early_count)
+   * - 0x408 + 0x40 c
+     - FE_COUNT
+     - CLIP
+     - 15:0
+     - RO
+     - live
+     - Full-scale samples (status.fe[c].clip_count)
+   * -
+     -
+     - SAT
+     - 31:16
+     - RO
+     - live
+     - Saturated outputs (status.fe[c].sat_count)
+   * - 0x40C + 0x40 c
+     - CR_STATUS
+     - LOCK
+     - 0
+     - RO
+     - live
+     - Carrier lock (status.cr[c].lock)
+   * -
+     -
+     - TRACKING
+     - 1
+     - RO
+     - live
+     - Tracking gains in use (status.cr[c].tracking)
+   * -
+     -
+     - EV_LOCK_LOSS
+     - 2
+     - RO
+     - live
+     - Lock loss event, one cycle (status.cr[c].ev_lock_loss)
+   * -
+     -
+     - EV_SLIP
+     - 3
+     - RO
+     - live
+     - Slip event, one cycle (status.cr[c].ev_slip)
+   * -
+     -
+     - LOCK_METRIC
+     - 31:16
+     - RO
+     - live
+     - Lock metric (status.cr[c].lock_metric)
+   * - 0x410 + 0x40 c
+     - CR_FREQ
+     - ESTIMATE
+     - 31:0
+     - RO
+     - live
+     - Frequency estimate (status.cr[c].freq_estimate)
+   * - 0x414 + 0x40 c
+     - CR_COUNT
+     - LOCK_LOSS
+     - 15:0
+     - RO
+     - live
+     - Lock losses (status.cr[c].lock_loss_count)
+   * -
+     -
+     - SLIP
+     - 31:16
+     - RO
+     - live
+     - Cycle slips (status.cr[c].slip_count)
+   * - 0x418 + 0x40 c
+     - ST_STATUS
+     - LOCK
+     - 0
+     - RO
+     - live
+     - Timing lock (status.st[c].lock)
+   * -
+     -
+     - TRACKING
+     - 1
+     - RO
+     - live
+     - Tracking gains in use (status.st[c].tracking)
+   * -
+     -
+     - EV_LOCK_LOSS
+     - 2
+     - RO
+     - live
+     - Lock loss event, one cycle (status.st[c].ev_lock_loss)
+   * -
+     -
+     - QUALITY
+     - 31:16
+     - RO
+     - live
+     - Timing quality (status.st[c].quality)
+   * - 0x41C + 0x40 c
+     - ST_COUNT
+     - LOCK_LOSS
+     - 15:0
+     - RO
+     - live
+     - Lock losses (status.st[c].lock_loss_count)
+   * - 0x420 + 0x40 c
+     - FR_STATUS
+     - STATE
+     - 1:0
+     - RO
+     - live
+     - Framer state: 0 hunt, 1 unconfirmed, 2 confirmed (status.fr[c].state)
+   * -
+     -
+     - EV_CRC_FAIL
+     - 2
+     - RO
+     - live
+     - CRC failure event, one cycle (status.fr[c].ev_crc_fail)
+   * -
+     -
+     - SYNC
+     - 31:16
+     - RO
+     - live
+     - Sync words found (status.fr[c].sync_count)
+   * - 0x424 + 0x40 c
+     - FR_CRC
+     - OK
+     - 15:0
+     - RO
+     - live
+     - CRC-valid telegrams (status.fr[c].crc_ok_count)
+   * -
+     -
+     - FAIL
+     - 31:16
+     - RO
+     - live
+     - CRC failures (status.fr[c].crc_fail_count)
+   * - 0x428 + 0x40 c
+     - FR_REPEAT
+     - COUNT
+     - 15:0
+     - RO
+     - live
+     - Repeated telegrams that matched (status.fr[c].repeat_count)
+
+.. list-table:: Shared status registers
+   :header-rows: 1
+   :widths: 14 18 20 7 7 12 42
+
+   * - Address
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x500
+     - VOTE_COUNT
+     - ACCEPTED
+     - 15:0
+     - RO
+     - live
+     - Accepted telegrams (status.vote.accepted_count)
+   * -
+     -
+     - REJECTED
+     - 31:16
+     - RO
+     - live
+     - Rejected groups (status.vote.rejected_count)
+   * - 0x504
+     - VOTE_CLASS
+     - SELFTEST
+     - 15:0
+     - RO
+     - live
+     - Self-test records (status.vote.selftest_count)
+   * -
+     -
+     - OUTLIER
+     - 31:16
+     - RO
+     - live
+     - Members dropped as outliers (status.vote.outlier_count)
+   * - 0x508
+     - VOTE_EVENTS
+     - EV_REJECT
+     - 0
+     - RO
+     - live
+     - Reject event, one cycle (status.vote.ev_reject)
+   * -
+     -
+     - EV_SELFTEST_OUTSIDE
+     - 1
+     - RO
+     - live
+     - Self-test telegram outside a self-test, one cycle (status.vote.ev_selftest_outside)
+   * - 0x50C
+     - VOTE_LOST
+     - COUNT
+     - 15:0
+     - RO
+     - live
+     - Completions the voter could not take (status.vote.lost_count)
+   * - 0x510 + 0x4 c
+     - VOTE_DISAGREE
+     - COUNT
+     - 15:0
+     - RO
+     - live
+     - Disagreeing bits of channel c (status.vote.disagree_count[c])
+   * - 0x520
+     - PASS_STATUS
+     - ACTIVE
+     - 0
+     - RO
+     - live
+     - Passage active (status.pass.active)
+   * -
+     -
+     - STOPPED
+     - 1
+     - RO
+     - live
+     - Passage reported as stopped (status.pass.stopped)
+   * -
+     -
+     - EV_PASSAGE
+     - 2
+     - RO
+     - live
+     - Passage event, one cycle (status.pass.ev_passage)
+   * -
+     -
+     - CHAN_OPEN
+     - 6:4
+     - RO
+     - live
+     - Channels with an open passage (status.pass.chan_open)
+   * -
+     -
+     - COUNT
+     - 31:16
+     - RO
+     - live
+     - Passages (status.pass.passage_count)
+   * - 0x524
+     - PASS_DROP
+     - COUNT
+     - 15:0
+     - RO
+     - live
+     - Passage records dropped with the fusion queue full (status.pass.drop_count)
+   * - 0x540
+     - TB_STATUS
+     - HOLDOVER
+     - 0
+     - RO
+     - live
+     - No 1PPS for 1.5 s (status.tb.holdover)
+   * -
+     -
+     - PPS_VALID
+     - 1
+     - RO
+     - live
+     - 1PPS accepted (status.tb.pps_valid)
+   * -
+     -
+     - EV_PPS_FAULT
+     - 2
+     - RO
+     - live
+     - 1PPS fault event, one cycle (status.tb.ev_pps_fault)
+   * - 0x544
+     - TB_INCREMENT
+     - VALUE
+     - 31:0
+     - RO
+     - live
+     - Fractional increment per cycle (status.tb.increment)
+   * - 0x548
+     - TB_PPS_COUNT
+     - OUTLIER
+     - 15:0
+     - RO
+     - live
+     - 1PPS outliers (status.tb.outlier_count)
+   * -
+     -
+     - MISSING
+     - 31:16
+     - RO
+     - live
+     - Missing 1PPS pulses (status.tb.missing_count)
+   * - 0x54C
+     - TB_RESEED
+     - COUNT
+     - 15:0
+     - RO
+     - live
+     - Phase re-seeds (status.tb.reseed_count)
+
+Requests that meet
+------------------
+
+The table collects the cases in which two requests meet on one register, resource or
+cycle, with the outcome that the sections above fix for each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - A write of 1 to an IRQ_STATUS bit in the cycle in which its cause sets
+     - The bit stays set, so no event is lost.
+   * - CTRL.APPLY pending in the cycle in which a passage starts
+     - The active configuration does not change. It is loaded after the passage ends.
+   * - A shadow write at the edge that loads the active configuration
+     - The load takes the old shadow value, and CFG_STATUS.MATCH reads 0 afterwards.
+   * - A write of 1 to CTRL.APPLY at the edge of a load
+     - The request stays pending and a second load follows.
+   * - Telegram and passage records offered in the same cycle
+     - The telegram record is granted first, and the passage record follows it.
+   * - A record's first word in the cycle in which TLAST frees a slot
+     - The freed slot counts as used for that record.
+   * - A write and a read of one buffer slot
+     - They cannot meet, because a slot is written only while it is invisible to the stream and is reused only after its TLAST handshake.
+   * - A framer completion while the voter is busy with a vote or its record
+     - The completion is not taken and is counted in VOTE_LOST.
+   * - Two completions of one channel within one group
+     - The second is not taken and is counted in VOTE_LOST.
+   * - A third passage record while the fusion holds two
+     - The record is dropped and counted in PASS_DROP.
+
+Self-test injector and safety monitor
+-------------------------------------
+
+Neither unit is built yet. Their outputs are held low, and the rules below are part of the
+specification that they will be built and tested against.
+
+The self-test injector drives ``dac_unit_o`` from a second-order error-feedback modulator with the
+loop filter ``H(z) = 2z^-1 - z^-2``, split as in Complexity and Power Reduction in Digital
+Delta-Sigma Modulators, Chapter 4.2. Its output range is -8 to +7 (sixteen levels) on 15 unit
+elements: 12 elements take the thermometer-coded bypassed MSBs, one takes the carry, and two take
+the loop filter's unit-coded terms. The unit outputs must sum in every cycle to the conventional
+modulator's output and stay within that range. The injected telegram has a header in the
+self-test range and must decode on all three channels. A self-test starts only after every
+channel's envelope has been below its exit threshold for a configured quiet time, and a real
+field above the entry threshold aborts it uncounted.
+
+The safety monitor keeps a health state per channel. These events count against a channel:
+an ADC fault (early strobe, stuck bit, clipping or frozen word), lock loss or a CRC failure while
+the channel's own passage is open, a self-test failure (two in a row make a fault), a CRC-valid
+copy that disagrees with an accepted telegram, and no CRC-valid copy from a channel for an accepted
+telegram. Channels that disagree on a passage, and a self-test that is overdue, raise a fault.
+The watchdog expects a telegram record to complete its handshake on the stream within a
+configured time while a passage is active. The safe-state output follows the latched faults in a
+configured mask and is asserted whenever fewer than two channels are healthy.
