@@ -1,0 +1,23 @@
+# Unit tops for synthesis and layout by unit
+
+UNIT_TOP_frontend := qf_chan_frontend
+UNIT_TOP_carrier := qf_carrier_recovery
+UNIT_TOP_timing := qf_symbol_timing
+UNIT_TOP_framer := qf_framer
+UNIT_TOP_voter := qf_voter
+UNIT_TOP_passage := qf_passage_chan
+UNIT_TOP_timebase := qf_timebase
+UNIT_TOP_host := qf_host_if
+
+# Take UNIT as a folder under rtl/ or as a module name
+UNIT ?=
+ifneq ($(UNIT),)
+ifneq ($(wildcard rtl/$(UNIT)/$(UNIT).f),)
+UNIT_DIR := $(UNIT)
+UNIT_TOP := $(UNIT_TOP_$(UNIT))
+else
+UNIT_DIR := $(notdir $(patsubst %/,%,$(dir $(firstword $(wildcard rtl/*/$(UNIT).sv)))))
+UNIT_TOP := $(UNIT)
+endif
+UNIT_FLISTS := rtl/common/common.f $(if $(UNIT_DIR),rtl/$(UNIT_DIR)/$(UNIT_DIR).f)
+endif
