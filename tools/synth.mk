@@ -1,4 +1,4 @@
-# Synthesis, elaboration checks and layout through the team's tools
+# Elaboration checks and synthesis through the team's tools
 
 GATESYN ?= gatesyn
 MACRO_MODEL := rtl/common/sim/fakeregfile_128x64.sv
@@ -10,7 +10,15 @@ SYNTH_LIBS_SLOW := $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB)/fakeregfile_128x64.lib
 
-.PHONY: elab synth
+# Keep to the cells that the layout platform allows
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+SYNTH_SDC := syn/constraints.sdc
+SYNTH_DIR = $(BUILD)/syn
+
+include syn/units.mk
+
+.PHONY: elab synth synth-unit
 
 # Refuse latches, loops and undriven or multiply driven nets
 elab:
@@ -19,10 +27,26 @@ elab:
 	  --blackbox fakeregfile_128x64 -f $(RTL_FLIST)
 	@echo "elab: 1 passed, 0 failed"
 
-# Synthesize the full design at the slow corner
+# Run one synthesis and judge its summary
+# $(1) top, $(2) file lists
+define synth_run
+	@echo "== synth: $(1) at the slow corner (RVT, SS)"
+	@mkdir -p $(SYNTH_DIR)/$(1)
+	@SYNTH_TOP=$(1) SYNTH_OUT=$(SYNTH_DIR)/$(1) SYNTH_SDC=$(SYNTH_SDC) SYNTH_LIBS="$(SYNTH_LIBS_SLOW)" \
+	  SYNTH_FLISTS="$(2)" SYNTH_THREADS=$(JOBS) SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+	  SDC_DATA_PINS_ONLY=1 DESIGN_NAME=$(1) \
+	  $(GATESYN) tools/synth.tcl > $(SYNTH_DIR)/$(1)/synth.log 2>&1 \
+	  || { tail -40 $(SYNTH_DIR)/$(1)/synth.log; echo "synth: $(1) did not finish"; exit 1; }
+	@grep -E "^(Warning|ERROR)" $(SYNTH_DIR)/$(1)/synth.log | grep -v "SV-003/cell-text" | head -20 || true
+	@bash tools/synth_summary.sh $(SYNTH_DIR)/$(1)
+endef
+
+# Synthesize the full design
 synth:
-	@mkdir -p $(BUILD)/syn
-	$(GATESYN) --top qf_top $(addprefix --lib ,$(SYNTH_LIBS_SLOW)) --sdc syn/constraints.sdc \
-	  --threads $(JOBS) --same-polarity -o $(BUILD)/syn/qf_top.v -f $(RTL_FLIST) \
-	  > $(BUILD)/syn/synth.log 2>&1 || { tail -40 $(BUILD)/syn/synth.log; exit 1; }
-	@grep -i -E "slack|cells|area" $(BUILD)/syn/synth.log | tail -20
+	$(call synth_run,qf_top,$(RTL_FLIST))
+
+# Synthesize one unit, named by its folder or its top module
+synth-unit:
+	@test -n "$(UNIT_TOP)" && test -n "$(UNIT_DIR)" \
+	  || { echo "synth-unit: UNIT=$(UNIT) names no unit folder or module"; exit 1; }
+	$(call synth_run,$(UNIT_TOP),$(UNIT_FLISTS))

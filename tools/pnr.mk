@@ -1,0 +1,74 @@
+# Layout through OpenROAD-flow-scripts with laypnr
+
+LAYPNR ?= $(shell command -v laypnr)
+EQCHECK ?= eqcheck
+PNR_DIR = $(abspath $(BUILD)/pnr)
+PNR_CONFIG := $(abspath syn/config.mk)
+PNR_UNITS := host timebase frontend carrier timing framer voter passage qf_passage_fusion
+
+# Run the flow on the netlist of synth-unit
+# The check runs under the same settings, so it reads the corners and results of the layout.
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+  WORK_HOME=$(PNR_DIR) DESIGN_NAME=$(UNIT_TOP) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(JOBS) \
+  SYNTH_NETLIST_FILES=$(abspath $(SYNTH_DIR)/$(UNIT_TOP)/$(UNIT_TOP).v)
+
+# Quote the libraries as one list for the job file
+comma := ,
+space := $(subst ,, )
+EQ_LIBS = [$(subst $(space),$(comma)$(space),$(foreach lib,$(SYNTH_LIBS_SLOW),'$(lib)'))]
+
+EQ_DIR = $(abspath $(BUILD)/eq/$(UNIT_TOP))
+ROUTED_NETLIST = $(PNR_DIR)/results/asap7/$(UNIT_TOP)/base/6_final.v
+
+.PHONY: pnr pnr-unit eqcheck-unit
+
+# Lay out every unit, one after another
+pnr:
+	@failed=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed=$$((failed + 1)); \
+	done; \
+	echo "pnr: $$(( $(words $(PNR_UNITS)) - failed )) passed, $$failed failed"; test $$failed -eq 0
+
+# Lay out one unit from its own synthesized netlist
+pnr-unit: synth-unit
+	@echo "== pnr: $(UNIT_TOP) with $(notdir $(LAYPNR)) $$($(LAYPNR) -version 2>&1 | head -1)"
+	@mkdir -p $(PNR_DIR)
+	$(PNR_FLOW) > $(PNR_DIR)/$(UNIT_TOP).log 2>&1 || { tail -40 $(PNR_DIR)/$(UNIT_TOP).log; exit 1; }
+	@awk '/^Total +[0-9]+ +[0-9]+/ {last = "pnr: flow took " $$2 " s, peak " $$3 " MB"} END {print last}' $(PNR_DIR)/$(UNIT_TOP).log
+	@$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_check.tcl) RUN_LOG_NAME_STEM=pnr_check 2>&1 \
+	  | grep -E "^pnr:|ERROR|Error" ; test $${PIPESTATUS[0]} -eq 0
+	@$(MAKE) --no-print-directory eqcheck-unit UNIT=$(UNIT)
+
+# Prove the routed netlist equal to the RTL
+# The reference comes from the synthesis run, so both read the same sources.
+# eqcheck refuses inputs in its working folder, so they go one folder below.
+eqcheck-unit:
+	@echo "== eqcheck: routed $(UNIT_TOP) against its RTL"
+	@test -s $(ROUTED_NETLIST) || { echo "eqcheck: no routed netlist $(ROUTED_NETLIST)"; exit 1; }
+	@rm -rf $(EQ_DIR)
+	@mkdir -p $(EQ_DIR)/in
+	@cp $(SYNTH_DIR)/$(UNIT_TOP)/ref.v $(SYNTH_DIR)/$(UNIT_TOP)/ref.v.boxes $(EQ_DIR)/in/
+	@grep -E "^(x|z|undriven|full_case|parallel_case|latch|stop) " $(SYNTH_DIR)/$(UNIT_TOP)/ref.findings \
+	  | sed 's/^/eqcheck: reference finding: /' || true
+	@cp $(ROUTED_NETLIST) $(EQ_DIR)/in/routed.v
+	@cp -r $(SYNTH_DIR)/$(UNIT_TOP)/stages $(EQ_DIR)/in/stages
+	@{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(UNIT_TOP)'"; \
+	  echo "verilog_design2_top: '$(UNIT_TOP)'"; \
+	  echo "liberty_files: $(EQ_LIBS)"; \
+	  echo "mode: reset"; \
+	  echo "reset: {rst_ni: 0}"; \
+	  echo "reset_cycles: 2"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk_i']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "budget_wall_s: 1800"; } > $(EQ_DIR)/job.yaml
+	@cd $(EQ_DIR) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; status=$$?; \
+	  grep -o "Verdict: .*" $(EQ_DIR)/eqcheck.log | sed 's/^/eqcheck: /'; \
+	  if [ $$status -eq 0 ]; then echo "eqcheck: 1 passed, 0 failed"; \
+	  else echo "eqcheck: exit $$status, see $(EQ_DIR)/eqcheck.log"; echo "eqcheck: 0 passed, 1 failed"; exit 1; fi
