@@ -8,7 +8,7 @@ import subprocess
 import sys
 import tempfile
 
-COPIED = ["Makefile", "rtl", "dv", "tools", "sw", "doc"]
+COPIED = ["Makefile", "rtl", "dv", "tools", "sw", "doc", "syn", "formal"]
 
 
 def load_rows(table):
@@ -30,12 +30,18 @@ def load_waivers(path):
 def run_one(row, root, timeout):
     work = pathlib.Path(tempfile.mkdtemp(prefix=f"qf_{row['id']}_"))
     try:
-        for item in COPIED:
-            source = root / item
-            if source.is_dir():
-                shutil.copytree(source, work / item, ignore=shutil.ignore_patterns("build*"))
-            elif source.exists():
-                shutil.copy2(source, work / item)
+        # Take the committed tree where there is one, so that edits in progress stay out
+        if (root / ".git").exists():
+            archive = subprocess.run(["git", "-C", str(root), "archive", "HEAD"] + COPIED,
+                                     capture_output=True, check=True)
+            subprocess.run(["tar", "-x", "-C", str(work)], input=archive.stdout, check=True)
+        else:
+            for item in COPIED:
+                source = root / item
+                if source.is_dir():
+                    shutil.copytree(source, work / item, ignore=shutil.ignore_patterns("build*"))
+                elif source.exists():
+                    shutil.copy2(source, work / item)
 
         # Apply the fault to the copy only
         target = work / row["file"]
