@@ -1,0 +1,391 @@
+// Reference model self-check
+
+#include <cstdint>
+#include <cstring>
+#include <random>
+
+#include "tb_check.h"
+#include "tlm/qf_tlm.h"
+
+using namespace qf::tlm;
+
+namespace {
+
+constexpr uint64_t kBitTicks = 640;
+
+// Channel bits on an ideal bit grid starting at a given time
+ChannelBits grid(const Bits& bits, uint64_t start) {
+  ChannelBits channel;
+  channel.bits = bits;
+  for (size_t k = 0; k < bits.size(); ++k) channel.boundary.push_back(start + k * kBitTicks);
+  return channel;
+}
+
+void flip(Bits& bits, size_t index) { bits[index] ^= 1u; }
+
+std::vector<FrameDone> frame(const Bits& bits, FramerRules rules = {}) {
+  Framer framer(0, rules);
+  for (size_t k = 0; k < bits.size(); ++k) framer.push(bits[k], 1000 + k * kBitTicks);
+  return framer.done();
+}
+
+void test_crc(qf::Checker& checker) {
+  const char* text = "123456789";
+  const uint32_t from_bytes = crc_of_bytes(reinterpret_cast<const uint8_t*>(text), std::strlen(text));
+  checker.check(from_bytes == 0xFC891918u, "CRC of 123456789 is 0x%08X", from_bytes);
+
+  Bits bits;
+  for (const char* p = text; *p; ++p) append_bits(bits, static_cast<uint8_t>(*p), 8);
+  const uint32_t from_bits = crc_of_bits(bits, 0, bits.size());
+  checker.check(from_bits == 0xFC891918u, "bit-serial CRC of 123456789 is 0x%08X", from_bits);
+
+  // Compare the payload CRC with the byte form
+  std::mt19937_64 rng(11);
+  for (int trial = 0; trial < 20; ++trial) {
+    Telegram telegram = make_telegram(static_cast<uint16_t>(rng() & 0x7FFF), rng);
+    uint8_t bytes[kPayloadBits / 8];
+    for (int j = 0; j < kPayloadWords; ++j)
+      for (int b = 0; b < 8; ++b) bytes[8 * j + b] = static_cast<uint8_t>(telegram.payload[j] >> (56 - 8 * b));
+    checker.check(crc_of_bytes(bytes, sizeof bytes) == telegram.crc, "payload CRC trial %d", trial);
+  }
+}
+
+void test_sync(qf::Checker& checker) {
+  checker.check(sync_junction_distance() == 13, "junction distance %d, expected 13", sync_junction_distance());
+  checker.check(sync_self_distance() == 11, "self distance %d, expected 11", sync_self_distance());
+
+  // Check the air order of a telegram
+  std::mt19937_64 rng(3);
+  Telegram telegram = make_telegram(0x1234, rng);
+  Bits air = telegram.air_bits();
+  checker.check(air.size() == static_cast<size_t>(kTelegramBits), "telegram is %zu bits", air.size());
+  checker.check(take_bits(air, 0, 32) == kSyncWord, "sync word first");
+  checker.check(take_bits(air, 32, 16) == 0x1234, "header follows the sync word");
+  checker.check(take_bits(air, 992, 32) == telegram.crc, "CRC last");
+  checker.check(telegram.header() == 0x1234 && !telegram.self_test(), "header in bits 63:48 of word 0");
+  checker.check(make_telegram(0xF000, rng).self_test() && !make_telegram(0xEFFF, rng).self_test(),
+                "self-test header range starts at 0xF000");
+}
+
+void test_framer_clean(qf::Checker& checker) {
+  std::mt19937_64 rng(5);
+  const Telegram telegram = make_telegram(0x0042, rng);
+  const Bits air = air_sequence(telegram, 4);
+  const auto done = frame(air);
+  checker.check(done.size() == 4, "clean stream gives %zu completions, expected 4", done.size());
+  for (size_t i = 0; i < done.size(); ++i) {
+    checker.check(done[i].index == kPreambleBits + i * kTelegramBits, "completion %zu at bit %llu", i,
+                  static_cast<unsigned long long>(done[i].index));
+    checker.check(done[i].stamp == 1000 + done[i].index * kBitTicks, "completion %zu stamp", i);
+    checker.check(done[i].crc_ok && done[i].copy == telegram, "completion %zu copy", i);
+    checker.check(done[i].repeat == (i > 0), "completion %zu repeat %d", i, done[i].repeat);
+    checker.check(done[i].sync_errors == 0, "completion %zu sync errors", i);
+  }
+  if (done.size() == 4) {
+    checker.check(done[0].phase == FrameState::Unconfirmed, "first telegram found by the hunt");
+    checker.check(done[1].phase == FrameState::Confirmed, "second telegram on the confirmed phase");
+  }
+
+  // Accept two sync errors, not three
+  Bits two = air;
+  flip(two, kPreambleBits + 3);
+  flip(two, kPreambleBits + 20);
+  auto with_two = frame(two);
+  checker.check(!with_two.empty() && with_two[0].index == kPreambleBits && with_two[0].sync_errors == 2,
+                "sync with two errors is taken");
+  Bits three = two;
+  flip(three, kPreambleBits + 30);
+  auto with_three = frame(three);
+  checker.check(!with_three.empty() && with_three[0].index == kPreambleBits + kTelegramBits,
+                "sync with three errors is not taken in hunt");
+}
+
+void test_framer_coast(qf::Checker& checker) {
+  std::mt19937_64 rng(7);
+  const Telegram telegram = make_telegram(0x0101, rng);
+
+  // Coast through two lost syncs on a confirmed phase
+  Bits air = air_sequence(telegram, 6);
+  for (int t : {2, 3})
+    for (int b = 0; b < kSyncBits; b += 4) flip(air, kPreambleBits + t * kTelegramBits + b);
+  auto done = frame(air);
+  checker.check(done.size() == 6, "coasting keeps %zu of 6 telegrams", done.size());
+  if (done.size() == 6) {
+    checker.check(done[2].coasted && done[3].coasted && !done[4].coasted, "telegrams 2 and 3 coasted");
+    checker.check(done[2].crc_ok && done[3].crc_ok, "coasted copies pass the CRC");
+    checker.check(done[2].sync_errors == 3 && done[3].sync_errors == 3, "coasted captures report three sync errors");
+  }
+
+  // Lose the phase on a third missing sync
+  Bits lost = air_sequence(telegram, 6);
+  for (int t : {1, 2, 3})
+    for (int b = 0; b < kSyncBits; b += 4) flip(lost, kPreambleBits + t * kTelegramBits + b);
+  auto after = frame(lost);
+  checker.check(after.size() == 5, "three lost syncs give %zu completions, expected 5", after.size());
+  if (after.size() == 5)
+    checker.check(after[3].index == kPreambleBits + 4 * kTelegramBits && after[3].phase == FrameState::Unconfirmed,
+                  "hunt finds telegram 4 after the third lost sync");
+
+  // Return to hunt after two CRC failures in a row
+  Bits failing = air_sequence(telegram, 6);
+  flip(failing, kPreambleBits + 2 * kTelegramBits + 100);
+  flip(failing, kPreambleBits + 3 * kTelegramBits + 100);
+  auto failed = frame(failing);
+  checker.check(failed.size() == 6, "CRC failures give %zu completions, expected 6", failed.size());
+  if (failed.size() == 6) {
+    checker.check(!failed[2].crc_ok && !failed[3].crc_ok && failed[4].crc_ok, "telegrams 2 and 3 fail");
+    checker.check(failed[3].phase == FrameState::Confirmed, "first failure keeps the phase");
+    checker.check(failed[4].phase == FrameState::Unconfirmed, "second failure returns to hunt");
+  }
+
+  // Keep the phase after a single failure
+  Bits once = air_sequence(telegram, 4);
+  flip(once, kPreambleBits + 2 * kTelegramBits + 500);
+  auto single = frame(once);
+  checker.check(single.size() == 4 && single[3].phase == FrameState::Confirmed && single[3].crc_ok,
+                "one failure keeps the confirmed phase");
+}
+
+void test_framer_false_sync(qf::Checker& checker) {
+  std::mt19937_64 rng(9);
+  Telegram telegram = make_telegram(0x0777, rng);
+  plant_bits(telegram, 500, kSyncWord ^ 0x00010000u, kSyncBits);
+
+  // Enter mid-telegram ahead of the planted pattern
+  Bits repeated = air_sequence(telegram, 6, 0);
+  Bits air(repeated.begin() + 300, repeated.end());
+  auto done = frame(air);
+  checker.check(!done.empty() && done[0].index == 200 && !done[0].crc_ok && done[0].sync_errors == 1,
+                "false sync in the data is taken first");
+  bool found = false;
+  for (const FrameDone& d : done)
+    if (d.crc_ok && d.copy == telegram) {
+      found = true;
+      checker.check(d.index == 724 + kTelegramBits, "true sync found at bit %llu, expected %d",
+                    static_cast<unsigned long long>(d.index), 724 + kTelegramBits);
+      break;
+    }
+  checker.check(found, "true telegram recovered after the false sync");
+
+  // Without the ignore rule the false phase holds the framer
+  FramerRules no_ignore;
+  no_ignore.ignore_failed_phase = false;
+  auto stuck = frame(air, no_ignore);
+  bool any_valid = false;
+  for (const FrameDone& d : stuck) any_valid |= d.crc_ok;
+  checker.check(!any_valid, "false phase captures a framer without the ignore rule");
+}
+
+FrameDone done_of(int channel, const Telegram& copy, uint64_t stamp) {
+  FrameDone done;
+  done.channel = channel;
+  done.copy = copy;
+  done.stamp = stamp;
+  Bits bits = copy.payload_bits();
+  done.crc_ok = crc_of_bits(bits, 0, bits.size()) == copy.crc;
+  return done;
+}
+
+void test_voter(qf::Checker& checker) {
+  std::mt19937_64 rng(13);
+  const Telegram good = make_telegram(0x0100, rng);
+  const Telegram other = make_telegram(0x0200, rng);
+  Telegram bad_a = good;
+  bad_a.payload[3] ^= 1;
+  Telegram bad_b = good;
+  bad_b.payload[4] ^= 2;
+  Telegram bad_c = good;
+  bad_c.payload[5] ^= 4;
+  Telegram bad_two = good;
+  bad_two.payload[7] ^= 0x30;
+  VoteRules rules;
+
+  // Three equal copies
+  auto three = vote_group({{done_of(0, good, 1000), 0}, {done_of(1, good, 1010), 5}, {done_of(2, good, 990), 9}}, rules);
+  checker.check(three.accepted && three.agree == 7 && three.member == 7 && three.crc_ok == 7, "three equal copies");
+  checker.check(three.fused == 1000, "median of three is %llu", static_cast<unsigned long long>(three.fused));
+
+  // One failing copy is outvoted and counted
+  auto one_bad = vote_group({{done_of(0, good, 1000), 0}, {done_of(1, good, 1003), 0}, {done_of(2, bad_two, 1500), 0}}, rules);
+  checker.check(one_bad.accepted && one_bad.agree == 3 && one_bad.crc_ok == 3, "two of three agree");
+  checker.check(one_bad.fused == 1001, "mean of two is %llu", static_cast<unsigned long long>(one_bad.fused));
+  checker.check(one_bad.disagree[2] == 2 && one_bad.disagree[0] == 0, "disagreeing bits counted");
+  auto words = telegram_record(one_bad, 4, {});
+  checker.check(words.size() == 25 && words[7] == (2ull << 32), "disagreement in W7 bits 47:32");
+
+  // Valid copies that differ are rejected
+  auto split = vote_group({{done_of(0, good, 0), 0}, {done_of(1, other, 0), 0}, {done_of(2, bad_a, 0), 0}}, rules);
+  checker.check(!split.accepted, "two different valid copies are rejected");
+
+  // A majority of invalid copies is never accepted
+  auto majority = vote_group({{done_of(0, bad_a, 0), 0}, {done_of(1, bad_b, 0), 0}, {done_of(2, bad_c, 0), 0}}, rules);
+  checker.check(!majority.accepted && majority.crc_ok == 0, "majority of failing copies is rejected");
+  checker.check(majority_of({&bad_a, &bad_b, &bad_c}) == good, "majority of failing copies would pass the CRC");
+
+  // Skew of four bits at -5 kHz joins, a far channel is an outlier
+  const uint64_t skew = 2563;
+  auto skewed = vote_group({{done_of(0, good, 10000), 0}, {done_of(1, good, 10000 + skew), 0}}, rules);
+  checker.check(skewed.accepted && skewed.outlier == 0 && skewed.agree == 3, "four bits of skew join");
+  auto far = vote_group({{done_of(0, good, 10000), 0}, {done_of(1, good, 10005), 0}, {done_of(2, good, 13000), 0}}, rules);
+  checker.check(far.outlier == 4 && far.member == 3 && far.agree == 3 && far.stamp[2] == 13000,
+                "channel beyond the join tolerance is an outlier");
+
+  // Group by the window
+  std::vector<Arrival> arrivals = {{done_of(0, good, 0), 100}, {done_of(1, good, 0), 100 + 3839},
+                                   {done_of(2, good, 0), 100 + 3840 + 75}};
+  auto groups = vote_all(arrivals, rules);
+  checker.check(groups.size() == 2 && groups[0].joined == 3 && groups[1].joined == 4, "window closes after 3,840 cycles");
+  checker.check(groups.size() == 2 && groups[0].start_cycle == 3940, "vote starts when the window closes");
+  rules.enabled = 3;
+  groups = vote_all(arrivals, rules);
+  checker.check(groups.size() == 1 && groups[0].start_cycle == 3940, "vote starts after every enabled channel joined");
+
+  // Two members: the lower channel's bits are the majority
+  auto pair = vote_group({{done_of(0, bad_two, 0), 0}, {done_of(2, good, 0), 0}}, VoteRules{});
+  checker.check(!pair.accepted && pair.disagree[0] == 0 && pair.disagree[2] == 2, "two-member disagreement counts");
+
+  // Skip a completion that arrives while the group votes
+  std::vector<Arrival> late = {{done_of(0, good, 0), 0}, {done_of(1, good, 0), 10}, {done_of(2, good, 0), 60}};
+  rules.enabled = 3;
+  checker.check(vote_all(late, rules).size() == 1, "completion during the vote is ignored");
+}
+
+void test_records(qf::Checker& checker) {
+  std::mt19937_64 rng(17);
+  Header header;
+  header.type = kRecTelegram;
+  header.length = 25;
+  header.sequence = 5;
+  header.member = 7;
+  header.crc_ok = 7;
+  header.agree = 3;
+  header.repeat = 1;
+  header.outlier = 4;
+  checker.check(header.pack() == 0x16400140fd980000ull, "header word 0x%016llx",
+                static_cast<unsigned long long>(header.pack()));
+  const Header back = Header::unpack(header.pack());
+  checker.check(back.sequence == 5 && back.agree == 3 && back.outlier == 4, "header round trip");
+
+  // Self-test classification by content
+  VoteResult vote;
+  vote.accepted = true;
+  vote.copy = make_telegram(0xF123, rng);
+  vote.member = 7;
+  auto words = telegram_record(vote, 0xABCD, {7, 99});
+  checker.check((words[0] & 0xFFFFFFFF00000000ull) == 0x266af34100000000ull, "self-test header word");
+  checker.check(words[10] >> 48 == 0xF123 && words[8] == 7 && words[9] == 99, "payload and odometer words");
+
+  // Fill the buffer with no host
+  RecordBuffer buffer;
+  for (int i = 0; i < 10; ++i) buffer.build(passage_record({}, 0, {}));
+  checker.check(buffer.size() == 8 && buffer.lost() == 2 && buffer.overflow(), "two of ten records lost");
+  checker.check(buffer.next_sequence() == 10, "dropped records are numbered");
+  uint16_t last = 0;
+  while (!buffer.empty()) last = Header::unpack(buffer.pop()[0]).sequence;
+  checker.check(last == 7, "last stored record is number %u", last);
+
+  // Fused values
+  checker.check(fuse({10, 30, 20}, 7) == 20 && fuse({10, 31, 20}, 3) == 20 && fuse({5, 0, 9}, 5) == 7,
+                "median of three and mean of two");
+
+  // Stream rule on a stall
+  StreamMonitor monitor;
+  checker.check(monitor.sample(0, true, false, 1, false).empty(), "stall starts");
+  checker.check(!monitor.sample(1, true, false, 2, true).empty(), "data change while stalled is caught");
+  checker.check(monitor.sample(2, true, true, 2, true).empty() && monitor.records().size() == 1, "record closes");
+}
+
+void test_pps(qf::Checker& checker) {
+  PpsRules rules;
+  rules.second = 100000;
+  checker.check(rules.window() == 97 && rules.valid_limit() == 4 && rules.error_shift() == 15,
+                "window, lock limit and error shift for a 100,000-tick second");
+
+  // Hand-worked loop steps: e = 10 gives integral -320 and d = -320 - 20,480
+  PpsSupervisor pps(rules);
+  checker.check(pps.edge(5000, 5000) == PpsVerdict::Seed, "first edge seeds");
+  checker.check(pps.edge(105010, 105010) == PpsVerdict::Good && pps.increment() == -20800, "good edge, d = %lld",
+                static_cast<long long>(pps.increment()));
+  checker.check(pps.edge(305010, 305010) == PpsVerdict::Missing && pps.status().missing == 1 &&
+                    pps.increment() == -21120,
+                "two seconds is one missing pulse, d = %lld", static_cast<long long>(pps.increment()));
+  checker.check(pps.edge(355010, 355010) == PpsVerdict::Outlier, "half-second jump is an outlier");
+  checker.check(pps.edge(455010, 455010) == PpsVerdict::Outlier, "second outlier of the chain");
+  checker.check(pps.edge(555010, 555010) == PpsVerdict::Reseed && pps.status().reseeds == 1 &&
+                    pps.status().outliers == 3 && pps.increment() == -640,
+                "third outlier re-seeds and still counts, d = %lld", static_cast<long long>(pps.increment()));
+  checker.check(pps.edge(655010, 655010) == PpsVerdict::Good, "new phase accepted");
+  checker.check(pps.edge(655020, 655020) == PpsVerdict::Outlier, "pulse 10 ticks after the last is an outlier");
+
+  // Holdover 1.5 seconds and 14 cycles after the last accepted pulse
+  pps.advance(655010 + 14 + 150000 - 1);
+  checker.check(!pps.status().holdover, "no holdover just before 1.5 seconds");
+  pps.advance(655010 + 14 + 150000);
+  checker.check(pps.status().holdover, "holdover after 1.5 seconds");
+
+  // Lock at the fourth good pulse in a row
+  PpsSupervisor locking(rules);
+  locking.edge(1000, 1000);
+  for (int k = 1; k <= 4; ++k) {
+    locking.edge(1000 + k * 100000, 1000 + k * 100000);
+    checker.check(locking.status().valid == (k == 4), "valid %d after good pulse %d", locking.status().valid, k);
+  }
+
+  // Time holds zero for three cycles after reset
+  TimeCount count;
+  count.run_to(3, 0);
+  checker.check(count.time() == 1, "time %llu in cycle 3", static_cast<unsigned long long>(count.time()));
+  count.run_to(2 + 1000000, kIncrementLimit);
+  // 1 + 999,999 x (1 + 4,294,967 / 2^32) = 1,000,999.99
+  checker.check(count.time() == 1000999, "time %llu after a million cycles at +1000 ppm",
+                static_cast<unsigned long long>(count.time()));
+}
+
+void test_predict(qf::Checker& checker) {
+  std::mt19937_64 rng(19);
+  const Telegram telegram = make_telegram(0x0321, rng);
+  const Bits air = air_sequence(telegram, 3);
+
+  // Channel 1 noise only, channel 2 four bits late
+  std::array<ChannelBits, kChannels> channels;
+  channels[0] = grid(air, 50000);
+  Bits noise(air.size());
+  for (auto& bit : noise) bit = rng() & 1u;
+  channels[1] = grid(noise, 50000);
+  channels[2] = grid(air, 50000 + 4 * kBitTicks);
+  const Prediction prediction = predict(channels);
+  const auto accepted = prediction.accepted();
+  checker.check(accepted.size() == 3, "%zu telegrams accepted, expected 3", accepted.size());
+  for (size_t i = 0; i < accepted.size(); ++i) {
+    const VoteResult& vote = *accepted[i];
+    const uint64_t first = 50000 + (kPreambleBits + i * kTelegramBits) * kBitTicks;
+    checker.check(vote.agree == 5 && vote.member == 5 && vote.joined == 5, "telegram %zu masks", i);
+    checker.check(vote.fused == first + 2 * kBitTicks, "telegram %zu fused stamp is the mean", i);
+    checker.check(vote.stamp[1] == 0 && vote.stamp[2] == first + 4 * kBitTicks, "telegram %zu channel stamps", i);
+  }
+}
+
+}  // namespace
+
+int main() {
+  qf::Checker checker("tlm");
+  checker.progress("CRC");
+  test_crc(checker);
+  checker.progress("sync word");
+  test_sync(checker);
+  checker.progress("framer on a clean stream");
+  test_framer_clean(checker);
+  checker.progress("framer coasting and CRC failures");
+  test_framer_coast(checker);
+  checker.progress("framer and a sync-like pattern");
+  test_framer_false_sync(checker);
+  checker.progress("voter");
+  test_voter(checker);
+  checker.progress("records and buffer");
+  test_records(checker);
+  checker.progress("three channels end to end");
+  test_predict(checker);
+  checker.progress("1PPS supervision");
+  test_pps(checker);
+  return checker.finish();
+}

@@ -1,0 +1,210 @@
+// Record layout, buffer and stream checks
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <string>
+#include <vector>
+
+#include "tlm/qf_tlm_voter.h"
+
+namespace qf::tlm {
+
+enum RecordType : uint8_t {
+  kRecTelegram = 1,
+  kRecSelfTest = 2,
+  kRecPassEntry = 3,
+  kRecPassExit = 4,
+  kRecPassStopped = 5,
+};
+
+constexpr int kTelegramRecordWords = 10 + kPayloadWords;
+constexpr int kPassageRecordWords = 8;
+constexpr int kRecordSlots = 8;
+
+struct Header {
+  uint8_t type = 0;
+  uint8_t length = 0;
+  uint16_t sequence = 0;
+  uint8_t flags = 0;
+  uint8_t member = 0;
+  uint8_t crc_ok = 0;
+  uint8_t agree = 0;
+  uint8_t repeat = 0;
+  uint8_t outlier = 0;
+  uint32_t reserved = 0;
+
+  uint64_t pack() const {
+    return uint64_t(type & 0xF) << 60 | uint64_t(length & 0x3F) << 54 | uint64_t(sequence) << 38 |
+           uint64_t(flags & 0x3F) << 32 | uint64_t(member & 7) << 29 | uint64_t(crc_ok & 7) << 26 |
+           uint64_t(agree & 7) << 23 | uint64_t(repeat & 7) << 20 | uint64_t(outlier & 7) << 17 |
+           (reserved & 0x1FFFF);
+  }
+
+  static Header unpack(uint64_t word) {
+    Header h;
+    h.type = word >> 60 & 0xF;
+    h.length = word >> 54 & 0x3F;
+    h.sequence = word >> 38 & 0xFFFF;
+    h.flags = word >> 32 & 0x3F;
+    h.member = word >> 29 & 7;
+    h.crc_ok = word >> 26 & 7;
+    h.agree = word >> 23 & 7;
+    h.repeat = word >> 20 & 7;
+    h.outlier = word >> 17 & 7;
+    h.reserved = word & 0x1FFFF;
+    return h;
+  }
+};
+
+struct Odometer {
+  uint32_t count = 0;
+  uint64_t stamp = 0;
+};
+
+// Words of a telegram record that the model fixes; W6 (quality) is left to the caller
+inline std::vector<uint64_t> telegram_record(const VoteResult& vote, uint16_t sequence, const Odometer& odo) {
+  Header h;
+  h.type = vote.copy.self_test() ? kRecSelfTest : kRecTelegram;
+  h.length = kTelegramRecordWords;
+  h.sequence = sequence;
+  h.flags = vote.copy.self_test() ? 1 : 0;
+  h.member = vote.member;
+  h.crc_ok = vote.crc_ok;
+  h.agree = vote.agree;
+  h.repeat = vote.repeat;
+  h.outlier = vote.outlier;
+
+  std::vector<uint64_t> words(kTelegramRecordWords, 0);
+  words[0] = h.pack();
+  uint64_t sync_field = 0;
+  for (int c = 0; c < kChannels; ++c)
+    if (vote.joined >> c & 1u) sync_field |= uint64_t(vote.sync_errors[c] & 3) << (2 * c);
+  words[1] = uint64_t(vote.copy.crc) << 32 | sync_field;
+  words[2] = vote.fused;
+  for (int c = 0; c < kChannels; ++c) words[3 + c] = vote.stamp[c];
+  for (int c = 0; c < kChannels; ++c)
+    if (vote.member >> c & 1u) words[7] |= uint64_t(vote.disagree[c] & 0xFFFF) << (16 * c);
+  words[8] = odo.count;
+  words[9] = odo.stamp;
+  for (int j = 0; j < kPayloadWords; ++j) words[10 + j] = vote.copy.payload[j];
+  return words;
+}
+
+struct PassageEvent {
+  uint8_t type = kRecPassEntry;
+  uint8_t member = 0;
+  uint8_t complete = 0;
+  bool centre_valid = false;
+  uint64_t time = 0;
+  uint64_t centre = 0;
+  std::array<uint64_t, kChannels> channel{};
+};
+
+inline std::vector<uint64_t> passage_record(const PassageEvent& event, uint16_t sequence, const Odometer& odo) {
+  Header h;
+  h.type = event.type;
+  h.length = kPassageRecordWords;
+  h.sequence = sequence;
+  h.flags = event.centre_valid ? 1 : 0;
+  h.member = event.member;
+  h.agree = event.complete;
+  std::vector<uint64_t> words(kPassageRecordWords, 0);
+  words[0] = h.pack();
+  words[1] = event.time;
+  words[2] = event.centre_valid ? event.centre : 0;
+  for (int c = 0; c < kChannels; ++c) words[3 + c] = event.channel[c];
+  words[6] = odo.count;
+  words[7] = odo.stamp;
+  return words;
+}
+
+// Fused value of the channels in a mask: median of three, mean of two
+inline uint64_t fuse(const std::array<uint64_t, kChannels>& values, uint8_t mask) {
+  std::vector<uint64_t> chosen;
+  for (int c = 0; c < kChannels; ++c)
+    if (mask >> c & 1u) chosen.push_back(values[c]);
+  if (chosen.empty()) return 0;
+  return median_stamp(chosen);
+}
+
+// Eight-slot buffer: a record that finds every slot full is dropped but keeps its number
+class RecordBuffer {
+ public:
+  // Returns true when the record was stored
+  bool build(std::vector<uint64_t> words) {
+    const uint16_t sequence = next_sequence_++;
+    words[0] = (words[0] & ~(0xFFFFull << 38)) | uint64_t(sequence) << 38;
+    if (slots_.size() >= kRecordSlots) {
+      ++lost_;
+      overflow_ = true;
+      return false;
+    }
+    slots_.push_back(std::move(words));
+    return true;
+  }
+
+  bool empty() const { return slots_.empty(); }
+  size_t size() const { return slots_.size(); }
+  std::vector<uint64_t> pop() {
+    std::vector<uint64_t> words = std::move(slots_.front());
+    slots_.pop_front();
+    return words;
+  }
+  uint16_t next_sequence() const { return next_sequence_; }
+  uint32_t lost() const { return lost_; }
+  bool overflow() const { return overflow_; }
+
+ private:
+  std::deque<std::vector<uint64_t>> slots_;
+  uint16_t next_sequence_ = 0;
+  uint32_t lost_ = 0;
+  bool overflow_ = false;
+};
+
+// Stream monitor: assembles records and checks the handshake rules each cycle
+class StreamMonitor {
+ public:
+  struct Record {
+    std::vector<uint64_t> words;
+    uint64_t end_cycle = 0;
+  };
+
+  // Call once per cycle with the values sampled at the clock edge; returns an error text or empty
+  std::string sample(uint64_t cycle, bool tvalid, bool tready, uint64_t tdata, bool tlast) {
+    std::string error;
+    if (held_ && (!tvalid || tdata != held_data_ || tlast != held_last_))
+      error = "stream changed while TVALID and not TREADY";
+    held_ = tvalid && !tready;
+    held_data_ = tdata;
+    held_last_ = tlast;
+    if (tvalid && tready) {
+      current_.push_back(tdata);
+      if (tlast) {
+        records_.push_back({current_, cycle});
+        current_.clear();
+      }
+    }
+    return error;
+  }
+
+  // Drop a half-received record, as after a reset
+  void reset() {
+    current_.clear();
+    held_ = false;
+  }
+
+  bool partial() const { return !current_.empty(); }
+  std::deque<Record>& records() { return records_; }
+
+ private:
+  std::vector<uint64_t> current_;
+  std::deque<Record> records_;
+  bool held_ = false;
+  uint64_t held_data_ = 0;
+  bool held_last_ = false;
+};
+
+}  // namespace qf::tlm

@@ -1,0 +1,161 @@
+// Time base and 1PPS supervision model
+
+#pragma once
+
+#include <algorithm>
+#include <cstdint>
+#include <optional>
+
+namespace qf::tlm {
+
+constexpr uint64_t kNominalSecond = 320000000ull;
+constexpr int64_t kIncrementLimit = 4294967;  // 1000 ppm of a tick in 2^-32 units
+constexpr int kPpsCaptureDelay = 3;           // LatPps
+constexpr int kHoldoverDelay = 14;
+constexpr uint64_t kMinPulseSpacing = 14;
+
+struct PpsRules {
+  uint64_t second = kNominalSecond;
+  int kp_shift = 4;
+  int ki_shift = 10;
+  int loop_delay = 14;  // cycles from the edge to the new increment; not fixed by the specification
+
+  uint64_t window() const { return second / 1024; }
+  int64_t valid_limit() const { return std::max<int64_t>(int64_t(second / 65536), 4); }
+  int error_shift() const {
+    int length = 0;
+    for (uint64_t n = second; n; n >>= 1) ++length;
+    return std::min(32 - length, 20);
+  }
+};
+
+enum class PpsVerdict { Seed, Good, Missing, Outlier, Reseed };
+
+struct PpsStatus {
+  bool holdover = false;
+  bool valid = false;
+  uint32_t outliers = 0;
+  uint32_t missing = 0;
+  uint32_t reseeds = 0;
+  int64_t increment = 0;
+};
+
+// 1PPS rules and the discipline loop, on edge stamps in block time
+class PpsSupervisor {
+ public:
+  explicit PpsSupervisor(PpsRules rules = {}) : rules_(rules) {}
+
+  PpsVerdict edge(uint64_t stamp, uint64_t cycle) {
+    const int64_t window = int64_t(rules_.window());
+    const int64_t second = int64_t(rules_.second);
+    const bool crowded = last_edge_ && stamp - *last_edge_ < kMinPulseSpacing;
+    last_edge_ = stamp;
+
+    // Seed on the first pulse
+    if (!reference_) {
+      reseed(stamp, cycle);
+      return PpsVerdict::Seed;
+    }
+
+    // Good on time, or one second late as a missing pulse
+    const int64_t interval = int64_t(stamp - *reference_);
+    if (!crowded && std::llabs(interval - second) <= window) return good(stamp, cycle, interval - second, false);
+    if (!crowded && std::llabs(interval - 2 * second) <= window) return good(stamp, cycle, interval - 2 * second, true);
+
+    // Outliers a second apart form a chain, and the third re-seeds
+    ++status_.outliers;
+    if (last_outlier_ && std::llabs(int64_t(stamp - *last_outlier_) - second) <= window)
+      ++chain_;
+    else
+      chain_ = 1;
+    last_outlier_ = stamp;
+    if (chain_ >= 3) {
+      ++status_.reseeds;
+      chain_ = 0;
+      last_outlier_.reset();
+      reseed(stamp, cycle);
+      return PpsVerdict::Reseed;
+    }
+    return PpsVerdict::Outlier;
+  }
+
+  // Holdover after one and a half seconds without an accepted pulse
+  void advance(uint64_t cycle) {
+    if (accepted_cycle_ && cycle >= *accepted_cycle_ + kHoldoverDelay + rules_.second + rules_.second / 2 &&
+        !status_.holdover) {
+      status_.holdover = true;
+      status_.valid = false;
+      run_ = 0;
+    }
+  }
+
+  const PpsStatus& status() const { return status_; }
+  int64_t increment() const { return status_.increment; }
+
+ private:
+  static int64_t clamp(int64_t value) { return std::clamp<int64_t>(value, -kIncrementLimit, kIncrementLimit); }
+
+  void loop(int64_t error) {
+    const int64_t scaled = error * (int64_t(1) << rules_.error_shift());
+    integral_ = clamp(integral_ - (scaled >> rules_.ki_shift));
+    status_.increment = clamp(integral_ - (scaled >> rules_.kp_shift));
+  }
+
+  void reseed(uint64_t stamp, uint64_t cycle) {
+    reference_ = stamp;
+    accepted_cycle_ = cycle;
+    error_ = 0;
+    run_ = 0;
+    status_.valid = false;
+    status_.holdover = false;
+    loop(0);
+  }
+
+  PpsVerdict good(uint64_t stamp, uint64_t cycle, int64_t deviation, bool missing) {
+    if (missing) ++status_.missing;
+    reference_ = stamp;
+    accepted_cycle_ = cycle;
+    status_.holdover = false;
+    error_ = std::clamp<int64_t>(error_ + deviation, -(int64_t(1) << 31) + 1, (int64_t(1) << 31) - 1);
+    loop(error_);
+
+    // Lock after four good pulses in a row close to the reference
+    const int64_t limit = rules_.valid_limit();
+    if (std::llabs(error_) <= limit) {
+      if (++run_ >= 4) status_.valid = true;
+    } else {
+      run_ = 0;
+      if (std::llabs(error_) > 4 * limit) status_.valid = false;
+    }
+    return missing ? PpsVerdict::Missing : PpsVerdict::Good;
+  }
+
+  PpsRules rules_;
+  PpsStatus status_;
+  std::optional<uint64_t> reference_;
+  std::optional<uint64_t> last_edge_;
+  std::optional<uint64_t> last_outlier_;
+  std::optional<uint64_t> accepted_cycle_;
+  int chain_ = 0;
+  int run_ = 0;
+  int64_t error_ = 0;
+  int64_t integral_ = 0;
+};
+
+// Block time per cycle: zero for three cycles after reset, then 1 + d/2^32 ticks per cycle
+class TimeCount {
+ public:
+  // Advance to the given cycle with the increment that held since the last call
+  void run_to(uint64_t cycle, int64_t increment) {
+    for (; cycle_ < cycle; ++cycle_)
+      if (cycle_ >= 2) count_ += (uint64_t(1) << 32) + uint64_t(increment);
+  }
+  uint64_t time() const { return count_ >> 32; }
+  uint64_t cycle() const { return cycle_; }
+
+ private:
+  uint64_t cycle_ = 0;
+  uint64_t count_ = 0;
+};
+
+}  // namespace qf::tlm

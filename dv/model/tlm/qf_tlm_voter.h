@@ -1,0 +1,181 @@
+// Channel aligner and voter model
+
+#pragma once
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <vector>
+
+#include "tlm/qf_tlm_framer.h"
+
+namespace qf::tlm {
+
+constexpr int kChannels = 3;
+
+struct VoteRules {
+  uint64_t window_cycles = 3840;
+  uint64_t join_tolerance = 2880;
+  uint8_t enabled = 0x7;
+  uint64_t vote_cycles = 75;  // completions are ignored from the close until the vote ends
+};
+
+// A completion as the voter sees it, with its compensated stamp and arrival cycle
+struct Arrival {
+  FrameDone done;
+  uint64_t cycle = 0;
+};
+
+struct VoteResult {
+  bool accepted = false;
+  uint8_t joined = 0;
+  uint8_t member = 0;
+  uint8_t crc_ok = 0;
+  uint8_t agree = 0;
+  uint8_t repeat = 0;
+  uint8_t outlier = 0;
+  uint64_t start_cycle = 0;
+  uint64_t fused = 0;
+  Telegram copy;
+  std::array<uint64_t, kChannels> stamp{};
+  std::array<uint64_t, kChannels> index{};
+  std::array<int, kChannels> sync_errors{};
+  std::array<int, kChannels> disagree{};
+  std::array<bool, kChannels> coasted{};
+};
+
+inline uint64_t median_stamp(std::vector<uint64_t> stamps) {
+  std::sort(stamps.begin(), stamps.end());
+  if (stamps.size() == 2) return stamps[0] + (stamps[1] - stamps[0]) / 2;
+  return stamps[stamps.size() / 2];
+}
+
+inline uint64_t distance(uint64_t a, uint64_t b) { return a > b ? a - b : b - a; }
+
+// Bits of a copy that differ from another, payload and CRC
+inline int differing_bits(const Telegram& a, const Telegram& b) {
+  int count = __builtin_popcount(a.crc ^ b.crc);
+  for (int j = 0; j < kPayloadWords; ++j) count += hamming(a.payload[j], b.payload[j]);
+  return count;
+}
+
+// Bitwise majority; with two copies the first (lower channel) wins
+inline Telegram majority_of(const std::vector<const Telegram*>& copies) {
+  if (copies.size() < 3) return *copies.front();
+  Telegram out;
+  const Telegram& a = *copies[0];
+  const Telegram& b = *copies[1];
+  const Telegram& c = *copies[2];
+  for (int j = 0; j < kPayloadWords; ++j)
+    out.payload[j] = (a.payload[j] & b.payload[j]) | (a.payload[j] & c.payload[j]) | (b.payload[j] & c.payload[j]);
+  out.crc = (a.crc & b.crc) | (a.crc & c.crc) | (b.crc & c.crc);
+  return out;
+}
+
+// Vote one group of arrivals
+inline VoteResult vote_group(const std::vector<Arrival>& group, const VoteRules& rules) {
+  VoteResult result;
+  std::array<const FrameDone*, kChannels> by_channel{};
+  for (const Arrival& arrival : group) {
+    by_channel[arrival.done.channel] = &arrival.done;
+    result.joined |= uint8_t(1u << arrival.done.channel);
+    result.stamp[arrival.done.channel] = arrival.done.stamp;
+    result.index[arrival.done.channel] = arrival.done.index;
+  }
+
+  // Record what every joined channel reported
+  for (const Arrival& arrival : group) {
+    result.sync_errors[arrival.done.channel] = arrival.done.sync_errors;
+    result.coasted[arrival.done.channel] = arrival.done.coasted;
+  }
+
+  // Drop members far from the group median
+  std::vector<uint64_t> stamps;
+  for (const Arrival& arrival : group) stamps.push_back(arrival.done.stamp);
+  const uint64_t median = median_stamp(stamps);
+  for (int c = 0; c < kChannels; ++c) {
+    if (!by_channel[c]) continue;
+    if (distance(by_channel[c]->stamp, median) > rules.join_tolerance)
+      result.outlier |= uint8_t(1u << c);
+    else
+      result.member |= uint8_t(1u << c);
+  }
+
+  // Form masks and the majority
+  std::vector<const Telegram*> copies;
+  for (int c = 0; c < kChannels; ++c) {
+    if (!(result.member >> c & 1u)) continue;
+    const FrameDone& done = *by_channel[c];
+    copies.push_back(&done.copy);
+    if (done.crc_ok) result.crc_ok |= uint8_t(1u << c);
+    if (done.repeat) result.repeat |= uint8_t(1u << c);
+  }
+  if (copies.empty()) return result;
+  const Telegram majority = majority_of(copies);
+  for (int c = 0; c < kChannels; ++c)
+    if (result.member >> c & 1u)
+      result.disagree[c] = differing_bits(by_channel[c]->copy, majority);
+
+  // Accept a copy held by two valid members
+  for (int a = 0; a < kChannels && !result.accepted; ++a) {
+    if (!(result.crc_ok >> a & 1u)) continue;
+    for (int b = a + 1; b < kChannels; ++b) {
+      if ((result.crc_ok >> b & 1u) && by_channel[a]->copy == by_channel[b]->copy) {
+        result.accepted = true;
+        result.copy = by_channel[a]->copy;
+        break;
+      }
+    }
+  }
+  if (!result.accepted) return result;
+
+  // Fuse the agreeing stamps
+  std::vector<uint64_t> agreeing;
+  for (int c = 0; c < kChannels; ++c) {
+    if ((result.member >> c & 1u) && by_channel[c]->copy == result.copy) {
+      result.agree |= uint8_t(1u << c);
+      agreeing.push_back(by_channel[c]->stamp);
+    }
+  }
+  result.fused = median_stamp(agreeing);
+  return result;
+}
+
+// Group arrivals in time order by the join window
+inline std::vector<VoteResult> vote_all(std::vector<Arrival> arrivals, const VoteRules& rules) {
+  arrivals.erase(std::remove_if(arrivals.begin(), arrivals.end(),
+                                [&](const Arrival& a) { return !(rules.enabled >> a.done.channel & 1u); }),
+                 arrivals.end());
+  std::stable_sort(arrivals.begin(), arrivals.end(),
+                   [](const Arrival& a, const Arrival& b) { return a.cycle < b.cycle; });
+  std::vector<VoteResult> results;
+  size_t i = 0;
+  while (i < arrivals.size()) {
+    const uint64_t open = arrivals[i].cycle;
+    std::vector<Arrival> group{arrivals[i]};
+    uint8_t joined = uint8_t(1u << arrivals[i].done.channel);
+    uint64_t start = open + rules.window_cycles;
+    size_t k = i + 1;
+    while (k < arrivals.size() && (joined & rules.enabled) != rules.enabled &&
+           arrivals[k].cycle < open + rules.window_cycles) {
+      // A second completion of a joined channel is ignored
+      const uint8_t bit = uint8_t(1u << arrivals[k].done.channel);
+      if (!(joined & bit)) {
+        joined |= bit;
+        group.push_back(arrivals[k]);
+      }
+      ++k;
+    }
+    if ((joined & rules.enabled) == rules.enabled) start = group.back().cycle + 1;
+    VoteResult result = vote_group(group, rules);
+    result.start_cycle = start;
+    results.push_back(result);
+
+    // Skip completions that arrive while the group is closed and voting
+    while (k < arrivals.size() && arrivals[k].cycle < start + rules.vote_cycles) ++k;
+    i = k;
+  }
+  return results;
+}
+
+}  // namespace qf::tlm

@@ -1,0 +1,261 @@
+// Top-level testbench harness
+
+#include "harness/harness.h"
+
+#include <algorithm>
+#include <map>
+
+#include "Vqf_top.h"
+#include "verilated.h"
+
+namespace qf {
+
+uint32_t Record::odometer_count() const { return static_cast<uint32_t>(words.at(8)); }
+
+uint64_t Record::odometer_stamp() const { return words.at(9); }
+
+std::array<uint64_t, 15> Record::payload() const {
+  std::array<uint64_t, 15> payload{};
+  for (int j = 0; j < 15; ++j) payload[j] = words.at(10 + j);
+  return payload;
+}
+
+Harness::Harness(const TestArgs& args)
+    : args_(args), checker_(args.test.c_str()), rng_(args.seed), ready_rng_(args.seed * 7919 + 13) {
+  context_ = std::make_unique<VerilatedContext>();
+  context_->commandArgs(args.argc, args.argv);
+  dut_ = std::make_unique<Vqf_top>(context_.get());
+  cycle_limit_ = static_cast<uint64_t>(args.value("cycle_limit", static_cast<long long>(cycle_limit_)));
+
+  // Park every input
+  dut_->clk_i = 0;
+  dut_->rst_ni = 0;
+  dut_->adc_strobe_i = 0;
+  dut_->adc_data_i = 0;
+  dut_->pps_i = 0;
+  dut_->odo_pulse_i = 0;
+  dut_->psel_i = 0;
+  dut_->penable_i = 0;
+  dut_->pwrite_i = 0;
+  dut_->paddr_i = 0;
+  dut_->pwdata_i = 0;
+  dut_->pstrb_i = 0;
+  dut_->pprot_i = 0;
+  dut_->tready_i = 0;
+
+  // Give the reset pin a falling edge before the first clock, as at power-up, so that the
+  // asynchronous resets act on the random start state
+  dut_->rst_ni = 1;
+  dut_->eval();
+  dut_->rst_ni = 0;
+  dut_->eval();
+}
+
+Harness::~Harness() { dut_->final(); }
+
+void Harness::reset(int low_cycles) {
+  // Hold the pin low, then let the two release cycles pass
+  dut_->rst_ni = 0;
+  dut_->eval();
+  for (int i = 0; i < low_cycles; ++i) edge();
+  checker_.check(!dut_->pready_o && !dut_->tvalid_o && !dut_->irq_o, "outputs active while the pin is in reset");
+  dut_->rst_ni = 1;
+  for (int i = 0; i < 2; ++i) {
+    edge();
+    checker_.check(!dut_->tvalid_o && !dut_->irq_o && !dut_->safe_state_o, "outputs active in the release cycles");
+  }
+
+  // Forget the stream state; a record cut by reset is dropped
+  partial_ = Record();
+  hold_valid_ = false;
+  cycle_ = 0;
+}
+
+void Harness::drive_inputs() {
+  // ADC strobe and data
+  bool strobe = false;
+  if (adc_enable_) strobe = strobe_schedule_ ? strobe_schedule_(cycle_) : (cycle_ % kCyclesPerStrobe) == static_cast<uint64_t>(strobe_phase_);
+  dut_->adc_strobe_i = strobe;
+  if (strobe && adc_source_) {
+    auto codes = adc_source_(cycle_);
+    uint64_t packed = 0;
+    for (int c = 0; c < kChannels; ++c) packed |= static_cast<uint64_t>(codes[c] & 0xFFF) << (12 * c);
+    dut_->adc_data_i = packed;
+  } else if (strobe) {
+    dut_->adc_data_i = 0;
+  }
+
+  // 1PPS and odometer pins
+  auto level = [&](const std::vector<std::pair<uint64_t, int>>& pulses) {
+    for (const auto& pulse : pulses)
+      if (cycle_ >= pulse.first && cycle_ < pulse.first + static_cast<uint64_t>(pulse.second)) return 1;
+    return 0;
+  };
+  dut_->pps_i = level(pps_pulses_);
+  dut_->odo_pulse_i = level(odometer_pulses_);
+
+  // Random backpressure
+  ready_ = ready_probability_ >= 1.0 || std::uniform_real_distribution<double>(0.0, 1.0)(ready_rng_) < ready_probability_;
+  dut_->tready_i = ready_;
+}
+
+void Harness::sample_outputs() {
+  // Check the stream rules on what this cycle presents
+  bool valid = dut_->tvalid_o;
+  uint64_t data = dut_->tdata_o;
+  bool last = dut_->tlast_o;
+  if (hold_valid_) {
+    checker_.check(valid, "cycle %llu: tvalid dropped before the handshake", static_cast<unsigned long long>(cycle_));
+    checker_.check(data == hold_data_ && last == hold_last_, "cycle %llu: tdata changed while stalled",
+                   static_cast<unsigned long long>(cycle_));
+  }
+  if (valid && ready_) {
+    // Collect the word and close the record on tlast
+    if (partial_.words.empty()) partial_.first_cycle = cycle_;
+    partial_.words.push_back(data);
+    ++stream_words_;
+    if (last) {
+      partial_.last_cycle = cycle_;
+      unsigned length = partial_.length();
+      checker_.check(length == partial_.words.size(), "record %u: length field %u, %zu words before tlast",
+                     partial_.sequence(), length, partial_.words.size());
+      records_.push_back(std::move(partial_));
+      partial_ = Record();
+    } else {
+      checker_.check(partial_.words.size() < 64, "cycle %llu: record runs past 63 words without tlast",
+                     static_cast<unsigned long long>(cycle_));
+    }
+  }
+  hold_valid_ = valid && !ready_;
+  hold_data_ = data;
+  hold_last_ = last;
+}
+
+void Harness::edge() {
+  dut_->clk_i = 1;
+  dut_->eval();
+  dut_->clk_i = 0;
+  dut_->eval();
+  ++total_cycles_;
+  if (total_cycles_ > cycle_limit_) {
+    throw WatchdogExpired("watchdog expired after " + std::to_string(cycle_limit_) + " cycles");
+  }
+}
+
+void Harness::step(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; ++i) {
+    // Drive, look at what this cycle presents, then clock
+    drive_inputs();
+    dut_->eval();
+    sample_outputs();
+    edge();
+    ++cycle_;
+    for (auto& monitor : monitors_) monitor(*this);
+  }
+}
+
+bool Harness::step_until(const std::function<bool()>& done, uint64_t max_cycles) {
+  for (uint64_t i = 0; i < max_cycles; ++i) {
+    if (done()) return true;
+    step();
+  }
+  return done();
+}
+
+void Harness::pps_at(uint64_t cycle, int width) { pps_pulses_.push_back({cycle, width}); }
+
+void Harness::odometer_at(uint64_t cycle, int width) { odometer_pulses_.push_back({cycle, width}); }
+
+uint32_t Harness::apb_read(uint32_t address, bool* error) {
+  // Setup phase
+  dut_->psel_i = 1;
+  dut_->penable_i = 0;
+  dut_->pwrite_i = 0;
+  dut_->paddr_i = address & 0xFFF;
+  dut_->pstrb_i = 0;
+  dut_->pprot_i = 0;
+  step();
+
+  // Access phase, waiting for pready
+  dut_->penable_i = 1;
+  uint32_t data = 0;
+  bool slverr = false;
+  for (int wait = 0; wait < 64; ++wait) {
+    dut_->eval();
+    if (dut_->pready_o) {
+      data = dut_->prdata_o;
+      slverr = dut_->pslverr_o;
+      step();
+      dut_->psel_i = 0;
+      dut_->penable_i = 0;
+      if (error) *error = slverr;
+      return data;
+    }
+    step();
+  }
+  dut_->psel_i = 0;
+  dut_->penable_i = 0;
+  checker_.check(false, "APB read of 0x%03X got no pready in 64 cycles", address);
+  if (error) *error = true;
+  return 0;
+}
+
+bool Harness::apb_write(uint32_t address, uint32_t data, uint8_t strobe) {
+  dut_->psel_i = 1;
+  dut_->penable_i = 0;
+  dut_->pwrite_i = 1;
+  dut_->paddr_i = address & 0xFFF;
+  dut_->pwdata_i = data;
+  dut_->pstrb_i = strobe & 0xF;
+  dut_->pprot_i = 0;
+  step();
+
+  dut_->penable_i = 1;
+  for (int wait = 0; wait < 64; ++wait) {
+    dut_->eval();
+    if (dut_->pready_o) {
+      bool slverr = dut_->pslverr_o;
+      step();
+      dut_->psel_i = 0;
+      dut_->penable_i = 0;
+      dut_->pwrite_i = 0;
+      return slverr;
+    }
+    step();
+  }
+  dut_->psel_i = 0;
+  dut_->penable_i = 0;
+  dut_->pwrite_i = 0;
+  checker_.check(false, "APB write of 0x%03X got no pready in 64 cycles", address);
+  return true;
+}
+
+bool Harness::wait_record(Record& record, uint64_t max_cycles) {
+  if (!step_until([&] { return !records_.empty(); }, max_cycles)) return false;
+  record = std::move(records_.front());
+  records_.pop_front();
+  return true;
+}
+
+// Test registry
+
+namespace {
+
+std::map<std::string, TestBody>& registry() {
+  static std::map<std::string, TestBody> tests;
+  return tests;
+}
+
+}  // namespace
+
+bool register_test(const char* name, TestBody body) {
+  registry()[name] = body;
+  return true;
+}
+
+TestBody find_test(const std::string& name) {
+  auto found = registry().find(name);
+  return found == registry().end() ? nullptr : found->second;
+}
+
+}  // namespace qf

@@ -1,0 +1,394 @@
+// Shared helpers of the record-flow tests
+
+#pragma once
+
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <cstdint>
+#include <memory>
+#include <optional>
+#include <string>
+#include <vector>
+
+#include "../../../sw/qf_regs.h"
+#include "harness/harness.h"
+#include "stim/stim.h"
+#include "tlm/qf_tlm.h"
+
+namespace qf::flow {
+
+constexpr uint64_t kTelegramCycles = 1024ull * kCyclesPerBit;
+constexpr int kAcquireBits = 96;
+constexpr uint32_t kIdValue = 0x51464254u;
+
+// Register helpers
+
+inline uint32_t field(uint32_t value, uint32_t mask, uint32_t lsb) { return (value & mask) >> lsb; }
+
+inline void write_reg(Harness& tb, uint32_t address, uint32_t value) {
+  tb.checker().check(!tb.apb_write(address, value), "write of 0x%08X to 0x%03X refused", value, address);
+}
+
+// Request the shadow configuration and wait for it to become active
+inline bool apply_config(Harness& tb, uint64_t max_cycles = 20000) {
+  write_reg(tb, QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
+  return tb.step_until(
+      [&] { return (tb.apb_read(QF_CFG_STATUS_OFFSET) & QF_CFG_STATUS_APPLY_PENDING_MASK) == 0; }, max_cycles);
+}
+
+// Cycles by which the block's time lags the testbench cycle count, from a TIME_LO read.
+// Read it a little after reset, because the count may start a few cycles after the release.
+inline int64_t measure_time_offset(Harness& tb) {
+  tb.step(64);
+  const uint64_t setup = tb.cycle();
+  const uint32_t time = tb.apb_read(QF_TIME_LO_OFFSET);
+  const int64_t offset = int64_t(setup) - int64_t(time);
+  tb.checker().progress("time base reads %u in cycle %llu", time, static_cast<unsigned long long>(setup));
+  tb.checker().check(offset >= 0 && offset <= 4, "time base %lld cycles behind the testbench count",
+                     static_cast<long long>(offset));
+  return offset;
+}
+
+// Stimulus scene with its truth
+
+struct Scene {
+  stim::Setup setup;
+  std::unique_ptr<stim::Generator> generator;
+  std::array<int64_t, kChannels> first_bit{};  // first decided bit per channel, -1 for a silent channel
+  std::array<int64_t, kChannels> last_bit{};
+  std::array<std::vector<int64_t>, kChannels> flipped;  // bits decided wrong on a channel
+  std::array<double, kChannels> uncompensated_ns{};     // delay left in the stamps
+  int64_t time_offset = 0;                              // testbench cycle minus block time
+
+  // A clean scene: identity paths, no noise, one repeated telegram
+  static Scene clean(std::mt19937_64& rng, double offset_hz, int telegrams = 1) {
+    Scene scene;
+    scene.setup.carrier_offset_hz = offset_hz;
+    scene.setup.start_ns = 20000.0 + std::uniform_real_distribution<double>(0.0, 31.25)(rng);
+    scene.setup.seed = rng();
+    for (int t = 0; t < telegrams; ++t) scene.setup.telegrams.push_back(stim::random_payload(rng));
+    for (int c = 0; c < kChannels; ++c) {
+      scene.setup.path[c] = stim::AnalogPath::identity();
+      scene.setup.channel[c].amplitude = 700.0 + 50.0 * c;
+      scene.setup.channel[c].noise = false;
+    }
+    return scene;
+  }
+
+  void start(Harness& tb) {
+    generator = std::make_unique<stim::Generator>(setup);
+    stim::Generator* source = generator.get();
+    tb.set_adc_source([source](uint64_t cycle) { return source->sample(cycle); });
+  }
+
+  int64_t bit_at(double t_ns) const {
+    return static_cast<int64_t>(std::ceil((t_ns - setup.start_ns) / generator->bit_period_ns() - 1e-9));
+  }
+
+  // Decide every channel from onset plus the acquisition allowance to the field end
+  void decide_all(double end_ns) {
+    const int64_t first = std::max<int64_t>(0, bit_at(generator->field_on_ns())) +
+                          (generator->field_on_ns() > setup.start_ns ? kAcquireBits : 0);
+    const int64_t last = bit_at(std::min(end_ns, generator->field_off_ns())) - 1;
+    for (int c = 0; c < kChannels; ++c) {
+      first_bit[c] = first;
+      last_bit[c] = last;
+    }
+  }
+
+  void silence(int channel) { first_bit[channel] = -1; }
+
+  double boundary_ticks(int channel, int64_t bit) const {
+    return (generator->boundary_ns(bit) + uncompensated_ns[channel]) / kTickNs - double(time_offset);
+  }
+
+  tlm::Prediction predict(const tlm::VoteRules& rules = {}) const {
+    std::array<tlm::ChannelBits, tlm::kChannels> channels;
+    for (int c = 0; c < kChannels; ++c) {
+      if (first_bit[c] < 0) continue;
+      for (int64_t n = first_bit[c]; n <= last_bit[c]; ++n) {
+        uint8_t bit = static_cast<uint8_t>(generator->bit_value(n));
+        if (std::find(flipped[c].begin(), flipped[c].end(), n) != flipped[c].end()) bit ^= 1u;
+        channels[c].bits.push_back(bit);
+        channels[c].boundary.push_back(static_cast<uint64_t>(std::llround(boundary_ticks(c, n))));
+      }
+    }
+    return tlm::predict(channels, rules);
+  }
+};
+
+inline tlm::Telegram to_tlm(const stim::Payload& payload) {
+  tlm::Telegram telegram;
+  for (int j = 0; j < tlm::kPayloadWords; ++j) telegram.payload[j] = payload[j];
+  telegram.seal();
+  return telegram;
+}
+
+inline stim::Payload to_stim(const tlm::Telegram& telegram) {
+  stim::Payload payload{};
+  for (int j = 0; j < tlm::kPayloadWords; ++j) payload[j] = telegram.payload[j];
+  return payload;
+}
+
+// Record invariants, checked on every record in arrival order
+
+class Invariants {
+ public:
+  explicit Invariants(Harness& tb) : tb_(tb) {}
+
+  void allow_gap(bool allow) { allow_gap_ = allow; }
+  uint64_t gaps() const { return gaps_; }
+  uint64_t count() const { return count_; }
+
+  // Start over after a reset of the block
+  void restart() {
+    last_sequence_.reset();
+    last_telegram_stamp_.reset();
+    for (auto& stamp : last_passage_stamp_) stamp.reset();
+  }
+
+  void check(const Record& record) {
+    Checker& checker = tb_.checker();
+    ++count_;
+    const unsigned type = record.type();
+    const unsigned sequence = record.sequence();
+    checker.check(type >= 1 && type <= 5, "record %u: type %u", sequence, type);
+    checker.check(record.reserved() == 0, "record %u: reserved header bits 0x%05X", sequence, record.reserved());
+
+    // Sequence numbers run without a gap unless records were dropped
+    if (last_sequence_) {
+      const unsigned step = (sequence - *last_sequence_) & 0xFFFF;
+      if (step != 1) ++gaps_;
+      checker.check(step == 1 || (allow_gap_ && step > 1), "record %u follows %u", sequence, *last_sequence_);
+    }
+    last_sequence_ = sequence;
+
+    if (record.is_telegram()) {
+      checker.check(record.words.size() == tlm::kTelegramRecordWords, "record %u: %zu words", sequence,
+                    record.words.size());
+      const unsigned valid_agree = record.agree() & record.crc_ok();
+      checker.check(__builtin_popcount(valid_agree) >= 2, "record %u: telegram with agree %u crc_ok %u", sequence,
+                    record.agree(), record.crc_ok());
+      checker.check((record.agree() & ~record.member()) == 0 && (record.crc_ok() & ~record.member()) == 0 &&
+                        (record.repeat() & ~record.member()) == 0 && (record.outlier() & record.member()) == 0,
+                    "record %u: masks member %u crc_ok %u agree %u repeat %u outlier %u", sequence, record.member(),
+                    record.crc_ok(), record.agree(), record.repeat(), record.outlier());
+      const bool self_test = (record.words.size() > 10) && (record.words[10] >> 60) == 0xF;
+      checker.check((type == tlm::kRecSelfTest) == self_test, "record %u: type %u for header 0x%04X", sequence, type,
+                    static_cast<unsigned>(record.words.size() > 10 ? record.words[10] >> 48 : 0));
+
+      // Recompute the CRC of the payload independently
+      if (record.words.size() == tlm::kTelegramRecordWords) {
+        tlm::Telegram copy;
+        for (int j = 0; j < tlm::kPayloadWords; ++j) copy.payload[j] = record.words[10 + j];
+        copy.seal();
+        checker.check(copy.crc == record.received_crc(), "record %u: received CRC 0x%08X, payload gives 0x%08X",
+                      sequence, record.received_crc(), copy.crc);
+        checker.check(record.fused_stamp() == fused_of(record), "record %u: fused stamp %llu, channels give %llu",
+                      sequence, static_cast<unsigned long long>(record.fused_stamp()),
+                      static_cast<unsigned long long>(fused_of(record)));
+        for (int c = 0; c < kChannels; ++c)
+          if (!((record.member() | record.outlier()) >> c & 1u))
+            checker.check(record.channel_stamp(c) == 0 && record.disagree(c) == 0,
+                          "record %u: channel %d did not join but has a stamp or count", sequence, c);
+      }
+      if (last_telegram_stamp_)
+        checker.check(record.fused_stamp() > *last_telegram_stamp_, "record %u: telegram stamp not increasing",
+                      sequence);
+      last_telegram_stamp_ = record.fused_stamp();
+    } else if (record.is_passage()) {
+      checker.check(record.words.size() == tlm::kPassageRecordWords, "record %u: %zu words", sequence,
+                    record.words.size());
+      checker.check(record.crc_ok() == 0 && record.repeat() == 0 && record.outlier() == 0,
+                    "record %u: passage header with crc_ok %u repeat %u outlier %u", sequence, record.crc_ok(),
+                    record.repeat(), record.outlier());
+      if (type != tlm::kRecPassExit)
+        checker.check(record.flags() == 0 && record.agree() == 0 && record.passage_centre() == 0,
+                      "record %u: entry or stopped record with flags %u agree %u", sequence, record.flags(),
+                      record.agree());
+      else
+        checker.check(bool(record.flags() & 1u) == (record.agree() != 0), "record %u: centre flag %u with agree %u",
+                      sequence, record.flags(), record.agree());
+      if (record.words.size() == tlm::kPassageRecordWords) {
+        for (int c = 0; c < kChannels; ++c) {
+          const unsigned owners = type == tlm::kRecPassExit ? record.agree() : record.member();
+          if (!(owners >> c & 1u))
+            checker.check(record.passage_channel_time(c) == 0, "record %u: channel %d time without membership",
+                          sequence, c);
+        }
+        std::array<uint64_t, tlm::kChannels> times{};
+        for (int c = 0; c < kChannels; ++c) times[c] = record.passage_channel_time(c);
+        if (type == tlm::kRecPassExit && record.agree())
+          checker.check(record.passage_centre() == tlm::fuse(times, static_cast<uint8_t>(record.agree())),
+                        "record %u: fused centre %llu differs from its channels", sequence,
+                        static_cast<unsigned long long>(record.passage_centre()));
+        if (type != tlm::kRecPassExit)
+          checker.check(record.passage_time() == tlm::fuse(times, static_cast<uint8_t>(record.member())),
+                        "record %u: fused entry time %llu differs from its channels", sequence,
+                        static_cast<unsigned long long>(record.passage_time()));
+      }
+      const bool centre_valid = record.flags() & 1u;
+      checker.check(centre_valid || record.passage_centre() == 0, "record %u: centre without the valid flag",
+                    sequence);
+      checker.check(type == tlm::kRecPassExit || !centre_valid, "record %u: centre on a type %u record", sequence,
+                    type);
+      auto& last = last_passage_stamp_[type - tlm::kRecPassEntry];
+      if (last)
+        checker.check(record.passage_time() > *last, "record %u: type %u time not increasing", sequence, type);
+      last = record.passage_time();
+    }
+  }
+
+  // Fused stamp of a telegram record from its own channel stamps
+  static uint64_t fused_of(const Record& record) {
+    std::array<uint64_t, tlm::kChannels> stamps{};
+    for (int c = 0; c < kChannels; ++c) stamps[c] = record.channel_stamp(c);
+    return tlm::fuse(stamps, static_cast<uint8_t>(record.agree()));
+  }
+
+ private:
+  Harness& tb_;
+  bool allow_gap_ = false;
+  uint64_t gaps_ = 0;
+  uint64_t count_ = 0;
+  std::optional<unsigned> last_sequence_;
+  std::optional<uint64_t> last_telegram_stamp_;
+  std::array<std::optional<uint64_t>, 3> last_passage_stamp_;
+};
+
+// Comparison of telegram records with the model
+
+struct Compare {
+  double stamp_tolerance = 1.0;  // ticks, against the true boundary
+  bool check_odometer = true;
+  std::vector<double> stamp_errors;
+  std::vector<int> matched;  // record index per prediction, -1 when missing
+};
+
+inline std::string mask_text(unsigned mask) {
+  std::string text;
+  for (int c = kChannels - 1; c >= 0; --c) text += (mask >> c & 1u) ? '1' : '0';
+  return text;
+}
+
+// Match each telegram record with the accepted vote of the nearest sync and compare every word the model fixes
+inline void compare_telegrams(Harness& tb, const Scene& scene, const std::vector<Record>& records,
+                              const std::vector<const tlm::VoteResult*>& expected,
+                              const std::vector<tlm::Odometer>& odometers, Compare& compare) {
+  Checker& checker = tb.checker();
+  compare.matched.assign(expected.size(), -1);
+  const double half_telegram = 512.0 * kCyclesPerBit;
+  for (size_t r = 0; r < records.size(); ++r) {
+    const Record& record = records[r];
+    if (!record.is_telegram()) continue;
+
+    // Find the prediction of this sync
+    int found = -1;
+    for (size_t e = 0; e < expected.size(); ++e)
+      if (std::fabs(double(record.fused_stamp()) - double(expected[e]->fused)) < half_telegram) found = int(e);
+    if (!checker.check(found >= 0, "record %u: telegram at stamp %llu not predicted", record.sequence(),
+                       static_cast<unsigned long long>(record.fused_stamp())))
+      continue;
+    checker.check(compare.matched[found] < 0, "record %u: second record for one telegram", record.sequence());
+    compare.matched[found] = int(r);
+    const tlm::VoteResult& vote = *expected[found];
+    std::vector<uint64_t> words = tlm::telegram_record(vote, static_cast<uint16_t>(record.sequence()),
+                                                       odometers.empty() ? tlm::Odometer{} : odometers[found]);
+    const unsigned seq = record.sequence();
+
+    // Header and CRC word
+    const tlm::Header want = tlm::Header::unpack(words[0]);
+    checker.check(record.type() == want.type && record.length() == want.length && record.flags() == want.flags,
+                  "record %u: type %u length %u flags %u, expected %u %u %u", seq, record.type(), record.length(),
+                  record.flags(), want.type, want.length, want.flags);
+    checker.check(record.member() == want.member && record.crc_ok() == want.crc_ok && record.agree() == want.agree &&
+                      record.repeat() == want.repeat && record.outlier() == want.outlier,
+                  "record %u: member/crc_ok/agree/repeat/outlier %s %s %s %s %s, expected %s %s %s %s %s", seq,
+                  mask_text(record.member()).c_str(), mask_text(record.crc_ok()).c_str(),
+                  mask_text(record.agree()).c_str(), mask_text(record.repeat()).c_str(),
+                  mask_text(record.outlier()).c_str(), mask_text(want.member).c_str(), mask_text(want.crc_ok).c_str(),
+                  mask_text(want.agree).c_str(), mask_text(want.repeat).c_str(), mask_text(want.outlier).c_str());
+    checker.check(record.words[1] == words[1], "record %u: W1 0x%016llx, expected 0x%016llx", seq,
+                  static_cast<unsigned long long>(record.words[1]), static_cast<unsigned long long>(words[1]));
+
+    // Stamps against the continuous truth
+    std::array<double, kChannels> truth{};
+    for (int c = 0; c < kChannels; ++c) {
+      if (!(vote.joined >> c & 1u)) {
+        checker.check(record.channel_stamp(c) == 0 && record.quality(c) == 0,
+                      "record %u: channel %d stamp %llu quality %u, expected zero", seq, c,
+                      static_cast<unsigned long long>(record.channel_stamp(c)), record.quality(c));
+        continue;
+      }
+      truth[c] = scene.boundary_ticks(c, scene.first_bit[c] + static_cast<int64_t>(vote.index[c]));
+      const double error = double(record.channel_stamp(c)) - truth[c];
+      compare.stamp_errors.push_back(error);
+      checker.check(std::fabs(error) <= compare.stamp_tolerance, "record %u: channel %d stamp %llu, truth %.2f", seq,
+                    c, static_cast<unsigned long long>(record.channel_stamp(c)), truth[c]);
+      tb.checker().progress("record %u: channel %d stamp error %+.2f ticks", seq, c, error);
+    }
+    std::vector<double> agreeing;
+    for (int c = 0; c < kChannels; ++c)
+      if (vote.agree >> c & 1u) agreeing.push_back(truth[c]);
+    std::sort(agreeing.begin(), agreeing.end());
+    const double fused_truth = agreeing.size() == 2 ? 0.5 * (agreeing[0] + agreeing[1]) : agreeing[agreeing.size() / 2];
+    checker.check(std::fabs(double(record.fused_stamp()) - fused_truth) <= compare.stamp_tolerance + 0.5,
+                  "record %u: fused stamp %llu, truth %.2f", seq, static_cast<unsigned long long>(record.fused_stamp()),
+                  fused_truth);
+
+    // Disagreement, odometer and payload
+    checker.check(record.words[7] == words[7], "record %u: W7 0x%016llx, expected 0x%016llx", seq,
+                  static_cast<unsigned long long>(record.words[7]), static_cast<unsigned long long>(words[7]));
+    if (compare.check_odometer) {
+      checker.check(record.odometer_count() == static_cast<uint32_t>(words[8]), "record %u: odometer count %u, expected %u",
+                    seq, record.odometer_count(), static_cast<uint32_t>(words[8]));
+      // With no pulse yet the stamp stays zero; otherwise it is the pulse's own cycle in block time
+      const int64_t want = words[8] == 0 ? 0 : int64_t(words[9]) - scene.time_offset;
+      checker.check(std::llabs(int64_t(record.odometer_stamp()) - want) <= 1, "record %u: odometer stamp %llu, expected %lld",
+                    seq, static_cast<unsigned long long>(record.odometer_stamp()), static_cast<long long>(want));
+    }
+    int payload_errors = 0;
+    for (int j = 0; j < tlm::kPayloadWords; ++j) payload_errors += record.words[10 + j] != words[10 + j];
+    checker.check(payload_errors == 0, "record %u: %d payload words differ", seq, payload_errors);
+  }
+}
+
+// Report missing predictions, with the truth of each
+inline void check_all_delivered(Harness& tb, const std::vector<const tlm::VoteResult*>& expected,
+                                const Compare& compare, size_t skip_last = 0) {
+  for (size_t e = 0; e + skip_last < expected.size(); ++e)
+    tb.checker().check(compare.matched[e] >= 0, "telegram with sync stamp %llu (agree %s) has no record",
+                       static_cast<unsigned long long>(expected[e]->fused), mask_text(expected[e]->agree).c_str());
+}
+
+// Pull every record the harness collected, checking the invariants on each
+inline std::vector<Record> collect(Harness& tb, Invariants& invariants) {
+  std::vector<Record> out;
+  while (!tb.records().empty()) {
+    out.push_back(std::move(tb.records().front()));
+    tb.records().pop_front();
+    invariants.check(out.back());
+    const Record& record = out.back();
+    tb.checker().progress("record %u type %u at cycle %llu", record.sequence(), record.type(),
+                          static_cast<unsigned long long>(record.last_cycle));
+  }
+  return out;
+}
+
+// Run in slices, reporting progress
+inline void run(Harness& tb, uint64_t cycles, const char* what) {
+  const uint64_t slice = 250000;
+  for (uint64_t done = 0; done < cycles;) {
+    const uint64_t now = std::min(slice, cycles - done);
+    tb.step(now);
+    done += now;
+    tb.checker().progress("%s: cycle %llu", what, static_cast<unsigned long long>(tb.cycle()));
+  }
+}
+
+inline uint64_t ns_to_cycle(double ns) { return static_cast<uint64_t>(std::ceil(ns / kTickNs)); }
+
+inline unsigned popcount(unsigned value) { return static_cast<unsigned>(__builtin_popcount(value)); }
+
+}  // namespace qf::flow
