@@ -228,9 +228,9 @@ QF_TEST(regs_irq) {
   tb.set_ready_probability(0.0);
   const uint32_t both = QF_IRQ_STATUS_RECORD_MASK | QF_IRQ_STATUS_PASSAGE_MASK;
 
-  // A written enable acts only once applied, and the field has not arrived yet
+  // A written enable acts at once, without an apply
   write_reg(tb, QF_IRQ_ENABLE_OFFSET, QF_IRQ_STATUS_RECORD_MASK);
-  tb.checker().check(apply_config(tb, 2000), "interrupt enable not applied before the field");
+  tb.checker().check(tb.apb_read(QF_IRQ_ENABLE_OFFSET) == QF_IRQ_STATUS_RECORD_MASK, "interrupt enable not written");
 
   // The passage entry builds a record and raises both causes
   const bool raised = tb.step_until([&] { return (tb.apb_read(QF_IRQ_STATUS_OFFSET) & both) == both; }, 200000);
@@ -248,9 +248,8 @@ QF_TEST(regs_irq) {
   tb.step(2);
   tb.checker().check(!tb.dut().irq_o, "interrupt pin high with only a disabled cause set");
 
-  // An enable written during the passage waits for its end
+  // An enable written during the passage acts at once and raises no apply request
   write_reg(tb, QF_IRQ_ENABLE_OFFSET, QF_IRQ_STATUS_PASSAGE_MASK);
-  write_reg(tb, QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
   tb.step(2);
   const uint32_t pass = tb.apb_read(QF_PASS_STATUS_OFFSET);
   const uint32_t pending = tb.apb_read(QF_CFG_STATUS_OFFSET);
@@ -258,16 +257,9 @@ QF_TEST(regs_irq) {
   tb.checker().progress("inside the passage: PASS_STATUS 0x%08X CFG_STATUS 0x%08X IRQ_STATUS 0x%02X irq %d", pass,
                         pending, causes_now, tb.dut().irq_o);
   tb.checker().check(field(pass, QF_PASS_STATUS_ACTIVE_MASK, QF_PASS_STATUS_ACTIVE_LSB), "passage not active");
-  tb.checker().check(!tb.dut().irq_o, "passage enable took effect inside the passage");
-  const bool ended = tb.step_until(
-      [&] {
-        return !field(tb.apb_read(QF_CFG_STATUS_OFFSET), QF_CFG_STATUS_APPLY_PENDING_MASK,
-                      QF_CFG_STATUS_APPLY_PENDING_LSB);
-      },
-      ns_to_cycle(scene.setup.field_off_ns) + 100000);
-  tb.checker().check(ended, "apply still pending after the passage");
-  tb.step(2);
-  tb.checker().check(tb.dut().irq_o, "interrupt pin low with the passage cause set and enabled");
+  tb.checker().check(tb.dut().irq_o, "passage enable did not act at once inside the passage");
+  tb.checker().check(!field(pending, QF_CFG_STATUS_APPLY_PENDING_MASK, QF_CFG_STATUS_APPLY_PENDING_LSB),
+                     "interrupt enable raised an apply request");
 
   // Clearing every cause drops the pin
   write_reg(tb, QF_IRQ_STATUS_OFFSET, 0xFF);
