@@ -46,9 +46,12 @@ def run_one(row, root, timeout):
         # Apply the fault to the copy only
         target = work / row["file"]
         lines = target.read_text().splitlines(keepends=True)
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
+        # Follow the line if edits above it moved it, taking the nearest copy of its text
+        recorded = int(row["line"]) - 1
+        matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+        if not matches:
             return row, "line gone", ""
+        index = min(matches, key=lambda i: abs(i - recorded))
         indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["new"] + "\n"
         target.write_text("".join(lines))
