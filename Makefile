@@ -108,7 +108,7 @@ lint:
 	@echo "== lint: verilator -Wall"
 	verilator --lint-only -Wall --top-module qf_top rtl/lint/waivers.vlt -f $(SIM_FLIST)
 	@echo "== lint: slang"
-	slang --top qf_top -Weverything -f $(SIM_FLIST)
+	slang --top qf_top -Werror -f $(SIM_FLIST)
 	@echo "lint: 2 passed, 0 failed"
 
 clean:
