@@ -70,6 +70,9 @@ REGISTERS = [
         ("ANALOG", 15, 0, RW, "chan.analog_delay", "Analog group delay in ticks (cfg.chan[c].analog_delay)"),
         ("PHASE", 31, 16, RW, "chan.phase_delay", "Carrier phase delay (cfg.chan[c].phase_delay)"),
     ]),
+    ("CHAN_CROSSING", 0x118, 0x10, [
+        ("OFFSET", 15, 0, RW, "chan.crossing_offset", "Signed ticks added to the crossing estimate before the boundary candidate is chosen (cfg.chan[c].crossing_offset)"),
+    ]),
     ("CR_GAIN", 0x140, 0, [
         ("KP_ACQ_SHIFT", 4, 0, RW, "cr.kp_acq_shift", "Proportional gain shift in acquisition (cfg.cr.kp_acq_shift)"),
         ("KI_ACQ_SHIFT", 12, 8, RW, "cr.ki_acq_shift", "Integral gain shift in acquisition (cfg.cr.ki_acq_shift)"),

@@ -23,7 +23,8 @@ Structure
      - Carrier phase of the sample before the anchor, from the reference and the residual angle
        of earlier samples, smoothed across bits
    * - ``qf_st_refine``
-     - Delay term from the channel configuration, candidate choice and stamp
+     - Delay and crossing-offset terms from the channel configuration, candidate choice and
+       stamp
    * - ``qf_st_quality``
      - Quality windows, serial divider for the mean, lock, gear and lock-loss count
 
@@ -146,13 +147,21 @@ period), lie at ``D - P - C0`` modulo 2^15 from ``tc``, where
   ``768 · (1 + 2^-4)(1 + 2^-8)(1 + 2^-16)`` over four register stages and rounded,
 * ``C0 = (2^14 + (7 - FirTaps) · 2^12) mod 2^15``, 28,672 for 76 taps.
 
-The coarse estimate is ``-p`` units from ``tc``, where ``p`` is the integer bit phase at the
-anchor (0 to 31), that is ``-p · 2^11`` phase units. The refinement takes
-``d = (D - P - C0 + p · 2^11) mod 2^15`` as a signed value in [-2^14, 2^14), which is the
-nearest candidate relative to the coarse estimate, and forms ``R = d - p · 2^11`` and
-``offset = floor((5R + 2^11) / 2^12)`` ticks. The delay correction is applied before the
-candidate is chosen, so a tuned winding (τg = 318 ns, τp = 0 modulo 125 ns) picks the
-candidate nearest ``antenna time + τg``.
+The crossings give ``-p`` units from ``tc``, where ``p`` is the integer bit phase at the
+anchor (0 to 31), that is ``-p · 2^11`` phase units. The configured ``crossing_offset`` is
+added to that before the choice. It is converted to phase units as
+``X = round(crossing_offset · 4096/5)`` by the same constant multiply as ``D`` and split into
+whole samples ``W = floor(X / 2^15)`` and a fraction ``F = X mod 2^15``. The coarse estimate
+is then ``c = F - p · 2^11``. The refinement takes ``d = (D - P - C0 - c) mod 2^15`` as a
+signed value in [-2^14, 2^14), which is the nearest candidate relative to the coarse estimate,
+and forms ``R = c + d`` and ``offset = floor((5R + 2^11) / 2^12) + 40·W`` ticks. Only ``F``
+steers the choice. The whole samples are added to the anchor time, 40 ticks each, in the cycle
+in which the refinement starts, so ``R`` keeps the range it has without the offset (the
+rounded part lies between -97 and +60 ticks) and no adder is chained. The delay correction and
+the crossing offset are both applied before the candidate is chosen.
+
+The configuration terms ``D``, ``F`` and ``40·W`` are formed continuously over six register
+stages and sampled when the refinement starts.
 
 ``P`` is the carrier phase of the sample before the anchor, estimated by ``qf_st_phase``.
 The reference phase alone is not good enough, because the carrier loop's phase detector ignores
@@ -182,13 +191,14 @@ reset is taken as it is. With an eighth, ``unit-timing_chain_noise`` gave 3.9 in
 change too slowly, and ``unit-timing_chain_clean`` reached 1.05 ticks at +5 kHz. The estimate takes 23 cycles after the anchor sample and the
 refinement 7 more, well inside the bit.
 
-The candidate is chosen correctly while the crossing estimate lies within ±20 ticks of
-``antenna time + τg``. That holds the envelope crossing of the analog path to within that
-distance of its group delay. A path whose envelope crossing sits far from its group delay
-shifts the stamp by whole multiples of 40 ticks. A winding tuned to the carrier is such a path.
-Its envelope responds to a reversal like a first-order low-pass with a time constant equal to
-τg, so the envelope crosses zero at τg·ln 2, about 31 ticks early for τg = 102 ticks, and
-every stamp lands one candidate (40 ticks) early.
+The candidate is chosen correctly while the crossing estimate plus ``crossing_offset`` lies
+within ±20 ticks of ``antenna time + τg``. In a pure delay the envelope crosses zero at τg and
+the offset is 0. A winding tuned to the carrier responds to a reversal like a first-order
+low-pass with a time constant equal to τg, so its envelope crosses zero at τg·ln 2, about 31
+ticks early for τg = 102 ticks. Without the offset every stamp of such a path lands one
+candidate (40 ticks) early. You set ``crossing_offset = τg - τx`` for the path, where τx is the
+delay from a reversal at the antenna plane to the zero crossing of the in-phase envelope at the
+ADC. The interface specification describes how to compute or measure it.
 
 Ports
 -----
@@ -211,7 +221,7 @@ Ports
    * - ``chan_cfg_i``
      - in
      - ``qf_chan_cfg_t``
-     - ``analog_delay`` and ``phase_delay`` (``gain`` is not used here)
+     - ``analog_delay``, ``phase_delay`` and ``crossing_offset`` (``gain`` is not used here)
    * - ``time_i``
      - in
      - ``qf_time_t``
@@ -260,24 +270,40 @@ window when it is run with ``+quality=1``.
    * - 10 dB from field onset, 40 passages, ±5 kHz random
      - carrier lock, timing lock and sync within 96 bits in 95%
      - 39 of 40, 95th percentile 88.8 bits
-   * - Tuned winding (τg = 102 ticks, τp = 0), noise-free, 0 and ±5 kHz
+   * - Tuned winding (τg = 102 ticks, τp = 0, ``crossing_offset`` = 30), noise-free, 0 and
+       ±5 kHz, 4 positions
      - within 1 tick
-     - every stamp 40 ticks early (fails)
-   * - Tuned winding, 12 dB, ±5 kHz
+     - worst 0.88 tick (1,640 stamps), but no lock at 0 Hz position 0 and one timing lock
+       loss at +5 kHz position 3 (fails)
+   * - Tuned winding, 12 dB, ±5 kHz, 700 boundaries each, from bit 100
      - 25 ns RMS
-     - timing lock is not held (fails)
+     - 121 and 69 ns RMS over 32 and 304 locked stamps (fails)
+   * - Same, timing lock
+     - held, no loss
+     - held for 32 and 304 of 700 boundaries, 1 and 3 losses (fails)
 
 The 10 dB miss is passage 27, in which timing lock was never declared. Its windows after
 carrier lock read 232, 308 and 273. The 95th percentile of timing lock alone is 72.8 bits.
 
-In the winding case at 0 Hz and the first stimulus position the carrier recovery never locks,
-so that position gives no stamps at all. With the winding at 12 dB the crossings are slowed by
-the winding's time constant (2.5 samples) and the quality windows read 200 to 350, against 385
-for noise alone, so timing lock comes late and is lost again.
+The testbench computes ``crossing_offset`` from the poles and residues of the winding model as
+the zero crossing of the in-phase envelope after a reversal. It finds 72.0 ticks, so the
+offset is 30 ticks. In the winding case at 0 Hz and the first stimulus position the carrier
+recovery never locks, so that position gives no stamps at all.
+
+With the winding at 12 dB the crossings are slowed by the winding's time constant (2.5 samples)
+and the quality windows read 200 to 350, against 385 for noise alone, so timing lock comes late
+(bits 498 and 265) and is lost again. The crossing estimate itself is the limit there. While
+locked, the estimate plus the offset lay -11.9 ticks from the true boundary on average with
+21.6 ticks RMS at -5 kHz, and 80 of 304 stamps went to a neighbouring candidate. At +5 kHz the
+loop settled 45 ticks late and every locked stamp was one candidate late. A configured offset
+removes the bias of the noise-free crossing but not this scatter.
 
 ``make unit-timing`` drives the unit alone with the carrier loop stand-in of
-``dv/model/timing_model.cpp``. All of its noise-free cases pass (worst 0.94 tick at ±5 kHz),
-and 19 of 20 passages acquire within 96 bits at 10 dB, which passes its check. Its 12 dB case
+``dv/model/timing_model.cpp``. All of its noise-free cases pass (worst 0.94 tick at ±5 kHz).
+They include envelopes delayed apart from the group delay with a matching ``crossing_offset``
+(71 against 102 ticks, 185 against 330, 113 against 40), the same winding without the offset,
+whose stamps move exactly one candidate early, and offsets of 32,767 and -32,768 ticks, which
+move the stamps by 32,760 and -32,760 ticks. At 10 dB 19 of 20 passages acquire within 96 bits at 10 dB, which passes its check. Its 12 dB case
 gives 9.1 and 10.1 ns RMS with a worst stamp of 117.5 ns, so a few stamps there are one
 candidate off. The stand-in's loop is wider (Kp = 1/16)
 than the carrier recovery's tracking gear, so its reference is noisier, and the model itself

@@ -78,7 +78,7 @@ RefSample TimingStimulus::next(double last_capture_time) {
   for (int offset = 3; offset >= 0; --offset) {
     long index = 4 * sample_ + 3 - offset;
     double capture = last_capture_time - 10.0 * offset;
-    double level = envelope(capture - config_.group_delay);
+    double level = envelope(capture - (config_.envelope_delay < 0.0 ? config_.group_delay : config_.envelope_delay));
     double carrier = 2.0 * kPi * (capture - config_.phase_delay - config_.first_boundary) / carrier_period_;
     double adc = config_.amplitude * level * std::sin(carrier) + adc_sigma_ * gauss_(rng_);
     history_[index % kFirTaps] = adc * std::polar(1.0, -kPi * (index % 8) / 4.0);
@@ -120,7 +120,7 @@ double TimingModel::refine(double phase_rad, double centre_time, double coarse_u
   // Candidates lie where the ADC carrier phase, less the delay difference, is 0 mod pi
   double constant = 0.5 + (3.0 - 0.5 * (config_.fir_taps - 1)) / 4.0;
   double grid = (config_.analog_delay - config_.phase_delay) / kTicksPerSample - phase_rad / kPi - constant;
-  double coarse = coarse_units / 16.0;
+  double coarse = coarse_units / 16.0 + config_.crossing_offset / kTicksPerSample;
   double candidate = grid + std::round(coarse - grid);
   return centre_time + kTicksPerSample * candidate;
 }

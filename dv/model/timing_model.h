@@ -25,6 +25,7 @@ struct TimingStimulusConfig {
   double first_boundary = 0.0;
   double group_delay = 0.0;
   double phase_delay = 0.0;
+  double envelope_delay = -1.0;  // delay of the envelope alone, below zero means the group delay
   double edge_sigma = 12.0;
   int preamble_bits = 56;
   long total_bits = 2000;
@@ -90,6 +91,7 @@ struct TimingModelConfig {
   int gear_hold = 16;
   double analog_delay = 0.0;
   double phase_delay = 0.0;
+  double crossing_offset = 0.0;
   int fir_taps = 0;
   int phase_lag = 1;
 };

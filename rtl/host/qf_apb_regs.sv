@@ -54,6 +54,7 @@ module qf_apb_regs #(
   localparam logic [11:0] AddrFeCfg = 12'h104;
   localparam logic [11:0] AddrChanGain = 12'h110;
   localparam logic [11:0] AddrChanDelay = 12'h114;
+  localparam logic [11:0] AddrChanCrossing = 12'h118;
   localparam logic [11:0] ChanCfgStride = 12'h010;
   localparam logic [11:0] AddrCrGain = 12'h140;
   localparam logic [11:0] AddrCrWindow = 12'h144;
@@ -235,6 +236,10 @@ module qf_apb_regs #(
         cfg_image[15:0] = shadow_q.chan[c].analog_delay;
         cfg_image[31:16] = shadow_q.chan[c].phase_delay;
       end
+      if (addr == AddrChanCrossing + chan * ChanCfgStride) begin
+        cfg_hit = 1'b1;
+        cfg_image[15:0] = shadow_q.chan[c].crossing_offset;
+      end
     end
   end
 
@@ -317,6 +322,9 @@ module qf_apb_regs #(
         if (addr == AddrChanDelay + chan * ChanCfgStride) begin
           shadow_d.chan[c].analog_delay = cfg_merged[15:0];
           shadow_d.chan[c].phase_delay  = cfg_merged[31:16];
+        end
+        if (addr == AddrChanCrossing + chan * ChanCfgStride) begin
+          shadow_d.chan[c].crossing_offset = cfg_merged[15:0];
         end
       end
     end

@@ -73,6 +73,7 @@ package qf_pkg;
     logic [15:0] gain;
     logic [15:0] analog_delay;
     logic [15:0] phase_delay;
+    logic [15:0] crossing_offset;
   } qf_chan_cfg_t;
 
   typedef struct packed {
@@ -140,7 +141,12 @@ package qf_pkg;
     qf_tb_cfg_t                     tb;
   } qf_cfg_t;
 
-  localparam qf_chan_cfg_t ChanCfgReset = '{gain: 16'h0100, analog_delay: 16'd0, phase_delay: 16'd0};
+  localparam qf_chan_cfg_t ChanCfgReset = '{
+      gain: 16'h0100,
+      analog_delay: 16'd0,
+      phase_delay: 16'd0,
+      crossing_offset: 16'd0
+  };
 
   localparam qf_cfg_t CfgReset = '{
       chan_enable: 3'b111,

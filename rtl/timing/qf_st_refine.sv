@@ -9,6 +9,7 @@ module qf_st_refine
     input  logic                       rst_ni,
     input  logic     [           15:0] analog_delay_i,
     input  logic     [           15:0] phase_delay_i,
+    input  logic     [           15:0] crossing_offset_i,
     input  logic                       start_i,
     input  logic     [           14:0] carrier_phase_i,
     input  logic     [CoarseWidth-1:0] coarse_i,
@@ -34,6 +35,13 @@ module qf_st_refine
   localparam int unsigned OffsetWidth = ProductWidth - TickFrac;
   localparam int unsigned Stages = 7;
 
+  // The crossing offset spans 2^15 ticks either way, which is 2^10 samples and a fraction
+  localparam int unsigned CrossingWidth = GridWidth + 11;
+  localparam int unsigned WholeWidth = CrossingWidth - GridWidth;
+  localparam int unsigned TicksPerSample = TicksPerCarrierPeriod / 2;
+  localparam int unsigned WholeTicksWidth = WholeWidth + $unsigned($clog2(TicksPerSample));
+  localparam int unsigned PositionWidth = GridWidth + 2;
+
   logic signed [DelayWidth-1:0] delay_diff_q;
   logic signed [TripleWidth-1:0] delay_triple_q;
   logic signed [ScaledWidth-1:0] delay_scaled1_q;
@@ -41,9 +49,19 @@ module qf_st_refine
   logic signed [ScaledWidth-1:0] delay_scaled3_q;
   logic [GridWidth-1:0] delay_phase_q;
 
+  logic signed [TripleWidth-1:0] crossing_triple_q;
+  logic signed [ScaledWidth-1:0] crossing_scaled1_q;
+  logic signed [ScaledWidth-1:0] crossing_scaled2_q;
+  logic signed [ScaledWidth-1:0] crossing_scaled3_q;
+  logic signed [CrossingWidth-1:0] crossing_phase_q;
+  logic signed [WholeTicksWidth-1:0] crossing_ticks_q;
+  logic signed [WholeWidth-1:0] crossing_whole;
+
   logic [Stages-1:0] stage_q;
   logic [GridWidth-1:0] grid_q;
   logic [CoarseWidth-1:0] coarse_q;
+  logic [GridWidth-1:0] crossing_frac_q;
+  logic signed [PositionWidth-1:0] coarse_pos_q;
   qf_time_t anchor_time_q;
   logic signed [GridWidth-1:0] delta_q;
   logic signed [RefinedWidth-1:0] refined_q;
@@ -71,6 +89,33 @@ module qf_st_refine
     end
   end
 
+  assign crossing_whole = $signed(crossing_phase_q[CrossingWidth-1:GridWidth]);
+
+  // Convert the crossing offset to phase units the same way
+  // Only the fraction of a sample steers the candidate choice, and the whole samples go straight
+  // into the stamp at 40 ticks each, so the refined offset keeps its range.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crossing_triple_q  <= '0;
+      crossing_scaled1_q <= '0;
+      crossing_scaled2_q <= '0;
+      crossing_scaled3_q <= '0;
+      crossing_phase_q   <= '0;
+      crossing_ticks_q   <= '0;
+    end else begin
+      crossing_triple_q <= TripleWidth'($signed(
+          crossing_offset_i
+      )) + (TripleWidth'($signed(
+          crossing_offset_i
+      )) <<< 1);
+      crossing_scaled1_q <= (ScaledWidth'(crossing_triple_q) <<< 16) + (ScaledWidth'(crossing_triple_q) <<< 12);
+      crossing_scaled2_q <= crossing_scaled1_q + (crossing_scaled1_q >>> 8);
+      crossing_scaled3_q <= crossing_scaled2_q + (crossing_scaled2_q >>> 16);
+      crossing_phase_q <= CrossingWidth'((crossing_scaled3_q + ScaledWidth'(1 << (ScaleFrac - 1))) >>> ScaleFrac);
+      crossing_ticks_q <= (WholeTicksWidth'(crossing_whole) <<< 5) + (WholeTicksWidth'(crossing_whole) <<< 3);
+    end
+  end
+
   // Step the refinement stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -85,20 +130,29 @@ module qf_st_refine
     if (start_i) begin
       grid_q <= delay_phase_q - carrier_phase_i;
       coarse_q <= coarse_i;
-      anchor_time_q <= anchor_time_i;
+      crossing_frac_q <= crossing_phase_q[GridWidth-1:0];
+      anchor_time_q <= anchor_time_i + {{(TimeWidth - WholeTicksWidth) {crossing_ticks_q[WholeTicksWidth-1]}},
+                                        crossing_ticks_q};
     end
     if (stage_q[0]) begin
       grid_q <= grid_q - GridOffset;
     end
   end
 
-  // Pick the candidate nearest the coarse estimate
+  // Shift the coarse estimate by the crossing offset
+  always_ff @(posedge clk_i) begin
+    if (stage_q[0]) begin
+      coarse_pos_q <= $signed({2'b00, crossing_frac_q}) - $signed({1'b0, coarse_q, UnitShift'(0)});
+    end
+  end
+
+  // Pick the candidate nearest the shifted estimate
   always_ff @(posedge clk_i) begin
     if (stage_q[1]) begin
-      delta_q <= $signed(grid_q + GridWidth'({coarse_q, UnitShift'(0)}));
+      delta_q <= $signed(grid_q - coarse_pos_q[GridWidth-1:0]);
     end
     if (stage_q[2]) begin
-      refined_q <= RefinedWidth'(delta_q) - $signed(RefinedWidth'({coarse_q, UnitShift'(0)}));
+      refined_q <= RefinedWidth'(delta_q) + RefinedWidth'(coarse_pos_q);
     end
   end
 
@@ -118,13 +172,19 @@ module qf_st_refine
   assign done_o  = stage_q[6];
   assign stamp_o = stamp_q;
 
-  // Refined offset stays within half a sample of the coarse range
+  // Refined offset stays within half a sample of the shifted coarse range
   localparam int MinOffset = -((1 << CoarseWidth) * 5 / 2 + 20);
-  localparam int MaxOffset = 20;
+  localparam int MaxOffset = int'(TicksPerSample) + 20;
 
   a_offset_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       stage_q[5] |-> (int'(offset_q) >= MinOffset && int'(offset_q) <= MaxOffset));
+
+  // The grid constant assumes the boundary stamp reference of LatBoundary
+  a_lat_boundary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      LatBoundary == LatFrontEnd + LatCarrier + CyclesPerAdcSample * (FirTaps - 1) / 2
+      && (CyclesPerAdcSample * (FirTaps - 1)) % 2 == 0);
 
   a_single_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> stage_q == '0);

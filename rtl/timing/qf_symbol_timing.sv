@@ -440,16 +440,17 @@ module qf_symbol_timing #(
   qf_st_refine #(
       .CoarseWidth(CoarseWidth)
   ) u_refine (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .analog_delay_i (chan_cfg_i.analog_delay),
-      .phase_delay_i  (chan_cfg_i.phase_delay),
-      .start_i        (phase_done),
-      .carrier_phase_i(phase_estimate),
-      .coarse_i       (coarse_hold_q),
-      .anchor_time_i  (anchor_hold_q),
-      .done_o         (refine_done),
-      .stamp_o        (refine_stamp)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .analog_delay_i   (chan_cfg_i.analog_delay),
+      .phase_delay_i    (chan_cfg_i.phase_delay),
+      .crossing_offset_i(chan_cfg_i.crossing_offset),
+      .start_i          (phase_done),
+      .carrier_phase_i  (phase_estimate),
+      .coarse_i         (coarse_hold_q),
+      .anchor_time_i    (anchor_hold_q),
+      .done_o           (refine_done),
+      .stamp_o          (refine_stamp)
   );
 
   // Drop the stamp of a bit that the histogram moved while it was being refined

@@ -15,7 +15,7 @@
 
 namespace {
 
-constexpr int kCfgBits = 532;
+constexpr int kCfgBits = 580;
 constexpr int kStatusBits = 998;
 constexpr int kStatusWords = (kStatusBits + 31) / 32;
 constexpr uint32_t kStatusTopMask = (1u << (kStatusBits - 32 * (kStatusWords - 1))) - 1u;
@@ -53,6 +53,7 @@ std::vector<Field> cfg_fields() {
     list.push_back(QF_FIELD(CHAN_GAIN, GAIN, QF_CHAN_GAIN_OFFSET(c), 16));
     list.push_back(QF_FIELD(CHAN_DELAY, ANALOG, QF_CHAN_DELAY_OFFSET(c), 16));
     list.push_back(QF_FIELD(CHAN_DELAY, PHASE, QF_CHAN_DELAY_OFFSET(c), 16));
+    list.push_back(QF_FIELD(CHAN_CROSSING, OFFSET, QF_CHAN_CROSSING_OFFSET(c), 16));
   }
   list.push_back(QF_FIELD(FE_CFG, DC_SHIFT, QF_FE_CFG_OFFSET, 4));
   list.push_back(QF_FIELD(FE_CFG, CLIP_LIMIT, QF_FE_CFG_OFFSET, 12));

@@ -24,6 +24,8 @@ constexpr long kSyncFirstBit = 56;
 struct RunOptions {
   int analog_delay = 0;
   int phase_delay = 0;
+  int crossing_offset = 0;
+  double expected_shift = 0.0;  // stamp shift in ticks that the crossing offset is meant to give
   double onset_bits = 4.0;
   long reset_at_bit = -1;
   int reset_cycles = 50;
@@ -120,11 +122,13 @@ class Bench {
     qf::TimingModelConfig model_config = config_;
     model_config.analog_delay = options.analog_delay;
     model_config.phase_delay = options.phase_delay;
+    model_config.crossing_offset = options.crossing_offset;
     model_config.fir_taps = chain_.fir_taps;
     auto model = std::make_unique<qf::TimingModel>(model_config);
 
     dut_->analog_delay_i = options.analog_delay;
     dut_->phase_delay_i = options.phase_delay;
+    dut_->crossing_offset_i = static_cast<uint16_t>(options.crossing_offset);
     reset(5);
 
     uint64_t first_valid = start + 3 * kCyclesPerAdcSample + chain_.lat_front_end + chain_.lat_carrier;
@@ -162,7 +166,7 @@ class Bench {
       tick();
 
       if (model_emitted && model_bit.lock) {
-        double antenna = model_bit.boundary_time - options.analog_delay;
+        double antenna = model_bit.boundary_time - options.analog_delay - options.expected_shift;
         long boundary = stimulus.nearest_boundary(antenna);
         if (boundary >= options.settle_bits) result.model_errors.push_back(antenna - stimulus.boundary_time(boundary));
       }
@@ -170,7 +174,8 @@ class Bench {
 
       // Compare each stamp with the true boundary at the antenna
       if (dut_->bit_valid_o) {
-        double antenna = static_cast<double>(dut_->bit_stamp_o) - chain_.lat_boundary - options.analog_delay;
+        double antenna = static_cast<double>(dut_->bit_stamp_o) - chain_.lat_boundary - options.analog_delay -
+                         options.expected_shift;
         BitRecord record;
         record.boundary = stimulus.nearest_boundary(antenna);
         record.error = antenna - stimulus.boundary_time(record.boundary);
@@ -350,6 +355,39 @@ int main(int argc, char** argv) {
       char name[64];
       snprintf(name, sizeof name, "group %d phase %d ticks", delay.group, delay.phase);
       bench.check_bits(name, result, kSyncFirstBit, config.amplitude, &reference, 1.0);
+    }
+  }
+
+  // Envelope crossings away from the group delay, with and without the crossing offset
+  {
+    struct CrossingCase {
+      int group;
+      int phase;
+      int envelope;
+      int offset;
+      double shift;
+    };
+    for (CrossingCase crossing : {CrossingCase{102, 0, 71, 31, 0.0}, CrossingCase{102, 0, 71, 0, -40.0},
+                                  CrossingCase{330, 13, 185, 145, 0.0}, CrossingCase{40, 0, 113, -73, 0.0},
+                                  CrossingCase{57, 57, 57, 32767, 32760.0}, CrossingCase{57, 57, 57, -32768, -32760.0}}) {
+      auto config = clean_stimulus(5.4, -2500.0, 250, seed + 35);
+      config.group_delay = crossing.group;
+      config.phase_delay = crossing.phase;
+      config.envelope_delay = crossing.envelope;
+      qf::TimingStimulus reference(config, chain);
+      RunOptions options;
+      options.analog_delay = crossing.group;
+      options.phase_delay = crossing.phase;
+      options.crossing_offset = crossing.offset;
+      options.expected_shift = crossing.shift;
+      options.settle_bits = kSyncFirstBit;
+      RunResult result = bench.run(config, options);
+      char name[96];
+      snprintf(name, sizeof name, "envelope %d group %d crossing offset %d, stamps moved %+.0f ticks", crossing.envelope,
+               crossing.group, crossing.offset, crossing.shift);
+      bench.check_bits(name, result, kSyncFirstBit, config.amplitude, &reference, 1.0);
+      checker.check(!result.model_errors.empty() && max_abs(result.model_errors) <= 1.0,
+                    "%s: model stamp error %.2f ticks", name, max_abs(result.model_errors));
     }
   }
 

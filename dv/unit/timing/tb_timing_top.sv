@@ -18,6 +18,7 @@ module tb_timing_top
     input  logic        [ 7:0] gear_hold_i,
     input  logic        [15:0] analog_delay_i,
     input  logic        [15:0] phase_delay_i,
+    input  logic        [15:0] crossing_offset_i,
     input  qf_time_t           time_i,
     input  logic               ref_valid_i,
     input  logic signed [15:0] ref_i_i,
@@ -58,7 +59,12 @@ module tb_timing_top
           lock_hold: lock_hold_i,
           gear_hold: gear_hold_i
       };
-  assign chan_cfg = '{gain: 16'h0100, analog_delay: analog_delay_i, phase_delay: phase_delay_i};
+  assign chan_cfg = '{
+          gain: 16'h0100,
+          analog_delay: analog_delay_i,
+          phase_delay: phase_delay_i,
+          crossing_offset: crossing_offset_i
+      };
   assign ref_sample = '{valid: ref_valid_i, i: ref_i_i, q: ref_q_i, phase: ref_phase_i};
 
   qf_symbol_timing u_dut (

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <complex>
 #include <cstdint>
 #include <cstdio>
 #include <memory>
@@ -25,6 +26,7 @@ constexpr double kTargetRmsNs = 25.0;
 constexpr double kAcquisitionBits = 96.0;
 constexpr int kSyncMaxErrors = 2;
 constexpr double kWindingGroupNs = 102 * kTickNs;
+constexpr int kLatBoundary = 411;
 
 struct Passage {
   double offset_hz = 0.0;
@@ -36,6 +38,7 @@ struct Passage {
   bool winding = false;
   int analog_delay = 57;
   int phase_delay = 57;
+  int crossing_offset = 0;
   double delay_ns = 57 * kTickNs;
   double bits = 200.0;
   uint64_t seed = 1;
@@ -45,6 +48,7 @@ struct Stamp {
   double cycle_bit = 0.0;  // bits since field onset when the stamp left
   long boundary = 0;
   double error_ticks = 0.0;
+  double coarse_ticks = 0.0;  // shifted crossing estimate minus the true boundary
   int16_t level = 0;
   bool st_lock = false;
 };
@@ -75,6 +79,46 @@ double max_abs(const std::vector<double>& values) {
   double worst = 0.0;
   for (double value : values) worst = std::max(worst, std::fabs(value));
   return worst;
+}
+
+// Time from a reversal at the antenna plane to the zero crossing of the in-phase envelope at
+// the ADC, from the poles and residues of the analog path
+double envelope_crossing_ns(const qf::stim::AnalogPath& path) {
+  if (path.direct()) return 0.0;
+  constexpr double kPi = 3.14159265358979323846;
+  double omega = 2.0 * kPi * qf::stim::kCarrierHz * 1e-9;
+  std::complex<double> steady = path.response(qf::stim::kCarrierHz);
+  std::complex<double> axis = std::conj(steady) / std::abs(steady);
+  auto in_phase = [&](double t_ns) {
+    std::complex<double> envelope = steady;
+    if (t_ns > 0.0) {
+      for (size_t k = 0; k < path.poles().size(); ++k) {
+        std::complex<double> rate = path.poles()[k] - std::complex<double>(0.0, omega);
+        envelope -= 2.0 * path.residues()[k] * (std::exp(rate * t_ns) - 1.0) / rate;
+      }
+    }
+    return (envelope * axis).real();
+  };
+
+  // Average two points an eighth of a carrier period either side, which cancels the term at
+  // twice the carrier that the front end removes
+  double eighth_ns = 0.125e9 / qf::stim::kCarrierHz;
+  auto smoothed = [&](double t_ns) { return 0.5 * (in_phase(t_ns - eighth_ns) + in_phase(t_ns + eighth_ns)); };
+
+  // Step to the first sign change, then bisect
+  double step_ns = 0.1;
+  double low = 0.0;
+  while (smoothed(low + step_ns) > 0.0 && low < 1e5) low += step_ns;
+  double high = low + step_ns;
+  for (int i = 0; i < 50; ++i) {
+    double middle = 0.5 * (low + high);
+    if (smoothed(middle) > 0.0) {
+      low = middle;
+    } else {
+      high = middle;
+    }
+  }
+  return 0.5 * (low + high);
 }
 
 double percentile(std::vector<double> values, double fraction) {
@@ -123,6 +167,7 @@ class Chain {
 
     dut_->analog_delay_i = passage.analog_delay;
     dut_->phase_delay_i = passage.phase_delay;
+    dut_->crossing_offset_i = static_cast<uint16_t>(passage.crossing_offset);
     cycle_ = 0;
     dut_->rst_ni = 0;
     for (int i = 0; i < 7; ++i) tick(0, 0);
@@ -137,6 +182,7 @@ class Chain {
     bool was_locked = false;
     long last_boundary = -1000;
     unsigned last_quality = 0xFFFF;
+    double coarse_minus_candidate = 0.0;
     while (cycle_ < end) {
       uint64_t cycle = cycle_;
       bool strobe = cycle % kCyclesPerStrobe == 3;
@@ -157,12 +203,20 @@ class Chain {
         last_quality = dut_->st_quality_o;
       }
 
+      // The candidate choice of a bit comes before its stamp leaves
+      if (dut_->coarse_valid_o) {
+        int delta = static_cast<int>(dut_->coarse_error_o & 0x7FFF);
+        if (delta >= 0x4000) delta -= 0x8000;
+        coarse_minus_candidate = -delta * 40.0 / 32768.0;
+      }
+
       if (!dut_->comp_valid_o) continue;
       double antenna_ns = static_cast<double>(dut_->comp_stamp_o - kTimeOffset) * kTickNs;
       Stamp stamp;
       stamp.cycle_bit = bit_now;
       stamp.boundary = std::lround((antenna_ns - setup.start_ns) / period_ns);
       stamp.error_ticks = (antenna_ns - generator.boundary_ns(stamp.boundary)) / kTickNs;
+      stamp.coarse_ticks = coarse_minus_candidate + stamp.error_ticks;
       stamp.level = static_cast<int16_t>(dut_->comp_level_o);
       stamp.st_lock = dut_->st_lock_o;
       outcome.stamps.push_back(stamp);
@@ -196,6 +250,17 @@ class Chain {
     constexpr double kPi = 3.14159265358979323846;
     double quality = kPi * qf::stim::kCarrierHz * kWindingGroupNs * 1e-9;
     return qf::stim::AnalogPath::butterworth_with_winding(0, 11.0e6, quality);
+  }
+
+  // Configure the winding as a user would, with the crossing offset taken from its model
+  static void set_winding(Passage* passage) {
+    qf::stim::AnalogPath path = winding_path();
+    double group_ns = path.group_delay_ns(qf::stim::kCarrierHz);
+    passage->winding = true;
+    passage->delay_ns = 0.0;
+    passage->analog_delay = static_cast<int>(std::lround(group_ns / kTickNs));
+    passage->phase_delay = 0;
+    passage->crossing_offset = static_cast<int>(std::lround((group_ns - envelope_crossing_ns(path)) / kTickNs));
   }
 
  private:
@@ -237,12 +302,7 @@ void test_clean(qf::Checker& checker, Chain& chain, int positions, bool winding)
       passage.start_ns = 20000.0 + step * kAdcSampleNs / positions;
       passage.bits = 200.0;
       passage.seed = 100 + step;
-      if (winding) {
-        passage.winding = true;
-        passage.delay_ns = 0.0;
-        passage.analog_delay = 102;
-        passage.phase_delay = 0;
-      }
+      if (winding) Chain::set_winding(&passage);
       Outcome outcome = chain.run(passage);
       std::vector<double> errors = locked_errors(outcome, 0);
       int over = 0;
@@ -267,6 +327,7 @@ void test_clean(qf::Checker& checker, Chain& chain, int positions, bool winding)
 
 // Stamp jitter of every locked boundary at 12 dB and the largest offsets
 void test_noise(qf::Checker& checker, Chain& chain, long bits, bool winding) {
+  const char* path = winding ? " winding" : "";
   for (double offset : {5000.0, -5000.0}) {
     Passage passage;
     passage.offset_hz = offset;
@@ -275,29 +336,39 @@ void test_noise(qf::Checker& checker, Chain& chain, long bits, bool winding) {
     passage.bits = static_cast<double>(bits);
     passage.start_ns = 20000.0 + (offset > 0 ? 7.3 : 21.9);
     passage.seed = offset > 0 ? 71 : 72;
-    if (winding) {
-      passage.winding = true;
-      passage.delay_ns = 0.0;
-      passage.analog_delay = 102;
-      passage.phase_delay = 0;
-    }
+    if (winding) Chain::set_winding(&passage);
     Outcome outcome = chain.run(passage);
-    std::vector<double> errors = locked_errors(outcome, 100);
+
+    // Score the stamps and the crossing estimates behind them
     std::vector<double> errors_ns;
+    std::vector<double> coarse;
     int over_20 = 0;
-    for (double error : errors) {
-      errors_ns.push_back(error * kTickNs);
-      over_20 += std::fabs(error) > 20.0;
+    int coarse_over_20 = 0;
+    for (const Stamp& stamp : outcome.stamps) {
+      if (!stamp.st_lock || stamp.boundary < 100) continue;
+      errors_ns.push_back(stamp.error_ticks * kTickNs);
+      coarse.push_back(stamp.coarse_ticks);
+      over_20 += std::fabs(stamp.error_ticks) > 20.0;
+      coarse_over_20 += std::fabs(stamp.coarse_ticks) > 20.0;
     }
-    checker.progress("12 dB %+.0f Hz%s: %zu locked stamps, rms %.2f ns, mean %+.2f ns, worst %.1f ns, %d beyond 20 ticks, "
-                     "lock losses %d",
-                     offset, winding ? " winding" : "", errors.size(), rms(errors_ns), mean(errors_ns),
-                     max_abs(errors_ns), over_20, outcome.st_lock_falls);
-    checker.check(errors.size() > static_cast<size_t>(bits * 8 / 10), "12 dB %+.0f Hz: only %zu locked stamps", offset,
-                  errors.size());
-    checker.check(!errors.empty() && rms(errors_ns) <= kTargetRmsNs, "12 dB %+.0f Hz: stamp rms %.2f ns above %.0f ns",
-                  offset, rms(errors_ns), kTargetRmsNs);
-    checker.check(outcome.st_lock_falls == 0, "12 dB %+.0f Hz: %d lock losses", offset, outcome.st_lock_falls);
+    long expected = bits - 100;
+    checker.progress("12 dB %+.0f Hz%s: %zu locked stamps, rms %.2f ns, mean %+.2f ns, worst %.1f ns, %d beyond 20 ticks",
+                     offset, path, errors_ns.size(), rms(errors_ns), mean(errors_ns), max_abs(errors_ns), over_20);
+    checker.progress("12 dB %+.0f Hz%s: crossing estimate after the offset minus true boundary: mean %+.2f, rms %.2f "
+                     "ticks, %d beyond 20 ticks",
+                     offset, path, mean(coarse), rms(coarse), coarse_over_20);
+    checker.progress("12 dB %+.0f Hz%s: timing lock first at bit %.1f, held for %zu of %ld boundaries from bit 100, "
+                     "%d lock losses",
+                     offset, path, outcome.st_lock_bit, errors_ns.size(), expected, outcome.st_lock_falls);
+
+    checker.check(!errors_ns.empty() && rms(errors_ns) <= kTargetRmsNs,
+                  "12 dB %+.0f Hz%s: stamp rms %.2f ns over %zu locked stamps, target %.0f ns", offset, path,
+                  rms(errors_ns), errors_ns.size(), kTargetRmsNs);
+    checker.check(errors_ns.size() > static_cast<size_t>(bits * 8 / 10),
+                  "12 dB %+.0f Hz%s: timing lock held for only %zu of %ld boundaries", offset, path, errors_ns.size(),
+                  expected);
+    checker.check(outcome.st_lock_falls == 0, "12 dB %+.0f Hz%s: %d timing lock losses", offset, path,
+                  outcome.st_lock_falls);
   }
 }
 
@@ -348,6 +419,8 @@ int main(int argc, char** argv) {
   qf::Checker checker(("timing_chain_" + test).c_str());
   Chain chain(&context);
   checker.progress("LatBoundary %d cycles", chain.lat_boundary());
+  checker.check(chain.lat_boundary() == kLatBoundary, "LatBoundary %d cycles, specified %d", chain.lat_boundary(),
+                kLatBoundary);
   chain.set_trace(qf::plusarg(argc, argv, "trace", 0) != 0);
   chain.set_quality_trace(qf::plusarg(argc, argv, "quality", 0) != 0);
 
@@ -358,6 +431,15 @@ int main(int argc, char** argv) {
   } else if (test == "lock") {
     test_lock(checker, chain, static_cast<int>(qf::plusarg(argc, argv, "passages", 40)));
   } else if (test == "winding") {
+    qf::stim::AnalogPath path = Chain::winding_path();
+    Passage winding;
+    Chain::set_winding(&winding);
+    double crossing_ns = envelope_crossing_ns(path);
+    checker.progress("winding: group delay %.2f ticks, phase delay %.2f ticks, envelope crossing %.2f ticks "
+                     "(%.3f of the group delay), crossing_offset %d ticks",
+                     path.group_delay_ns(qf::stim::kCarrierHz) / kTickNs,
+                     path.phase_delay_ns(qf::stim::kCarrierHz) / kTickNs, crossing_ns / kTickNs,
+                     crossing_ns / path.group_delay_ns(qf::stim::kCarrierHz), winding.crossing_offset);
     test_clean(checker, chain, static_cast<int>(qf::plusarg(argc, argv, "positions", 4)), true);
     test_noise(checker, chain, qf::plusarg(argc, argv, "bits", 800), true);
   } else {

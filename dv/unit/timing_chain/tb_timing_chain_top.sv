@@ -3,23 +3,26 @@
 module tb_timing_chain_top
   import qf_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      adc_strobe_i,
-    input  logic     [AdcWidth-1:0]   adc_data_i,
-    input  qf_time_t                  time_i,
-    input  logic     [          15:0] analog_delay_i,
-    input  logic     [          15:0] phase_delay_i,
-    output logic                      bit_valid_o,
-    output logic     [ SoftWidth-1:0] bit_level_o,
-    output qf_time_t                  bit_stamp_o,
-    output logic                      comp_valid_o,
-    output qf_time_t                  comp_stamp_o,
-    output logic     [ SoftWidth-1:0] comp_level_o,
-    output logic                      st_lock_o,
-    output logic     [          15:0] st_quality_o,
-    output logic                      cr_lock_o,
-    output logic     [          31:0] lat_boundary_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        adc_strobe_i,
+    input  logic        [ AdcWidth-1:0] adc_data_i,
+    input  qf_time_t                    time_i,
+    input  logic        [         15:0] analog_delay_i,
+    input  logic        [         15:0] phase_delay_i,
+    input  logic        [         15:0] crossing_offset_i,
+    output logic                        bit_valid_o,
+    output logic        [SoftWidth-1:0] bit_level_o,
+    output qf_time_t                    bit_stamp_o,
+    output logic                        comp_valid_o,
+    output qf_time_t                    comp_stamp_o,
+    output logic        [SoftWidth-1:0] comp_level_o,
+    output logic                        st_lock_o,
+    output logic        [         15:0] st_quality_o,
+    output logic                        cr_lock_o,
+    output logic                        coarse_valid_o,
+    output logic signed [         14:0] coarse_error_o,
+    output logic        [         31:0] lat_boundary_o
 );
 
   qf_chan_cfg_t chan_cfg;
@@ -31,7 +34,12 @@ module tb_timing_chain_top
   qf_st_status_t st_status;
   logic [SoftWidth-1:0] comp_level;
 
-  assign chan_cfg = '{gain: ChanCfgReset.gain, analog_delay: analog_delay_i, phase_delay: phase_delay_i};
+  assign chan_cfg = '{
+          gain: ChanCfgReset.gain,
+          analog_delay: analog_delay_i,
+          phase_delay: phase_delay_i,
+          crossing_offset: crossing_offset_i
+      };
 
   qf_chan_frontend u_frontend (
       .clk_i       (clk_i),
@@ -88,5 +96,9 @@ module tb_timing_chain_top
   assign st_quality_o = st_status.quality;
   assign cr_lock_o = cr_status.lock;
   assign lat_boundary_o = LatBoundary;
+
+  // Expose the distance between the shifted crossing estimate and the chosen candidate
+  assign coarse_valid_o = u_timing.u_refine.stage_q[3];
+  assign coarse_error_o = u_timing.u_refine.delta_q;
 
 endmodule
