@@ -196,11 +196,13 @@ QF_TEST(flow_frozen) {
 }
 
 // Tuned winding: phase delay differs from group delay at the carrier
+constexpr double kWindingQ = 4.0;
+
 QF_TEST(flow_tuned) {
   Scene scene = Scene::clean(tb.rng(), static_cast<double>(tb.args().value("offset_hz", 0)));
   const double period = stim::kCarrierCyclesPerBit / (stim::kCarrierHz + scene.setup.carrier_offset_hz) * 1e9;
   scene.setup.field_off_ns = scene.setup.start_ns + (stim::kPreambleBits + 2 * stim::kTelegramBits + 4) * period;
-  for (int c = 0; c < kChannels; ++c) scene.setup.path[c] = stim::AnalogPath::butterworth_with_winding(4, 11.0e6, 4.0);
+  for (int c = 0; c < kChannels; ++c) scene.setup.path[c] = stim::AnalogPath::butterworth_with_winding(4, 11.0e6, kWindingQ);
   scene.start(tb);
   tb.reset();
   scene.time_offset = measure_time_offset(tb);
@@ -216,6 +218,13 @@ QF_TEST(flow_tuned) {
   const uint32_t phase = static_cast<uint32_t>(std::lround(phase_ns / kTickNs)) & 0xFFFF;
   for (int c = 0; c < kChannels; ++c)
     write_reg(tb, QF_CHAN_DELAY_OFFSET(c), analog << QF_CHAN_DELAY_ANALOG_LSB | phase << QF_CHAN_DELAY_PHASE_LSB);
+
+  // A reversal's envelope through the winding crosses zero at ln 2 of the winding's group delay
+  // (2Q/w0), while the low-pass crosses at its own group delay, so the crossings lead by the rest
+  const double winding_ns = 2.0 * kWindingQ / (2.0 * M_PI * stim::kCarrierHz) * 1e9;
+  const uint32_t crossing = static_cast<uint32_t>(std::lround(winding_ns * (1.0 - std::log(2.0)) / kTickNs)) & 0xFFFF;
+  tb.checker().progress("crossing offset %u ticks", crossing);
+  for (int c = 0; c < kChannels; ++c) write_reg(tb, QF_CHAN_CROSSING_OFFSET(c), crossing << QF_CHAN_CROSSING_OFFSET_LSB);
   tb.checker().check(apply_config(tb), "delays not applied");
 
   // Every stamp within the 25 ns target
