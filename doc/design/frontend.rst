@@ -38,11 +38,12 @@ The path is a chain of small modules, each with its own pipeline registers.
      - Constant table of the 38 distinct taps (generated)
      - 16-bit coefficient, 17 fraction bits
 
-The DC stage keeps its estimate in units of 2^-18 ADC LSB. The estimate is a convex combination
-of past samples, so the corrected value stays within ±4,095 LSB and fits 16 bits with three
-fraction bits. The mixer uses √2/2 ≈ 11585/2^14 (error 1.5·10^-5) built from six shifted terms
-added over three register stages, and rounds the product. The scaled rails are accurate to
-better than 2^-14 of full scale.
+The DC stage keeps its estimate in units of 2^-18 ADC LSB. The shifted error is registered before
+it is added, so the estimate is written three cycles after the strobe, long before the next sample
+reads it. The estimate is a convex combination of past samples, so the corrected value stays
+within ±4,095 LSB and fits 16 bits with three fraction bits. The mixer uses √2/2 ≈ 11585/2^14
+(error 1.5·10^-5) built from six shifted terms added over three register stages, and rounds the
+product. The scaled rails are accurate to better than 2^-14 of full scale.
 
 Multiplier schedule
 -------------------

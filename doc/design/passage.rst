@@ -17,7 +17,7 @@ and closes on thresholds with hysteresis and reports the centroid of the profile
    * - ``qf_passage_chan``
      - Thresholds, hold counts, stop limit, profile sums and the channel events
    * - ``qf_passage_divider``
-     - Sequential shift-subtract divider, one quotient bit per cycle
+     - Non-restoring shift-subtract divider, one quotient bit per cycle
    * - ``qf_passage_fusion``
      - Majority entry, membership, stop and exit rules, record queue
    * - ``qf_passage_fuse_time``
@@ -73,9 +73,13 @@ summed, Σ w_k·k = (K + 1)·S_K - U, so
 Only additions are needed per sample. S is 56 bits and U is 80 bits, and each is added in 32-bit
 sections with registered carries over five cycles.
 
-At the close, the divider forms Q = floor(64·U / S) in 31 cycles, one quotient bit per cycle.
-Q is at most 64·(K + 1), below 2^31, so the divider starts from the top 55 bits of 64·U. With X
-the index of the first exit sample, the offset of the centre before the exit is
+At the close, the divider forms Q = floor(64·U / S) in 31 cycles, one quotient bit per cycle. It
+keeps the remainder in non-restoring form and adds or subtracts S by the sign of the last
+remainder, which gives the same quotient bits as a trial subtraction. The carry out of the lower
+29 bits of the remainder is added into the upper part in the next step, so no carry chain spans
+the 57-bit remainder in one cycle. Q is at most 64·(K + 1), below 2^31, so the divider starts from
+the top 55 bits of 64·U. With X the index of the first exit sample, the offset of the centre
+before the exit is
 
 ``centre_before`` = 10 · (Q - 64·(K + 1 - X)) = 10 · floor(64·(X - ĉ)) ticks.
 

@@ -132,12 +132,14 @@ for any nominal second.
    * - Combine
      - d = clamp(integral - (e_s >>> ``kp_shift``))
 
-Both clamps are ±4,294,967. The loop runs once for each good, missing, seed and re-seed pulse,
-with e = 0 for a seed. A clock that runs ahead of the 1PPS gives a positive e and a smaller
-increment. Per second, the proportional gain is 2^-kp_shift · N/2^L and the integral gain is
-2^-ki_shift · N/2^L, where N/2^L lies between 0.5 and 1. The reset gains (4 and 10) give a
-damping of about 0.8 and a time constant of about 50 s. Gains 2 and 6 settle about four times
-faster.
+Both clamps are ±4,294,967. Because the integral never leaves its clamp, both subtractions are
+done in 33 bits. When a term does not fit 32 signed bits, the difference is replaced by ±2^31,
+which the clamp limits to the same value as the exact difference. The loop runs once for each
+good, missing, seed and re-seed pulse, with e = 0 for a seed. A clock that runs ahead of the 1PPS
+gives a positive e and a smaller increment. Per second, the proportional gain is 2^-kp_shift ·
+N/2^L and the integral gain is 2^-ki_shift · N/2^L, where N/2^L lies between 0.5 and 1. The reset
+gains (4 and 10) give a damping of about 0.8 and a time constant of about 50 s. Gains 2 and 6
+settle about four times faster.
 
 Holdover is entered when 1.5 nominal seconds (N + floor(N/2) cycles) pass without an accepted
 pulse. It rises 14 + N + floor(N/2) cycles after the pin edge of the last accepted pulse. The increment then holds its last value, ``pps_valid`` falls and ``ev_pps_fault`` pulses

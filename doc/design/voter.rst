@@ -50,10 +50,18 @@ Vote sequence
 
 Every wide add or compare has a register after it. The centre unit compares
 stamps by the sign of their 64-bit difference, so an order across the wrap of
-the time base still comes out right. The mean of two is the first stamp plus
-half the signed difference, which needs no 65-bit sum. The distance test uses
-both ``stamp - centre`` and ``centre - stamp`` and checks that one of them has
-its top 48 bits clear and its low 16 bits within the tolerance.
+the time base still comes out right. The mean of two is the halved 65-bit sum
+of the two stamps, built in 32-bit halves. The first cycle registers the halves
+of the sum and of the difference with their carry and borrow, and the second
+adds the carry into the upper half. When the stamps lie more than half the
+time range apart, the top bit of the halved sum is inverted, which gives the
+first stamp plus half the signed difference.
+
+The distance test uses both ``stamp - centre`` and ``centre - stamp`` and
+checks that one of them has its top 48 bits clear and its low 16 bits within
+the tolerance. The lower halves are taken in the cycle in which the centre
+arrives and the upper halves in ``VoteSpread`` with the registered borrows, so
+the split costs the vote no cycle.
 
 The compare pipeline has five stages after the read data is registered:
 majority and word equality, XOR with the majority, eight 8-bit popcounts, the

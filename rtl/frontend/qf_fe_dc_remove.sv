@@ -28,6 +28,8 @@ module qf_fe_dc_remove
 
   logic signed [EstimateWidth-1:0] estimate_q;
   logic signed [ErrorWidth-1:0] error_q;
+  logic signed [ErrorWidth-1:0] leak_q;
+  logic leak_valid_q;
   logic signed [ErrorWidth-1:0] estimate_sum;
 
   // Subtract the running estimate
@@ -52,12 +54,28 @@ module qf_fe_dc_remove
   assign out_o = OutWidth'(error_q >>> OutLsb);
 
   // Leak a shifted share of the error into the estimate
-  assign estimate_sum = ErrorWidth'(estimate_q) + (error_q >>> dc_shift_i);
+  // The shifted error is registered before the add because the shift amount arrives late from the
+  // port. The estimate is then written one cycle later, well before the next sample reads it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leak_valid_q <= 1'b0;
+    end else begin
+      leak_valid_q <= out_valid_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_valid_o) begin
+      leak_q <= error_q >>> dc_shift_i;
+    end
+  end
+
+  assign estimate_sum = ErrorWidth'(estimate_q) + leak_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       estimate_q <= '0;
-    end else if (out_valid_o) begin
+    end else if (leak_valid_q) begin
       estimate_q <= EstimateWidth'(estimate_sum);
     end
   end
@@ -65,6 +83,10 @@ module qf_fe_dc_remove
   // The estimate stays inside the ADC code range
   a_estimate_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_o |-> estimate_sum[ErrorWidth-1] == estimate_sum[ErrorWidth-2]);
+      leak_valid_q |-> estimate_sum[ErrorWidth-1] == estimate_sum[ErrorWidth-2]);
+
+  // The estimate is written before the next sample subtracts it
+  a_leak_before_sample :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) leak_valid_q |-> !sample_valid_i);
 
 endmodule

@@ -23,6 +23,8 @@ module qf_pps_discipline
   localparam int unsigned DeltaWidth = 40;
   localparam int unsigned PhaseWidth = 32;
   localparam int unsigned ScaledWidth = 56;
+  localparam int unsigned StepWidth = 32;
+  localparam int unsigned SumWidth = StepWidth + 1;
   localparam int unsigned QuietWidth = 34;
   localparam int unsigned ShiftWidth = 5;
   localparam int unsigned MaxNormShift = 20;
@@ -40,6 +42,12 @@ module qf_pps_discipline
   typedef logic signed [DeltaWidth-1:0] delta_t;
   typedef logic signed [PhaseWidth-1:0] phase_t;
   typedef logic signed [ScaledWidth-1:0] scaled_t;
+  typedef logic signed [SumWidth-1:0] sum_t;
+
+  localparam sum_t SumLimit = sum_t'(IncrementLimit);
+
+  // Any sum at least this far out is clamped
+  localparam sum_t SumBeyond = sum_t'(1) <<< (StepWidth - 1);
 
   // Limits derived from the nominal second
   logic     [             31:0] nominal_q;
@@ -71,8 +79,8 @@ module qf_pps_discipline
   scaled_t                      scaled_q;
   scaled_t                      proportional_q;
   scaled_t                      integral_step_q;
-  scaled_t                      integral_sum_q;
-  scaled_t                      increment_sum_q;
+  sum_t                         integral_sum_q;
+  sum_t                         increment_sum_q;
 
   // Discipline state
   logic                         seeded_q;
@@ -128,7 +136,8 @@ module qf_pps_discipline
       nominal_q <= cfg_i.nominal_second;
       double_q <= IntervalWidth'(cfg_i.nominal_second) << 1;
       window_q <= cfg_i.nominal_second >> WindowShift;
-      quiet_limit_q <= QuietWidth'(cfg_i.nominal_second) + QuietWidth'(cfg_i.nominal_second >> 1);
+      // Take the 1.5 s limit from the registered second, since the add does not fit behind the port
+      quiet_limit_q <= QuietWidth'(nominal_q) + QuietWidth'(nominal_q >> 1);
       valid_limit_q <= ((cfg_i.nominal_second >> ValidShift) < ValidFloor) ? ValidFloor :
           (cfg_i.nominal_second >> ValidShift);
       norm_shift_q <= (nominal_length < 6'(32 - MaxNormShift)) ? ShiftWidth'(MaxNormShift) :
@@ -330,31 +339,31 @@ module qf_pps_discipline
 
       // Integrate with the sign that slows a clock that runs ahead
       if (stage_q[10] && (accepted_q || zero_phase_q)) begin
-        integral_sum_q <= integral_q - integral_step_q;
+        integral_sum_q <= narrow_difference(sum_t'(integral_q), integral_step_q);
       end
 
       if (stage_q[11] && (accepted_q || zero_phase_q)) begin
-        if (integral_sum_q > IncrementLimit) begin
+        if (integral_sum_q > SumLimit) begin
           integral_q <= IncrementLimit;
-        end else if (integral_sum_q < -IncrementLimit) begin
+        end else if (integral_sum_q < -SumLimit) begin
           integral_q <= -IncrementLimit;
         end else begin
-          integral_q <= integral_sum_q;
+          integral_q <= scaled_t'(integral_sum_q);
         end
       end
 
       if (stage_q[12] && (accepted_q || zero_phase_q)) begin
-        increment_sum_q <= integral_q - proportional_q;
+        increment_sum_q <= narrow_difference(sum_t'(integral_q), proportional_q);
       end
 
       // Clamp the increment
       if (stage_q[13] && (accepted_q || zero_phase_q)) begin
-        if (increment_sum_q > IncrementLimit) begin
+        if (increment_sum_q > SumLimit) begin
           increment_q <= IncrementLimit;
-        end else if (increment_sum_q < -IncrementLimit) begin
+        end else if (increment_sum_q < -SumLimit) begin
           increment_q <= -IncrementLimit;
         end else begin
-          increment_q <= increment_sum_q;
+          increment_q <= scaled_t'(increment_sum_q);
         end
       end
 
@@ -396,6 +405,19 @@ module qf_pps_discipline
     end
   end
 
+  // Subtract a step from the integral in 33 bits
+  // A 56-bit subtract does not fit in one cycle. The integral never leaves the clamp, far inside
+  // 32 bits, so a step that fits 32 bits is subtracted exactly in 33 bits and a larger one is
+  // replaced by a sum that the clamp limits on the same side.
+  function automatic sum_t narrow_difference(sum_t base, scaled_t step);
+    logic [ScaledWidth-StepWidth:0] head;
+    head = $unsigned(step[ScaledWidth-1:StepWidth-1]);
+    if (head == '0 || head == '1) begin
+      return base - sum_t'(step);
+    end
+    return step[ScaledWidth-1] ? SumBeyond : -SumBeyond;
+  endfunction
+
   assign increment_o = $unsigned(increment_q[31:0]);
   assign holdover_o = holdover_q;
   assign pps_valid_o = pps_valid_q;
@@ -412,6 +434,33 @@ module qf_pps_discipline
   a_integral_clamp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (integral_q <= IncrementLimit) && (integral_q >= -IncrementLimit));
+
+  // The narrow sums clamp exactly as the full differences do
+  function automatic scaled_t clamp_increment(scaled_t value);
+    if (value > IncrementLimit) begin
+      return IncrementLimit;
+    end
+    if (value < -IncrementLimit) begin
+      return -IncrementLimit;
+    end
+    return value;
+  endfunction
+
+  a_integral_sum_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_q[10] && (accepted_q || zero_phase_q) |=> clamp_increment(
+      scaled_t'(integral_sum_q)
+  ) == clamp_increment(
+      $past(integral_q - integral_step_q)
+  ));
+
+  a_increment_sum_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_q[12] && (accepted_q || zero_phase_q) |=> clamp_increment(
+      scaled_t'(increment_sum_q)
+  ) == clamp_increment(
+      $past(integral_q - proportional_q)
+  ));
 
   // One pulse in the pipeline at a time
   a_one_pulse :

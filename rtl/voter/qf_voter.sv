@@ -45,6 +45,7 @@ module qf_voter #(
   localparam int unsigned MetaWords = TelegramRecordWords - PayloadWords;
   localparam int unsigned LastRecWord = TelegramRecordWords - 1;
   localparam int unsigned VoteCycleLimit = 4500;
+  localparam int unsigned HalfWidth = TimeWidth / 2;
   localparam logic [BankWordAddrWidth-1:0] CrcWord = BankWordAddrWidth'(BankWords - 1);
 
   // Meta words of the telegram record
@@ -73,6 +74,8 @@ module qf_voter #(
   qf_time_t                                                  centre_q;
   qf_time_t       [      NumChannels-1:0]                    above_q;
   qf_time_t       [      NumChannels-1:0]                    below_q;
+  logic           [      NumChannels-1:0]                    above_borrow_q;
+  logic           [      NumChannels-1:0]                    below_borrow_q;
   logic           [BankWordAddrWidth-1:0]                    read_word_q;
   logic                                                      read_issue_q;
   logic           [BankWordAddrWidth-1:0]                    arrive_word_q;
@@ -455,14 +458,24 @@ module qf_voter #(
   end
 
   // Distances from the group centre
+  // The low halves are taken from the centre as it arrives and the high halves one cycle later
+  // with the registered borrows, because a 64-bit subtract does not fit in one cycle.
   always_ff @(posedge clk_i) begin
     if (state_q == VoteCentre && centre_valid) begin
       centre_q <= centre;
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        {above_borrow_q[c], above_q[c][HalfWidth-1:0]} <=
+            {1'b0, stamp_q[c][HalfWidth-1:0]} - {1'b0, centre[HalfWidth-1:0]};
+        {below_borrow_q[c], below_q[c][HalfWidth-1:0]} <=
+            {1'b0, centre[HalfWidth-1:0]} - {1'b0, stamp_q[c][HalfWidth-1:0]};
+      end
     end
     if (state_q == VoteSpread) begin
-      for (int c = 0; c < NumChannels; c++) begin
-        above_q[c] <= stamp_q[c] - centre_q;
-        below_q[c] <= centre_q - stamp_q[c];
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        above_q[c][TimeWidth-1:HalfWidth] <= stamp_q[c][TimeWidth-1:HalfWidth] -
+            centre_q[TimeWidth-1:HalfWidth] - HalfWidth'(above_borrow_q[c]);
+        below_q[c][TimeWidth-1:HalfWidth] <= centre_q[TimeWidth-1:HalfWidth] -
+            stamp_q[c][TimeWidth-1:HalfWidth] - HalfWidth'(below_borrow_q[c]);
       end
     end
   end
@@ -558,6 +571,14 @@ module qf_voter #(
   ) && $stable(
       rec_o.last
   ));
+
+  // The split distances equal the full 64-bit differences
+  for (genvar c = 0; c < NumChannels; c++) begin : g_distance_check
+    a_distance_split :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        state_q == VoteTrim && joined_q[c] |-> above_q[c] == stamp_q[c] - centre_q &&
+        below_q[c] == centre_q - stamp_q[c]);
+  end
 
   // A vote ends near_centre its cycle budget
   a_vote_duration :

@@ -12,6 +12,8 @@ module qf_voter_centre (
 
   import qf_pkg::*;
 
+  localparam int unsigned HalfWidth = TimeWidth / 2;
+
   logic                            stage_q;
   logic                            valid_q;
   qf_chan_mask_t                   mask_q;
@@ -20,12 +22,21 @@ module qf_voter_centre (
   logic                            lower02_q;
   logic                            lower12_q;
   qf_time_t                        first_q;
-  qf_time_t                        half_q;
+  logic          [    HalfWidth:0] low_sum_q;
+  logic          [    HalfWidth:0] high_sum_q;
+  logic                            low_borrow_q;
+  logic                            wrap_q;
+  logic                            wrap_borrow_q;
   qf_time_t                        centre_q;
 
   qf_time_t                        first;
   qf_time_t                        second;
-  qf_time_t                        difference;
+  logic          [    HalfWidth:0] low_difference;
+  logic          [    HalfWidth:0] high_difference;
+  logic          [    HalfWidth:0] high_difference_borrow;
+  logic          [    HalfWidth:0] high_mean;
+  logic                            wrap;
+  qf_time_t                        mean;
   qf_time_t                        difference01;
   qf_time_t                        difference02;
   qf_time_t                        difference12;
@@ -50,7 +61,16 @@ module qf_voter_centre (
     end
   end
 
-  assign difference = second - first;
+  // Split the sum and difference of the pair into 32-bit halves
+  // The mean is taken as the halved 65-bit sum first + second, finished in the next cycle with
+  // the registered carry. When second - first does not fit 64 signed bits, the signed mean lies
+  // half the time range away and its top bit is flipped. That wrap is found from the top of the
+  // 65-bit difference, prepared here for both values of the low borrow.
+  assign low_difference = {1'b0, second[HalfWidth-1:0]} - {1'b0, first[HalfWidth-1:0]};
+  assign high_difference = {1'b0, second[TimeWidth-1:HalfWidth]} -
+      {1'b0, first[TimeWidth-1:HalfWidth]};
+  assign high_difference_borrow = {1'b0, second[TimeWidth-1:HalfWidth]} +
+      ~{1'b0, first[TimeWidth-1:HalfWidth]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -70,7 +90,11 @@ module qf_voter_centre (
       lower02_q <= difference02[TimeWidth-1];
       lower12_q <= difference12[TimeWidth-1];
       first_q <= first;
-      half_q <= {difference[TimeWidth-1], difference[TimeWidth-1:1]};
+      low_sum_q <= {1'b0, first[HalfWidth-1:0]} + {1'b0, second[HalfWidth-1:0]};
+      high_sum_q <= {1'b0, first[TimeWidth-1:HalfWidth]} + {1'b0, second[TimeWidth-1:HalfWidth]};
+      low_borrow_q <= low_difference[HalfWidth];
+      wrap_q <= high_difference[HalfWidth] ^ high_difference[HalfWidth-1];
+      wrap_borrow_q <= high_difference_borrow[HalfWidth] ^ high_difference_borrow[HalfWidth-1];
     end
   end
 
@@ -85,14 +109,19 @@ module qf_voter_centre (
     end
   end
 
-  // Mean of two is the first plus half the signed difference
+  // Finish the mean with the low carry and borrow
+  assign high_mean = high_sum_q + (HalfWidth + 1)'(low_sum_q[HalfWidth]);
+  assign wrap = low_borrow_q ? wrap_borrow_q : wrap_q;
+  assign mean = {high_mean[HalfWidth] ^ wrap, high_mean[HalfWidth-1:0], low_sum_q[HalfWidth-1:1]};
+
+  // Take the centre for the number of stamps
   always_ff @(posedge clk_i) begin
     if (stage_q) begin
       unique case ($countones(
           mask_q
       ))
         3: centre_q <= median;
-        2: centre_q <= first_q + half_q;
+        2: centre_q <= mean;
         default: centre_q <= first_q;
       endcase
     end
@@ -100,5 +129,17 @@ module qf_voter_centre (
 
   assign valid_o  = valid_q;
   assign centre_o = centre_q;
+
+  function automatic qf_time_t signed_mean(qf_time_t base, qf_time_t other);
+    qf_time_t offset;
+    offset = other - base;
+    return base + {offset[TimeWidth-1], offset[TimeWidth-1:1]};
+  endfunction
+
+  // The split mean equals the first stamp plus half the signed difference
+  a_mean_of_two :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |=> mean == signed_mean(
+      $past(first), $past(second)
+  ));
 
 endmodule
