@@ -4,15 +4,15 @@ module qf_event_comp #(
     parameter type payload_t = logic,
     parameter int unsigned PathLatency = 0
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic [15:0]       analog_delay_i,
-    input  logic              req_valid_i,
-    input  qf_pkg::qf_time_t  req_stamp_i,
-    input  payload_t          req_payload_i,
-    output logic              rsp_valid_o,
-    output qf_pkg::qf_time_t  rsp_stamp_o,
-    output payload_t          rsp_payload_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic             [15:0] analog_delay_i,
+    input  logic                    req_valid_i,
+    input  qf_pkg::qf_time_t        req_stamp_i,
+    input  payload_t                req_payload_i,
+    output logic                    rsp_valid_o,
+    output qf_pkg::qf_time_t        rsp_stamp_o,
+    output payload_t                rsp_payload_o
 );
 
   import qf_pkg::*;
@@ -20,13 +20,13 @@ module qf_event_comp #(
   localparam int unsigned OffsetWidth = 18;
   localparam logic [OffsetWidth-1:0] PathOffset = OffsetWidth'(PathLatency);
 
-  logic                   stage_valid_q;
-  qf_time_t               stage_stamp_q;
-  logic [OffsetWidth-1:0] stage_offset_q;
-  payload_t               stage_payload_q;
-  logic                   out_valid_q;
-  qf_time_t               out_stamp_q;
-  payload_t               out_payload_q;
+  logic                       stage_valid_q;
+  qf_time_t                   stage_stamp_q;
+  logic     [OffsetWidth-1:0] stage_offset_q;
+  payload_t                   stage_payload_q;
+  logic                       out_valid_q;
+  qf_time_t                   out_stamp_q;
+  payload_t                   out_payload_q;
 
   // Add the fixed path latency to the channel's analog delay
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -39,8 +39,8 @@ module qf_event_comp #(
 
   always_ff @(posedge clk_i) begin
     if (req_valid_i) begin
-      stage_stamp_q <= req_stamp_i;
-      stage_offset_q <= PathOffset + OffsetWidth'(analog_delay_i);
+      stage_stamp_q   <= req_stamp_i;
+      stage_offset_q  <= PathOffset + OffsetWidth'(analog_delay_i);
       stage_payload_q <= req_payload_i;
     end
   end
@@ -56,13 +56,13 @@ module qf_event_comp #(
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_q) begin
-      out_stamp_q <= stage_stamp_q - TimeWidth'(stage_offset_q);
+      out_stamp_q   <= stage_stamp_q - TimeWidth'(stage_offset_q);
       out_payload_q <= stage_payload_q;
     end
   end
 
-  assign rsp_valid_o = out_valid_q;
-  assign rsp_stamp_o = out_stamp_q;
+  assign rsp_valid_o   = out_valid_q;
+  assign rsp_stamp_o   = out_stamp_q;
   assign rsp_payload_o = out_payload_q;
 
   // Fixed compensation latency, checked against a plain delay line
