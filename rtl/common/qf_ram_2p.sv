@@ -8,10 +8,10 @@ module qf_ram_2p #(
     input  logic                 clk_i,
     input  logic                 write_i,
     input  logic [AddrWidth-1:0] write_addr_i,
-    input  logic [Width-1:0]     write_data_i,
+    input  logic [    Width-1:0] write_data_i,
     input  logic                 read_i,
     input  logic [AddrWidth-1:0] read_addr_i,
-    output logic [Width-1:0]     read_data_o
+    output logic [    Width-1:0] read_data_o
 );
 
   localparam int unsigned MacroWords = 128;
@@ -37,10 +37,10 @@ module qf_ram_2p #(
 
       if (Macros > 1) begin : g_decode
         assign bank_write = write_i && (write_addr_i[AddrWidth-1:MacroAddrWidth] == m);
-        assign bank_read = read_i && (read_addr_i[AddrWidth-1:MacroAddrWidth] == m);
+        assign bank_read  = read_i && (read_addr_i[AddrWidth-1:MacroAddrWidth] == m);
       end else begin : g_single
         assign bank_write = write_i;
-        assign bank_read = read_i;
+        assign bank_read  = read_i;
       end
 
       fakeregfile_128x64 u_macro (
@@ -66,7 +66,7 @@ module qf_ram_2p #(
       assign read_data_o = read_data[read_select_q];
     end else begin : g_no_select
       assign read_select_q = '0;
-      assign read_data_o = read_data[0];
+      assign read_data_o   = read_data[0];
     end
   end else begin : g_flops
     logic [Width-1:0] mem_q[Words];

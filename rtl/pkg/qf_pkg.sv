@@ -187,22 +187,27 @@ package qf_pkg;
           exit_hold: 8'd4,
           stopped_limit: 24'd500_000
       },
-      tb: '{pps_enable: 1'b1, nominal_second: NominalSecondTicks, kp_shift: 5'd4, ki_shift: 5'd10}
+      tb: '{
+          pps_enable: 1'b1,
+          nominal_second: NominalSecondTicks,
+          kp_shift: 5'd4,
+          ki_shift: 5'd10
+      }
   };
 
   // Unit data between stages
 
   typedef struct packed {
-    logic                        valid;
-    logic signed [IqWidth-1:0]   i;
-    logic signed [IqWidth-1:0]   q;
+    logic                      valid;
+    logic signed [IqWidth-1:0] i;
+    logic signed [IqWidth-1:0] q;
   } qf_iq_t;
 
   typedef struct packed {
-    logic                        valid;
-    logic signed [IqWidth-1:0]   i;
-    logic signed [IqWidth-1:0]   q;
-    logic [15:0]                 phase;
+    logic                      valid;
+    logic signed [IqWidth-1:0] i;
+    logic signed [IqWidth-1:0] q;
+    logic [15:0]               phase;
   } qf_ref_iq_t;
 
   typedef struct packed {
@@ -222,9 +227,9 @@ package qf_pkg;
   } qf_frame_done_t;
 
   typedef struct packed {
-    logic                          enable;
-    logic                          bank;
-    logic [BankWordAddrWidth-1:0]  word;
+    logic                         enable;
+    logic                         bank;
+    logic [BankWordAddrWidth-1:0] word;
   } qf_bank_read_t;
 
   typedef enum logic [1:0] {

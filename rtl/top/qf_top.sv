@@ -15,22 +15,22 @@ module qf_top
     input  logic                                 psel_i,
     input  logic                                 penable_i,
     input  logic                                 pwrite_i,
-    input  logic [11:0]                          paddr_i,
-    input  logic [31:0]                          pwdata_i,
-    input  logic [3:0]                           pstrb_i,
-    input  logic [2:0]                           pprot_i,
+    input  logic [           11:0]               paddr_i,
+    input  logic [           31:0]               pwdata_i,
+    input  logic [            3:0]               pstrb_i,
+    input  logic [            2:0]               pprot_i,
     output logic                                 pready_o,
-    output logic [31:0]                          prdata_o,
+    output logic [           31:0]               prdata_o,
     output logic                                 pslverr_o,
     // Record stream
     output logic                                 tvalid_o,
     input  logic                                 tready_i,
-    output logic [WordWidth-1:0]                 tdata_o,
+    output logic [  WordWidth-1:0]               tdata_o,
     output logic                                 tlast_o,
     // Interrupt, self-test DAC and safe state
     output logic                                 irq_o,
     output logic                                 dac_en_o,
-    output logic [DacUnits-1:0]                  dac_unit_o,
+    output logic [   DacUnits-1:0]               dac_unit_o,
     output logic                                 safe_state_o
 );
 
