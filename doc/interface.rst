@@ -1564,6 +1564,13 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - RW
      - 0x0
      - Carrier phase delay (cfg.chan[c].phase_delay)
+   * - 0x118 + 0x10 c
+     - CHAN_CROSSING
+     - OFFSET
+     - 15:0
+     - RW
+     - 0x0
+     - Signed ticks added to the crossing estimate before the boundary candidate is chosen (cfg.chan[c].crossing_offset)
    * - 0x140
      - CR_GAIN
      - KP_ACQ_SHIFT
