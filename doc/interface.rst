@@ -489,14 +489,14 @@ Configuration (``cfg.st``)
      - A window is good when ``quality`` is below this value (1/256-sample units)
      - 0x0100
    * - ``lock_hold``
-     - Consecutive good windows to declare lock, and consecutive bad windows to drop it (0
-       acts as 1)
+     - Consecutive good windows to declare lock. Lock is dropped after twice this number of
+       consecutive bad windows (0 acts as 1)
      - 2
    * - ``gear_hold``
      - Bits of lock before the tracking gains apply
      - 16
 
-Two channel fields are used (``cfg.chan[c]``), both in ticks and both with reset value 0:
+Three channel fields are used (``cfg.chan[c]``), all in ticks and all with reset value 0:
 
 .. list-table::
    :header-rows: 1
@@ -510,9 +510,41 @@ Two channel fields are used (``cfg.chan[c]``), both in ticks and both with reset
      - Carrier phase delay τp of the same path: the carrier phase at the ADC equals the
        transponder's carrier phase τp earlier. For a pure delay it equals ``analog_delay``.
        Only its value modulo 40 ticks matters.
+   * - ``crossing_offset``
+     - Signed. It is added to the crossing estimate of each boundary before the candidate
+       boundary is chosen. Set it to τg - τx, where τx is the delay from a reversal at the
+       antenna plane to the zero crossing of the envelope at the ADC. It is 0 for a pure delay.
 
-Configuration changes take effect on the next sample. A change of either delay reaches the
-stamps of bits that start at least 30 cycles after the change.
+Configuration changes take effect on the next sample. A change of ``analog_delay``,
+``phase_delay`` or ``crossing_offset`` reaches the stamps of bits that start at least 30 cycles
+after the change.
+
+Setting the crossing offset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The symbol timing finds each boundary first from the zero crossings of the envelope and then
+moves it to the nearest point of the carrier-phase grid, which repeats every 40 ticks. The grid
+is placed at the group delay τg, so the crossing estimate must lie within 20 ticks of
+``antenna time + τg``. In a pure delay the envelope crosses zero at τg. A path whose envelope
+crosses zero elsewhere gives stamps that are wrong by a multiple of 40 ticks unless you set
+``crossing_offset``.
+
+τx is the time from a reversal at the antenna plane to the zero crossing of the in-phase
+component of the received carrier at the ADC input, taken against the steady carrier phase
+before the reversal. You can obtain it in one of two ways:
+
+* Compute it from the transfer function H(s) of the analog path. The in-phase envelope after a
+  reversal at t = 0 is the real part of ``(H(jω) - 2·g(t))·conj(H(jω)) / |H(jω)|``, where
+  ``g(t)`` is the step response of ``H(s + jω)`` and ω the carrier frequency. Ignore the
+  component at twice the carrier. For a single winding tuned to the carrier the envelope
+  relaxes exponentially with time constant τg, so τx = τg·ln 2 and
+  ``crossing_offset = τg·(1 - ln 2)``, which is 31 ticks for τg = 102 ticks.
+* Measure it. Drive the antenna plane with a carrier that makes one reversal, record the ADC
+  input, mix it down with the steady carrier phase and take the time at which the in-phase
+  component crosses zero.
+
+Round the result to whole ticks. Errors of a few ticks are harmless, because the stamp itself
+comes from the carrier phase and only the choice of candidate depends on this value.
 
 Status (``status.st[c]``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -562,18 +594,18 @@ of its real part.
 in cycles (411 with the current package). It is the time from the group-delay centre of an IQ
 sample, at the ADC, to the ``ref_i.valid`` of that sample. The raw stamp is the value of
 ``time_i`` in the cycle in which ``ref_i.valid`` of the bit's first sample is asserted, plus a
-signed offset of -62 to +20 ticks given by the carrier phase and the crossing estimate. The
+signed offset given by the carrier phase, the crossing estimate and ``crossing_offset``. The
 carrier phase is estimated from the eight samples three to ten before the bit's second-last
 sample and smoothed over the preceding bits, each bit's estimate moving the smoothed value a
-quarter of the way towards it. A new value of ``analog_delay`` or ``phase_delay`` applies to
-bits that start at least 30 cycles after it. The stamp is exact to one tick on a noise-free
-stimulus when the crossing estimate lies within 20 ticks of the antenna time plus
-``analog_delay``. A path whose envelope zero crossing lies more than 20 ticks from its group
-delay (a winding tuned to the carrier with τg = 102 ticks crosses about 31 ticks early) gives
-stamps that are wrong by a multiple of 40 ticks.
+quarter of the way towards it. The offset lies between -97 and +60 ticks plus
+``40 · floor(crossing_offset / 40)`` ticks. The stamp is exact to one tick on a noise-free
+stimulus when the crossing estimate plus ``crossing_offset`` lies within 20 ticks of the antenna
+time plus ``analog_delay``.
 
 After reset no bit is output until one whole bit has been framed by two strobes after the
-histogram. The first bit after the histogram moves the bit phase is not output.
+histogram. When the histogram moves the bit phase by one sample (16 units) or more, the bit
+that is running at the move is not output. A smaller move is taken like a loop correction, and
+the running bit is output with its stamp.
 
 Framer
 ------
