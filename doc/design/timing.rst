@@ -75,8 +75,11 @@ After reset, and whenever the lock detector asks for it, the unit collects a 16-
 of the positions of the first ``hist_crossings`` crossings within the free-running bit phase
 (bins one sample wide). The peak is tracked as each bin is written, so no search is needed.
 When the last crossing has been counted, the bit phase is shifted so that the crossing that
-last raised the peak lands on the boundary. The bit that was running at the shift is not
-output. A ``hist_crossings`` of zero skips the histogram.
+last raised the peak lands on the boundary. A shift of one sample or more drops the bit that was
+running at the shift, because its length and stamp belong to neither phase. A smaller shift
+moves the strobe by at most one sample, as the loop does, so the running bit is kept. A
+reacquisition that finds the phase where it was therefore loses no bit. A ``hist_crossings`` of
+zero skips the histogram.
 
 From then on the second-order loop runs on every crossing within ±``window_half`` of the
 expected boundary. The proportional term is ``e >> kp_shift`` units, applied once. The
@@ -107,7 +110,11 @@ reads as 0xFFFF. The wider quality window keeps a lost loop visible. With a narr
 a lost loop would still see small errors from noise crossings.
 
 A window is good when ``quality < lock_thresh``. Lock is declared after ``lock_hold`` good
-windows in a row, and dropped after ``lock_hold`` bad windows in a row. While unlocked, a bad
+windows in a row, and dropped after ``2 · lock_hold`` bad windows in a row. At 12 dB about one
+locked window in forty reads 256 or more (median 126, 99th percentile 280 over 9,790 locked
+windows in ``unit-timing_chain_slip``), and with an exit hold of two windows the loop lost lock
+about once in 24,000 bits although its phase was right. Each such loss restarted the histogram,
+which dropped a bit, and the telegram in flight failed its CRC. While unlocked, a bad
 window that follows another bad window (or the histogram) restarts the histogram and clears
 the frequency integrator, and so does a lock loss. A bad window that follows a good one only
 resets the count of good windows. At 10 dB about one window in eight reads bad although the

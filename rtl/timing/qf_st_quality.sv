@@ -45,7 +45,7 @@ module qf_st_quality
   logic lock_q;
   logic tracking_q;
   logic [7:0] good_count_q;
-  logic [7:0] bad_count_q;
+  logic [8:0] bad_count_q;
   logic [7:0] gear_count_q;
   logic [15:0] lock_loss_count_q;
   logic ev_lock_loss_q;
@@ -54,6 +54,7 @@ module qf_st_quality
   logic window_good;
   logic lock_drop;
   logic [7:0] hold_target;
+  logic [8:0] exit_target;
   logic [RemainderWidth-1:0] divisor_shifted;
   logic [BitCountWidth-1:0] window_length;
 
@@ -128,7 +129,10 @@ module qf_st_quality
   // Decide lock from consecutive windows
   assign window_good = quotient_q < cfg_i.lock_thresh;
   assign hold_target = (cfg_i.lock_hold == '0) ? 8'd1 : cfg_i.lock_hold;
-  assign lock_drop = quality_valid_q && lock_q && !window_good && (bad_count_q + 1'b1 >= hold_target);
+  // Drop lock only after twice the hold in bad windows. At 12 dB about one locked window in forty
+  // reads bad, and two in a row came often enough to break a telegram.
+  assign exit_target = {hold_target, 1'b0};
+  assign lock_drop = quality_valid_q && lock_q && !window_good && (bad_count_q + 1'b1 >= exit_target);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -209,6 +213,9 @@ module qf_st_quality
 
   a_tracking_locked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tracking_q |-> lock_q);
+
+  a_exit_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_q |-> bad_count_q < exit_target);
 
   a_loss_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ev_lock_loss_q |=> !ev_lock_loss_q);

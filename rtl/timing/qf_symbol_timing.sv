@@ -107,6 +107,8 @@ module qf_symbol_timing #(
   logic [PhaseWidth-1:0] corr_clamped_q;
   logic [PhaseWidth-1:0] advance_q;
   logic phase_jump_q;
+  logic hist_shift_q;
+  logic shift_small;
 
   logic [HistCountWidth-1:0] hist_bins_q[HistBins];
   logic [HistCountWidth-1:0] hist_next_q;
@@ -335,12 +337,19 @@ module qf_symbol_timing #(
   // Advance the bit phase, skipping or repeating a sample as it crosses one
   assign phase_sum = {1'b0, phase_q} + {1'b0, advance_q};
 
+  // A histogram shift of less than one sample moves the strobe by at most one sample, as the
+  // loop does, so the running bit is kept. A reacquisition at the right phase then drops no bit.
+  assign shift_small = hist_pos_q < UnitWidth'(UnitsPerSample)
+      || hist_pos_q > UnitWidth'(-UnitsPerSample);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       advance_q <= PhaseOne;
       phase_jump_q <= 1'b0;
+      hist_shift_q <= 1'b0;
     end else if (step_q == StepAdvance) begin
-      phase_jump_q <= hist_mode_q && hist_fire_q && cfg_i.hist_crossings != '0;
+      hist_shift_q <= hist_mode_q && hist_fire_q && cfg_i.hist_crossings != '0;
+      phase_jump_q <= hist_mode_q && hist_fire_q && cfg_i.hist_crossings != '0 && !shift_small;
       if (hist_mode_q) begin
         advance_q <= (hist_fire_q && cfg_i.hist_crossings != '0)
             ? PhaseOne - ({hist_pos_q, PhaseFrac'(0)}) : PhaseOne;
@@ -482,7 +491,7 @@ module qf_symbol_timing #(
   end
 
   // Report quality and lock
-  assign quality_clear  = step_q == StepPhase && (phase_jump_q || reacquire_pending_q);
+  assign quality_clear  = step_q == StepPhase && (hist_shift_q || reacquire_pending_q);
   assign quality_strobe = step_q == StepPhase && strobe_q && !hist_mode_q;
 
   qf_st_quality #(

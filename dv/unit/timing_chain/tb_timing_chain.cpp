@@ -50,6 +50,7 @@ struct Stamp {
   double error_ticks = 0.0;
   double coarse_ticks = 0.0;  // shifted crossing estimate minus the true boundary
   int16_t level = 0;
+  int sent = 0;  // bit sent at this boundary
   bool st_lock = false;
 };
 
@@ -219,6 +220,7 @@ class Chain {
       stamp.coarse_ticks = coarse_minus_candidate + stamp.error_ticks;
       stamp.level = static_cast<int16_t>(dut_->comp_level_o);
       stamp.st_lock = dut_->st_lock_o;
+      stamp.sent = generator.bit_value(stamp.boundary);
       outcome.stamps.push_back(stamp);
       if (trace_)
         std::printf("stamp boundary %ld bit %d error %+.3f level %d lock %d\n", stamp.boundary,
@@ -410,6 +412,65 @@ void test_lock(qf::Checker& checker, Chain& chain, int passages) {
                 passages, kAcquisitionBits);
 }
 
+// Lock losses, dropped or repeated bits and bit errors over long runs at 12 dB
+void test_slip(qf::Checker& checker, Chain& chain, long bits, int runs, uint64_t seed) {
+  std::mt19937_64 rng(seed);
+  int total_falls = 0;
+  int total_slips = 0;
+  long total_errors = 0;
+  long total_decided = 0;
+  for (int index = 0; index < runs; ++index) {
+    Passage passage;
+    double offsets[] = {273.0, -273.0, 5000.0, -5000.0};
+    passage.offset_hz = index < 4 ? offsets[index] : std::uniform_real_distribution<double>(-5000.0, 5000.0)(rng);
+    passage.start_ns = 20000.0 + std::uniform_real_distribution<double>(0.0, 125.0)(rng);
+    passage.noise = true;
+    passage.ebn0_db = 12.0;
+    passage.bits = static_cast<double>(bits);
+    passage.seed = seed + index;
+    Outcome outcome = chain.run(passage);
+
+    // Walk the stamps from first lock and classify each step
+    int slips = 0;
+    int far = 0;
+    long errors = 0;
+    long decided = 0;
+    const Stamp* previous = nullptr;
+    for (const Stamp& stamp : outcome.stamps) {
+      if (outcome.st_lock_bit < 0.0 || stamp.cycle_bit < outcome.st_lock_bit) continue;
+      if (stamp.st_lock && std::fabs(stamp.error_ticks) > 20.0 && ++far <= 8)
+        checker.progress("run %d: boundary %ld at bit %.1f stamped %+.1f ticks off, crossing estimate %+.1f", index, stamp.boundary,
+                         stamp.cycle_bit, stamp.error_ticks, stamp.coarse_ticks);
+      if (previous != nullptr) {
+        long step = stamp.boundary - previous->boundary;
+        if (step != 1) {
+          ++slips;
+          checker.progress("run %d: stamps step from boundary %ld to %ld at bit %.1f, lock %d", index,
+                           previous->boundary, stamp.boundary, stamp.cycle_bit, stamp.st_lock ? 1 : 0);
+        } else if (stamp.boundary > qf::stim::kPreambleBits) {
+          int decision = (stamp.level < 0) != (previous->level < 0) ? 1 : 0;
+          errors += decision != stamp.sent;
+          ++decided;
+        }
+      }
+      previous = &stamp;
+    }
+    checker.progress("run %d, %+.0f Hz: timing lock at bit %.1f, %d lock losses, %d slips, %d locked stamps beyond 20 "
+                     "ticks, %ld bit errors in %ld",
+                     index, passage.offset_hz, outcome.st_lock_bit, outcome.st_lock_falls, slips, far, errors, decided);
+    checker.check(outcome.st_lock_bit >= 0.0, "run %d: no timing lock", index);
+    checker.check(outcome.st_lock_falls == 0, "run %d: %d timing lock losses", index, outcome.st_lock_falls);
+    checker.check(slips == 0, "run %d: %d dropped or repeated bits after lock", index, slips);
+    checker.check(far == 0, "run %d: %d locked stamps beyond 20 ticks", index, far);
+    total_falls += outcome.st_lock_falls;
+    total_slips += slips;
+    total_errors += errors;
+    total_decided += decided;
+  }
+  checker.progress("12 dB over %d runs of %ld bits: %d lock losses, %d slips, bit error rate %.2e", runs, bits,
+                   total_falls, total_slips, total_decided ? double(total_errors) / total_decided : 0.0);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -430,6 +491,9 @@ int main(int argc, char** argv) {
     test_noise(checker, chain, qf::plusarg(argc, argv, "bits", 1600), false);
   } else if (test == "lock") {
     test_lock(checker, chain, static_cast<int>(qf::plusarg(argc, argv, "passages", 40)));
+  } else if (test == "slip") {
+    test_slip(checker, chain, qf::plusarg(argc, argv, "bits", 4000), static_cast<int>(qf::plusarg(argc, argv, "runs", 4)),
+              static_cast<uint64_t>(qf::plusarg(argc, argv, "seed", 2000)));
   } else if (test == "winding") {
     qf::stim::AnalogPath path = Chain::winding_path();
     Passage winding;
