@@ -24,6 +24,7 @@ QF_TEST(harness_smoke) {
   // Run one telegram through and time the simulation
   std::mt19937_64 rng(tb.args().seed);
   stim::Setup setup = targets::base_setup(rng, 20.0, 0.0);
+  int64_t time_lag = targets::time_offset(tb);
   stim::Generator generator(setup);
   targets::attach(tb, generator);
   uint64_t end = static_cast<uint64_t>((generator.sync_ns(1) + 40 * generator.bit_period_ns()) / kTickNs);
@@ -49,7 +50,7 @@ QF_TEST(harness_smoke) {
   tb.checker().check(found, "no telegram record by cycle %llu", static_cast<unsigned long long>(end));
   if (found) {
     int64_t telegram = 0;
-    double error_ns = targets::stamp_error_ns(generator, record.fused_stamp(), &telegram);
+    double error_ns = targets::stamp_error_ns(generator, record.fused_stamp(), time_lag, &telegram);
     tb.checker().progress("first record: type %u members %u crc_ok %u telegram %lld stamp error %.1f ns", record.type(),
                           record.member(), record.crc_ok(), static_cast<long long>(telegram), error_ns);
     tb.checker().check(record.payload() == generator.payload_of(telegram), "payload differs from the one sent");

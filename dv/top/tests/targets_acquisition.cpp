@@ -23,6 +23,7 @@ QF_TEST(targets_acquisition) {
 
     tb.reset();
     configure_delays(tb, setup);
+    int64_t time_lag = time_offset(tb);
     stim::Generator generator(setup);
     attach(tb, generator);
     double onset = generator.field_on_ns() / kTickNs;
@@ -54,7 +55,7 @@ QF_TEST(targets_acquisition) {
       found = record.is_telegram();
     }
     int64_t telegram = -1;
-    if (found) stamp_error_ns(generator, record.fused_stamp(), &telegram);
+    if (found) stamp_error_ns(generator, record.fused_stamp(), time_lag, &telegram);
     bool passage_ok = found && telegram == 0;
     for (int c = 0; c < kChannels; ++c) {
       bool member = found && telegram == 0 && (record.member() >> c & 1);

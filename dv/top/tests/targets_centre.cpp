@@ -23,6 +23,7 @@ QF_TEST(targets_centre) {
 
     tb.reset();
     configure_delays(tb, setup);
+    int64_t time_lag = time_offset(tb);
     stim::Generator generator(setup);
     attach(tb, generator);
 
@@ -39,7 +40,8 @@ QF_TEST(targets_centre) {
       if (record.type() != 4) continue;
       exit = true;
       bool valid = record.flags() & 1;
-      double error = static_cast<double>(record.passage_centre()) * kTickNs - generator.centre_ns();
+      double error = static_cast<double>(static_cast<int64_t>(record.passage_centre()) + time_lag) * kTickNs -
+                   generator.centre_ns();
       share = error / generator.contact_ns();
       tb.checker().check(valid, "passage %d: exit record without a valid centre", index);
       if (!valid) share = 1.0;

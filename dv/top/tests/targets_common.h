@@ -66,6 +66,18 @@ inline void configure_delays(Harness& tb, const stim::Setup& setup) {
   tb.checker().check(applied, "configuration not applied within 20000 cycles");
 }
 
+// Cycles by which the block's time lags the testbench count. The time base reads 0 for three
+// cycles after reset and then counts from 1, so from cycle 2 on it is two ticks behind.
+inline int64_t time_offset(Harness& tb) {
+  uint64_t setup = tb.cycle();
+  uint32_t time = tb.apb_read(QF_TIME_LO_OFFSET);
+  int64_t offset = static_cast<int64_t>(setup) - static_cast<int64_t>(time);
+  tb.checker().progress("time base reads %u in cycle %llu", time, static_cast<unsigned long long>(setup));
+  tb.checker().check(setup >= 2 && offset == 2, "time base %lld cycles behind the testbench count, expected 2",
+                     static_cast<long long>(offset));
+  return offset;
+}
+
 // Feed the generator's samples to the ADC pins, one tick per cycle
 inline void attach(Harness& tb, stim::Generator& generator) {
   tb.set_adc_source([&generator](uint64_t cycle) { return generator.sample(cycle); });
@@ -90,9 +102,10 @@ inline stim::Setup base_setup(std::mt19937_64& rng, double ebn0_db, double offse
 
 inline double random_offset(std::mt19937_64& rng) { return rng() % 2 ? 5000.0 : -5000.0; }
 
-// Antenna-plane error of a stamp against the nearest true sync boundary, and that telegram's index
-inline double stamp_error_ns(const stim::Generator& generator, uint64_t stamp, int64_t* telegram) {
-  double t = static_cast<double>(stamp) * kTickNs;
+// Antenna-plane error of a stamp against the nearest true sync boundary, and that telegram's index.
+// The offset from time_offset() moves the stamp from block time to testbench time.
+inline double stamp_error_ns(const stim::Generator& generator, uint64_t stamp, int64_t offset, int64_t* telegram) {
+  double t = static_cast<double>(static_cast<int64_t>(stamp) + offset) * kTickNs;
   double period = generator.bit_period_ns() * stim::kTelegramBits;
   int64_t k = static_cast<int64_t>(std::llround((t - generator.sync_ns(0)) / period));
   if (telegram) *telegram = k;

@@ -11,6 +11,8 @@ using namespace qf::targets;
 QF_TEST(targets_loss) {
   const int noisy = tb.args().part % kChannels;
   const long long bits_needed = (50000 + 2) / 3;
+  // The disagreeing-bit count covers the payload and the received CRC
+  const long long kCopyBits = stim::kPayloadBits + 32;
   double theory = debpsk_ebn0_db(kLossTargetPb);
   double ebn0 = theory + kLossMarginDb;
   double offset = (tb.args().part / kChannels + noisy) % 2 ? -5000.0 : 5000.0;
@@ -25,6 +27,7 @@ QF_TEST(targets_loss) {
 
   tb.reset();
   configure_delays(tb, setup);
+  int64_t time_lag = time_offset(tb);
   stim::Generator generator(setup);
   attach(tb, generator);
 
@@ -42,17 +45,33 @@ QF_TEST(targets_loss) {
     if (!record.is_telegram()) continue;
     ++records;
     int64_t telegram = 0;
-    stamp_error_ns(generator, record.fused_stamp(), &telegram);
+    stamp_error_ns(generator, record.fused_stamp(), time_lag, &telegram);
     tb.checker().check(record.payload() == generator.payload_of(telegram), "telegram %lld: accepted payload differs",
                        static_cast<long long>(telegram));
+    bool joined = (record.member() | record.outlier()) >> noisy & 1;
+    double noisy_error = joined ? stamp_error_ns(generator, record.channel_stamp(noisy), time_lag, nullptr) / kTickNs : 0.0;
+    tb.checker().progress("telegram %lld: member %u outlier %u crc_ok %u, noisy channel %s, stamp error %+.1f ticks, "
+                          "%u disagreeing bits",
+                          static_cast<long long>(telegram), record.member(), record.outlier(), record.crc_ok(),
+                          joined ? "joined" : "absent", noisy_error, record.disagree(noisy));
     if (!(record.member() >> noisy & 1)) continue;
     ++copies;
     if (!(record.crc_ok() >> noisy & 1)) ++crc_failed;
-    bits += stim::kPayloadBits;
+    bits += kCopyBits;
     errors += record.disagree(noisy);
     if (copies % 10 == 0)
       tb.checker().progress("%d copies, %lld bits, Pb %.3e", copies, bits, static_cast<double>(errors) / bits);
   }
+
+  // Show where the noisy channel's copies went
+  uint32_t frame = tb.apb_read(QF_FR_STATUS_OFFSET(noisy));
+  uint32_t crc = tb.apb_read(QF_FR_CRC_OFFSET(noisy));
+  tb.checker().progress("noisy channel framer: state %u, %u syncs, %u CRC-valid, %u CRC-failed; voter lost %u, outliers %u",
+                        (frame & QF_FR_STATUS_STATE_MASK) >> QF_FR_STATUS_STATE_LSB,
+                        (frame & QF_FR_STATUS_SYNC_MASK) >> QF_FR_STATUS_SYNC_LSB,
+                        (crc & QF_FR_CRC_OK_MASK) >> QF_FR_CRC_OK_LSB, (crc & QF_FR_CRC_FAIL_MASK) >> QF_FR_CRC_FAIL_LSB,
+                        (tb.apb_read(QF_VOTE_LOST_OFFSET) & QF_VOTE_LOST_COUNT_MASK) >> QF_VOTE_LOST_COUNT_LSB,
+                        (tb.apb_read(QF_VOTE_CLASS_OFFSET) & QF_VOTE_CLASS_OUTLIER_MASK) >> QF_VOTE_CLASS_OUTLIER_LSB);
 
   // Lock must hold through the run
   ChannelStatus status = read_status(tb, noisy);

@@ -15,20 +15,32 @@ struct StampErrors {
 };
 
 // Check one telegram record against the stimulus and collect its stamp errors
-void score_record(Harness& tb, const stim::Generator& generator, const Record& record, StampErrors& errors,
-                  std::vector<int64_t>& seen) {
+void score_record(Harness& tb, const stim::Generator& generator, int64_t time_lag, const Record& record,
+                  StampErrors& errors) {
   if (!record.is_telegram()) return;
   int64_t telegram = 0;
-  double error = stamp_error_ns(generator, record.fused_stamp(), &telegram);
+  double error = stamp_error_ns(generator, record.fused_stamp(), time_lag, &telegram);
   tb.checker().check(record.payload() == generator.payload_of(telegram), "telegram %lld: payload differs from the one sent",
                      static_cast<long long>(telegram));
   tb.checker().check(record.type() == 1, "telegram %lld: record type %u", static_cast<long long>(telegram), record.type());
   errors.fused.push_back(error);
-  seen.push_back(telegram);
+
+  // Report every copy further than 20 ticks from the truth, with the masks that placed it
+  std::array<double, kChannels> channel{};
+  bool far = std::abs(error) > 20.0 * kTickNs;
   for (int c = 0; c < kChannels; ++c) {
     if (!(record.member() >> c & 1)) continue;
-    errors.channel[c].push_back(stamp_error_ns(generator, record.channel_stamp(c), nullptr));
+    channel[c] = stamp_error_ns(generator, record.channel_stamp(c), time_lag, nullptr);
+    errors.channel[c].push_back(channel[c]);
+    far = far || std::abs(channel[c]) > 20.0 * kTickNs;
   }
+  if (far)
+    tb.checker().progress("telegram %lld: fused %+.1f ticks, channels %+.1f/%+.1f/%+.1f ticks, member %u agree %u "
+                          "crc_ok %u outlier %u, sync errors 0x%02X, disagreeing bits %u/%u/%u",
+                          static_cast<long long>(telegram), error / kTickNs, channel[0] / kTickNs,
+                          channel[1] / kTickNs, channel[2] / kTickNs, record.member(), record.agree(), record.crc_ok(),
+                          record.outlier(), static_cast<unsigned>(record.words.at(1) & 0x3F), record.disagree(0),
+                          record.disagree(1), record.disagree(2));
 }
 
 }  // namespace
@@ -40,22 +52,26 @@ QF_TEST(targets_stamp) {
   std::mt19937_64 rng(tb.args().seed * 1000 + tb.args().part);
   double offset = tb.args().part % 2 ? -5000.0 : 5000.0;
   stim::Setup setup = base_setup(rng, 12.0, offset);
+  // Turn off the carrier phase noise. The generator adds it to the carrier but keeps the bit
+  // boundaries on their nominal grid, so over a run the boundaries drift off the carrier's zero
+  // crossings, which the air interface fixes, and the truth no longer marks the transponder's boundary.
+  setup.linewidth_hz = 0.0;
   tb.checker().progress("part %d: 12 dB, offset %+.0f Hz, %d telegrams", tb.args().part, offset, telegrams);
 
   tb.reset();
   configure_delays(tb, setup);
+  int64_t time_lag = time_offset(tb);
   stim::Generator generator(setup);
   attach(tb, generator);
 
   // Run until the last telegram's record is in, with room for the voter and backpressure
   StampErrors errors;
-  std::vector<int64_t> seen;
   uint64_t end = static_cast<uint64_t>((generator.sync_ns(telegrams) + 40 * generator.bit_period_ns()) / kTickNs);
   tb.set_cycle_limit(tb.total_cycles() + end + 100000);
   while (tb.cycle() < end && static_cast<int>(errors.fused.size()) < telegrams) {
     Record record;
     if (!tb.wait_record(record, end - tb.cycle())) break;
-    score_record(tb, generator, record, errors, seen);
+    score_record(tb, generator, time_lag, record, errors);
     if (errors.fused.size() % 10 == 0 && !errors.fused.empty())
       tb.checker().progress("%zu telegrams, fused RMS so far %.2f ns", errors.fused.size(), rms(errors.fused));
   }
@@ -67,6 +83,13 @@ QF_TEST(targets_stamp) {
   for (int c = 0; c < kChannels; ++c)
     tb.checker().progress("channel %d stamp error RMS %.2f ns over %zu copies", c, rms(errors.channel[c]),
                           errors.channel[c].size());
+  for (int c = 0; c < kChannels; ++c) {
+    ChannelStatus status = read_status(tb, c);
+    uint32_t crc = tb.apb_read(QF_FR_CRC_OFFSET(c));
+    tb.checker().progress("channel %d: carrier lock losses %u, slips %u, timing lock losses %u, syncs %u, CRC ok %u fail %u",
+                          c, status.carrier_losses, status.slips, status.timing_losses, status.syncs,
+                          (crc & QF_FR_CRC_OK_MASK) >> QF_FR_CRC_OK_LSB, (crc & QF_FR_CRC_FAIL_MASK) >> QF_FR_CRC_FAIL_LSB);
+  }
   double mean = 0.0;
   for (double e : errors.fused) mean += e;
   if (!errors.fused.empty()) tb.checker().progress("fused stamp mean error %.2f ns", mean / errors.fused.size());
@@ -92,17 +115,19 @@ QF_TEST(targets_stamp_exact) {
     setup.linewidth_hz = 0.0;
     setup.start_ns = 20000.0 + position * (10 * kTickNs / (2 * positions));
     for (int c = 0; c < kChannels; ++c) {
-      // Make each path's group delay a whole number of ticks, so the configured delay is exact
+      // Make each path's phase delay a whole number of ticks. The stamp follows the configured phase
+      // delay, so its rounding would bias every stamp, while the group delay only picks the candidate.
       setup.channel[c].noise = false;
       setup.channel[c].dc_offset = 0.0;
-      double group = setup.path[c].group_delay_ns(stim::kCarrierHz);
-      setup.channel[c].delay_ns = (std::ceil(group / kTickNs) + c) * kTickNs - group;
+      double phase = setup.path[c].phase_delay_ns(stim::kCarrierHz);
+      setup.channel[c].delay_ns = (std::ceil(phase / kTickNs) + c) * kTickNs - phase;
     }
     tb.checker().progress("position %d: start %.4f ns, offset %+.0f Hz", position, setup.start_ns,
                           setup.carrier_offset_hz);
 
     tb.reset();
     configure_delays(tb, setup);
+    int64_t time_lag = time_offset(tb);
     stim::Generator generator(setup);
     attach(tb, generator);
 
@@ -116,14 +141,14 @@ QF_TEST(targets_stamp_exact) {
       if (!record.is_telegram()) continue;
       ++records;
       int64_t telegram = 0;
-      double error = stamp_error_ns(generator, record.fused_stamp(), &telegram) / kTickNs;
+      double error = stamp_error_ns(generator, record.fused_stamp(), time_lag, &telegram) / kTickNs;
       tb.checker().check(record.payload() == generator.payload_of(telegram), "position %d: payload differs", position);
       tb.checker().progress("position %d telegram %lld: fused error %+.2f ticks", position,
                             static_cast<long long>(telegram), error);
       tb.checker().check(std::abs(error) <= kNoiseFreeTicks, "position %d telegram %lld: fused error %+.2f ticks",
                          position, static_cast<long long>(telegram), error);
       for (int c = 0; c < kChannels; ++c) {
-        double channel_error = stamp_error_ns(generator, record.channel_stamp(c), nullptr) / kTickNs;
+        double channel_error = stamp_error_ns(generator, record.channel_stamp(c), time_lag, nullptr) / kTickNs;
         tb.checker().check(std::abs(channel_error) <= kNoiseFreeTicks, "position %d channel %d: error %+.2f ticks",
                            position, c, channel_error);
         if (std::abs(channel_error) > worst) {
