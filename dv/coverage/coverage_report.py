@@ -10,8 +10,9 @@ import sys
 
 
 def read_exclusions(path):
-    """Each line holds a file pattern, optionally :LINE or :FIRST-LAST, then its reason."""
+    """Each line holds a file pattern, optionally :LINE or :FIRST-LAST, or cover:NAME, then its reason."""
     rules = []
+    waived = {}
     for number, raw in enumerate(pathlib.Path(path).read_text().splitlines(), 1):
         line = raw.strip()
         if not line or line.startswith("#"):
@@ -20,6 +21,9 @@ def read_exclusions(path):
         if len(parts) < 2:
             sys.exit("coverage: exclusion on line %d has no reason" % number)
         pattern, reason = parts
+        if pattern.startswith("cover:"):
+            waived[pattern[len("cover:"):]] = reason
+            continue
         first, last = 0, 1 << 30
         match = re.fullmatch(r"(.+?):(\d+)(?:-(\d+))?", pattern)
         if match:
@@ -27,7 +31,23 @@ def read_exclusions(path):
             first = int(match.group(2))
             last = int(match.group(3) or match.group(2))
         rules.append((pattern, first, last, reason))
-    return rules
+    return rules, waived
+
+
+def read_plan_points(paths):
+    """Names of the labelled cover properties that the test plan lists."""
+    names = []
+    for path in paths:
+        text = pathlib.Path(path).read_text()
+        names += re.findall(r"^\s*(\w+)\s*:\s*\n?\s*cover\s+property", text, re.MULTILINE)
+    return names
+
+
+def point_name(path, line, comment):
+    """A labelled cover property is known by its label, an unlabelled one by its place."""
+    if comment and comment != "cover":
+        return comment
+    return "%s:%d" % (path, line)
 
 
 def excluded(rules, path, line):
@@ -66,12 +86,14 @@ def main():
     parser.add_argument("--runs", required=True)
     parser.add_argument("--logs", required=True)
     parser.add_argument("--exclude", required=True)
+    parser.add_argument("--points", action="append", default=[])
     parser.add_argument("--merged", required=True)
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("names", nargs="+")
     args = parser.parse_args()
 
-    rules = read_exclusions(args.exclude)
+    rules, waived = read_exclusions(args.exclude)
+    plan_points = read_plan_points(args.points)
     problems = []
 
     # Collect one counter file per run
@@ -95,12 +117,13 @@ def main():
 
     # Sum line and branch points per RTL file
     table = {}
-    user_hit = user_total = 0
+    covers = {}
     skipped = 0
-    for (path, line, _, kind, _), count in read_points(args.merged).items():
+    for (path, line, _, kind, comment), count in read_points(args.merged).items():
         if kind == "user":
-            user_total += 1
-            user_hit += count > 0
+            name = point_name(path, line, comment)
+            where, hits = covers.get(name, ("%s:%d" % (path, line), 0))
+            covers[name] = (where, hits + count)
             continue
         if not path.startswith("rtl/"):
             continue
@@ -137,7 +160,30 @@ def main():
         print("[coverage] least covered: %s (lines %.1f%%, branches %.1f%%)" % (
             path, percent(*table[path]["line"]), percent(*table[path]["branch"])))
     print("[coverage] %d points excluded by %d rules" % (skipped, len(rules)))
-    print("[coverage] cover points hit: %d of %d" % (user_hit, user_total))
+
+    # List every cover point, and fail on a miss that has no written reason
+    print()
+    print("%-34s %-40s %12s" % ("Cover point", "Source", "hits"))
+    misses = []
+    for name in sorted(set(covers) | set(plan_points)):
+        where, hits = covers.get(name, ("not built", None))
+        note = ""
+        if hits is None:
+            note = "  NOT MEASURED"
+            misses.append("cover point %s was not measured" % name)
+        elif hits == 0 and name in waived:
+            note = "  excluded: " + waived[name]
+        elif hits == 0:
+            note = "  NOT HIT"
+            misses.append("cover point %s was not hit" % name)
+        print("%-34s %-40s %12s%s" % (name, where, "-" if hits is None else hits, note))
+    hit = sum(1 for where, hits in covers.values() if hits)
+    print()
+    print("[coverage] cover points hit: %d of %d (%d in the bound test plan set)" % (
+        hit, len(set(covers) | set(plan_points)), len(plan_points)))
+    for name in sorted(waived):
+        if name not in covers and name not in plan_points:
+            misses.append("exclusion names cover point %s, which does not exist" % name)
 
     passed = failed = 0
     for kind, value in (("line", line_total), ("branch", branch_total)):
@@ -146,6 +192,14 @@ def main():
         else:
             failed += 1
             print("[coverage] total %s coverage %.1f%% is below %.0f%%" % (kind, value, args.minimum))
+    if plan_points:
+        passed += 1
+    else:
+        failed += 1
+        print("[coverage] no test plan cover points found in %s" % ", ".join(args.points))
+    for miss in misses:
+        failed += 1
+        print("[coverage] %s" % miss)
     for problem in problems:
         failed += 1
         print("[coverage] %s" % problem)

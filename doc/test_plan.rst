@@ -1,0 +1,489 @@
+Test plan
+=========
+
+The receiver is verified at two levels. Each unit has its own testbench, driven by a C++ harness
+and checked against a model written from the interface specification. The top-level testbench
+(``dv/top/harness``) drives ``qf_top`` at its pins with ADC samples from the stimulus generator,
+1PPS and odometer pulses, APB transfers and a stream sink with random TREADY, and checks every
+record against the transaction-level model. On top of both, formal proofs cover the record path
+and the bank protocol at small sizes, and the coverage flow measures line, branch and cover-point
+coverage over every unit and top-level test.
+
+Every test runs from a random initial state on a fixed seed, with assertions on, and ends with the
+line ``N passed, N failed``. A test exits non-zero on any failed check or assertion.
+
+Running the plan
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Command
+     - What it runs
+   * - ``make test``
+     - Every unit test and every top-level test, judged from the closing line of each log against
+       the known-issues list
+   * - ``make targets``
+     - The target measurements, split into parallel parts (see Targets below)
+   * - ``make coverage``
+     - Every unit and top-level test again with Verilator line and user coverage, then the
+       per-file report and the cover-point list
+   * - ``make formal``
+     - The proofs in ``formal/``
+   * - ``make mutants``
+     - The planted-fault table, each fault against the test that must catch it
+
+A single test runs as ``make unit-<name>`` or ``make top-<name>``. Give each run its own build
+folder with ``BUILD=build/<folder>``. The unit tests run in the default simulator, and
+``SIM=verilator`` must pass as well. The top-level tests run in Verilator.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - What it checks
+   * - ``unit-frontend``
+     - Random ADC words, gains (saturating ones included), every DC shift, random strobe gaps,
+       early strobes and a reset in mid-traffic, then tones up to full scale. Every I/Q output is
+       compared with the bit-true model in value and cycle (``LatFrontEnd``)
+   * - ``unit-frontend_fault``
+     - Early strobes at gaps 1 to 9, each ADC bit stuck at 0 and at 1, clipping at, below and
+       above the limit, frozen words, and a small signal that must not be flagged
+   * - ``unit-frontend_fir``
+     - Passband ripple and image rejection measured on the RTL outputs with tones
+   * - ``unit-carrier_lock``
+     - Acquisition at 10 dB and at ±5 kHz from noise, lock within 96 bits in 95 % of passages,
+       lock time against the loop model
+   * - ``unit-carrier_step``
+     - 20 and 80 degree carrier steps while tracking, slip flag and lock kept
+   * - ``unit-carrier_loss``
+     - Locked run at 6.2 dB and ±5 kHz without a lock loss, slip flag or drop out of tracking
+   * - ``unit-carrier_wrap``
+     - Reference phase across NCO wraps at ±5 kHz
+   * - ``unit-carrier_reset``
+     - Resets in mid-traffic at every pipeline depth, status in reset, lock after it
+   * - ``unit-timing``
+     - Symbol timing alone behind a carrier stand-in, noise-free stamps within one tick, the
+       tuned path, acquisition at 10 dB and stamp error at 12 dB
+   * - ``unit-timing_chain_clean``, ``_noise``, ``_lock``, ``_winding``
+     - Front end, carrier recovery, symbol timing and compensation in a chain from ADC stimulus,
+       with every stamp compared with the true antenna-plane boundary
+   * - ``unit-framer``
+     - Every completion, stored word and status field against the bit-true framer model, with
+       sync errors, false syncs, missing syncs, CRC failures, long bank holds and resets
+   * - ``unit-voter``
+     - Every record word, rejection and status field against the bit-true voter model, with
+       skew, outliers, corrupted and CRC-invalid copies, self-test headers, backpressure and reset
+   * - ``unit-passage``
+     - Channel events, centres and passage records against the passage model, with stopped
+       trains, split exits, a silent channel, drops on a held stream and resets
+   * - ``unit-timebase``
+     - Time step and counter against a 96-bit model, 1PPS lock, missing, early, late and jumping
+       pulses, re-seed, holdover and odometer stamps
+   * - ``unit-event_comp``
+     - Compensated stamp and fixed latency of the compensation stage, across the wrap below zero
+   * - ``unit-apb_regs``
+     - Reset value and access of every field, PSLVERR cases, apply against a passage, every
+       interrupt cause and the register header against the package
+   * - ``unit-record_path``
+     - Builder, buffer and egress against the host record model, with both sources at once,
+       overflow, random TREADY and reset in mid-record
+   * - ``unit-formal_props_record_order``, ``_record_stream``, ``_vote_agree``, ``_bank_hold``
+     - The formal harnesses run in simulation under random traffic, so that their concurrent
+       assertions and cover properties are also checked there
+   * - ``unit-perf``
+     - Top-level simulation speed on a tone, with the identity and status registers read back
+
+Top-level tests
+---------------
+
+The top-level tests are registered in ``dv/top/tests/flow.mk``. Each one checks every record on
+the stream for its type, length, sequence, header masks, stamps, payload and CRC, and the
+invariants listed further below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - What it checks
+   * - ``top-flow_clean``, ``top-flow_clean.backpressure``
+     - Three channels on a clean stimulus, every telegram delivered with all three agreeing, the
+       second run with TREADY high on 30 % of cycles
+   * - ``top-flow_phase_step``
+     - A 180 degree carrier step on one channel inside the second telegram, disagreement counts
+   * - ``top-flow_entry_mid``
+     - Field onset mid-telegram, so the first sync is cut off
+   * - ``top-flow_false_sync``
+     - A near-copy of the sync word in the data, entered ahead of it
+   * - ``top-flow_skew``, ``top-flow_skew.two_late``
+     - Four bits of skew at -5 kHz with noise, with one and with two channels late
+   * - ``top-flow_overflow``
+     - A stalled host: the buffer fills, later records are dropped and counted, and the sequence
+       numbers show the gap
+   * - ``top-flow_reset``
+     - Reset with a record half sent and an APB transfer open, then a fresh run
+   * - ``top-flow_first_cycle``
+     - An APB access in the first cycle after reset
+   * - ``top-flow_selftest_header``
+     - A telegram with a header in the self-test range while no self-test runs, classified as a
+       self-test record with the outside flag and interrupt cause
+   * - ``top-flow_stopped``
+     - A train stopped over the transponder, then moving off
+   * - ``top-flow_passage_split``
+     - Channel C silent, A leaves three envelope samples before B
+   * - ``top-flow_frozen``
+     - A channel frozen at mid-code, the ADC fault cause latched
+   * - ``top-flow_tuned``, ``top-flow_tuned.offset``
+     - A tuned winding whose phase delay differs from its group delay, at 0 Hz and at -5 kHz
+   * - ``top-flow_pps.missing``, ``.jump``, ``.stop``, ``.fast``
+     - 1PPS with one missing pulse, a phase jump of 0.4 s, pulses that stop, and a source
+       500 ppm fast, on a short nominal second
+   * - ``top-flow_faults.0`` to ``.11``
+     - A frozen channel, a noise-only channel, or both at once, on every channel
+   * - ``top-flow_random.0`` to ``.7``
+     - Random scenes: offset, entry, skew, one faulted channel, noise and backpressure
+   * - ``top-regs_spec``
+     - The register header against the register tables of the interface specification
+   * - ``top-regs_reset``, ``top-regs_access``
+     - Reset values, read-write fields, writes refused on read-only registers, PSLVERR on
+       unmapped addresses
+   * - ``top-regs_shadow``
+     - A configuration applied during a passage waits for its end
+   * - ``top-regs_latch``
+     - Reading the low time word latches the high word
+   * - ``top-regs_irq``
+     - Interrupt causes latch, gate the pin through the enable, and clear on a written one
+   * - ``top-harness_smoke``
+     - Identity register and one clean run
+
+Targets
+-------
+
+The targets are the requirements' figures. ``make targets`` runs them as the parts below. Their
+results belong in the README, and a missed target goes into the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 38 20
+
+   * - Target
+     - Condition
+     - Parts
+   * - Sync stamp within 25 ns RMS of the true boundary
+     - 200 telegrams at 12 dB and ±5 kHz
+     - ``top-targets_stamp.0`` to ``.4``
+   * - Noise-free sync stamp exact to one tick
+     - Sub-sample positions over a whole ADC sample
+     - ``top-targets_stamp_exact.0``, ``.1``
+   * - Implementation loss within 1.0 dB of DE-BPSK theory at Pb = 10⁻²
+     - 50,000 bits per channel at ±5 kHz
+     - ``top-targets_loss.0`` to ``.8``
+   * - Carrier lock, timing lock and a valid sync within 96 bit periods of onset in 95 %
+     - 200 passages at 10 dB
+     - ``top-targets_acquisition.0`` to ``.7``
+   * - Passage centre within 0.5 % of contact duration RMS
+     - 100 passages from 40 to 400 km/h at 12 dB
+     - ``top-targets_centre.0`` to ``.24``
+   * - 90 % of RTL lines and branches, and every cover point below
+     - Every unit and top-level test
+     - ``make coverage``
+
+The target parts are not part of ``make coverage``, so their lines and cover points do not count
+there.
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Invariant
+     - Where it is checked
+   * - No telegram leaves without two agreeing CRC-valid channels
+     - ``a_two_valid_agree`` in the voter, the formal proof ``vote_agree``, and the record check of
+       every top-level test (agree and CRC masks, payload against the CRC)
+   * - Latencies are constant
+     - ``a_output_latency`` (front end), ``a_latency`` (carrier recovery, envelope, compensation),
+       ``a_stamp_time`` and ``a_stamp_anchor`` (symbol timing), and the cycle checks of every unit
+       testbench against its model
+   * - Timestamps are monotonic
+     - ``a_time_step`` and ``a_time_moves`` in the time base, and the top-level record check, which
+       requires the telegram and passage stamps to increase
+   * - Records are neither lost nor duplicated on the stream
+     - The formal proofs ``record_order`` and ``record_stream``, the sequence check of every
+       top-level test, and ``unit-record_path``
+   * - A bank held by the voter is never written
+     - ``a_held_bank_write`` in the framer and the formal proof ``bank_hold``
+   * - The stream holds a stalled beat
+     - ``a_tdata_stable`` in the egress and the harness check on every stalled cycle
+   * - Configuration changes only outside a passage
+     - ``a_active_gated`` in the register block, ``top-regs_shadow``
+   * - Injector unit outputs sum to the modulator output
+     - Not checked, because the self-test injector is not built
+
+Design review cases
+-------------------
+
+The cases are those of the design review. A finding on a unit that is not built yet is covered
+only up to that unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Id
+     - Covered by
+     - Not covered
+   * - DR-1
+     - ``unit-timing``, ``unit-timing_chain_clean``, ``top-targets_stamp_exact``,
+       ``top-targets_stamp``
+     -
+   * - DR-2
+     - ``unit-voter`` (self-test header), ``top-flow_selftest_header``, cover point
+       ``c_vote_selftest_header``
+     - The self-test start and abort rules, because the injector is not built
+   * - DR-3
+     - ``unit-framer`` (sync-like pattern in the data), ``top-flow_false_sync``,
+       ``top-flow_entry_mid``, cover point ``c_framer_ignored_phase``
+     -
+   * - DR-4
+     - ``unit-voter`` (skew of 2,563 ticks), ``top-flow_skew``, ``top-flow_skew.two_late``
+     -
+   * - DR-5
+     - ``unit-carrier_loss``, ``top-targets_loss``
+     -
+   * - DR-6
+     - ``top-targets_acquisition``, ``unit-timing_chain_lock``
+     -
+   * - DR-7
+     - ``unit-timebase`` and ``top-flow_pps`` on a short nominal second, target parts in parallel
+     -
+   * - DR-8
+     - ``unit-record_path`` (overflow), ``top-flow_overflow``, cover point
+       ``c_record_dropped_full``
+     - The watchdog on the record handshake, because the safety monitor is not built
+   * - DR-9
+     - ``unit-passage`` (open state per channel)
+     - Event counting by the safety monitor, which is not built
+   * - DR-10
+     - ``unit-carrier_wrap``
+     -
+   * - DR-11
+     - ``unit-frontend_fir``
+     -
+   * - SR-1
+     - ``unit-frontend_fault`` (frozen words), ``top-flow_frozen``, ``top-flow_faults``, cover
+       point ``c_adc_frozen``
+     - The health rules of the safety monitor, which is not built
+   * - SR-2
+     - ``unit-timing`` (tuned path), ``unit-timing_chain_winding``, ``top-flow_tuned``,
+       ``top-flow_tuned.offset``
+     -
+   * - SR-3
+     - ``unit-passage`` (silent channel), ``top-flow_passage_split``, cover point
+       ``c_passage_one_profile``
+     -
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in ``dv/coverage/qf_cover_points.sv``, which
+is bound into ``qf_top`` in every coverage build whose top is the receiver (the top-level tests
+and ``unit-perf``). Each point is sampled on the rising clock edge while the internal reset is
+released. A point that is never hit fails ``make coverage`` unless ``dv/coverage/exclusions.txt``
+lists it as ``cover:<name>`` with a reason. The report lists every point with its hit count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Name
+     - Meaning
+     - Sampled in
+   * - ``c_vote_three_agree``
+     - A telegram accepted with three agreeing members
+     - Voter, decision cycle
+   * - ``c_vote_two_agree``
+     - A telegram accepted with exactly two agreeing members
+     - Voter, decision cycle
+   * - ``c_vote_one_valid_rejected``
+     - A group rejected with one CRC-valid member
+     - Voter, decision cycle
+   * - ``c_vote_invalid_majority_refused``
+     - A group rejected although two members hold identical CRC-invalid copies
+     - Voter, decision cycle
+   * - ``c_vote_outlier_dropped``
+     - A joined channel dropped as an outlier while others stay members
+     - Voter, trim cycle
+   * - ``c_vote_selftest_header``
+     - An accepted telegram classified by its self-test header
+     - Voter, decision cycle
+   * - ``c_framer_coasted``
+     - A capture started at the expected position without a sync (coasted)
+     - Framer, any channel
+   * - ``c_framer_ignored_phase``
+     - A sync found at the phase that a failed unconfirmed capture blocks, and ignored
+     - Framer, any channel
+   * - ``c_framer_sync_two_errors``
+     - A capture started on a sync word with two bit errors
+     - Framer, any channel
+   * - ``c_framer_repeat_match``
+     - A completed telegram equal to the stored reference
+     - Framer, any channel
+   * - ``c_record_dropped_full``
+     - A record dropped because the buffer is full
+     - Record builder
+   * - ``c_sequence_wrap``
+     - A record takes sequence number 65,535, so the next one wraps
+     - Record builder
+   * - ``c_sources_together``
+     - Voter and passage fusion both offer a record while no source is granted
+     - Record builder
+   * - ``c_stream_stall``
+     - TVALID high with TREADY low
+     - Stream pins
+   * - ``c_apply_after_passage``
+     - A configuration apply held by a passage and taken after it
+     - Register block
+   * - ``c_pslverr_unmapped``
+     - PSLVERR on an unmapped address
+     - Register block
+   * - ``c_pslverr_read_only``
+     - PSLVERR on a write to a read-only register
+     - Register block
+   * - ``c_irq_clear_meets_set``
+     - A write-1-to-clear meets a new event of the same cause
+     - Register block
+   * - ``c_pps_missing``
+     - A 1PPS pulse classified as following a missing one
+     - 1PPS discipline
+   * - ``c_pps_outlier``
+     - A 1PPS pulse classified as an outlier
+     - 1PPS discipline
+   * - ``c_pps_reseed``
+     - The third outlier of a chain re-seeds the phase
+     - 1PPS discipline
+   * - ``c_pps_holdover``
+     - Holdover entered after 1.5 seconds without an accepted pulse
+     - 1PPS discipline
+   * - ``c_passage_stopped_exit``
+     - Exit record written after a stopped record
+     - Passage fusion
+   * - ``c_passage_one_profile``
+     - Exit record with exactly one complete profile
+     - Passage fusion
+   * - ``c_carrier_lock_loss``
+     - Carrier lock lost on any channel
+     - Carrier status
+   * - ``c_carrier_slip``
+     - Slip flag raised on any channel
+     - Carrier status
+   * - ``c_timing_lock_loss``
+     - Timing lock lost on any channel
+     - Symbol timing status
+   * - ``c_adc_strobe_early``
+     - An early ADC strobe dropped on any channel
+     - Front-end capture
+   * - ``c_adc_stuck_bit``
+     - A stuck ADC bit flagged on any channel
+     - Front-end status
+   * - ``c_adc_frozen``
+     - A frozen ADC word flagged on any channel
+     - Front-end status
+   * - ``c_adc_clipping``
+     - Clipping fault raised on any channel
+     - Front-end status
+
+The formal harnesses carry cover properties of their own (a written bank that is then held, a
+record that reaches the stream, the stall bound reached, a full buffer that drops a record).
+They are counted in the same list, from the ``unit-formal_props`` runs.
+
+Results
+-------
+
+The figures below were measured with ``make coverage`` (seed 1) over 72 runs, all of which wrote
+their counters. Two runs did not pass and their coverage still counts: ``unit-timing_chain_winding``
+(8 failed checks on the tuned winding) and ``top-flow_random.4`` (4 failed checks, a telegram
+without a record).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Result
+     - Target
+   * - RTL lines
+     - 688 of 714 (96.4 %)
+     - 90 %
+   * - RTL branches
+     - 1,031 of 1,070 (96.4 %)
+     - 90 %
+   * - Test plan cover points
+     - 22 of 31 hit, 1 excluded, 8 not hit
+     - every point
+   * - Formal harness cover points
+     - 9 of 9 hit
+     - every point
+
+.. list-table:: Least covered files
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+     - Not reached
+   * - ``qf_cr_cordic.sv``
+     - 75.0 %
+     - 100 %
+     - The angle table function, which runs only at elaboration
+   * - ``qf_pps_discipline.sv``
+     - 77.8 %
+     - 87.2 %
+     - Saturation of the loop sums, the clamp functions, the pulse that meets a busy pipeline
+   * - ``qf_symbol_timing.sv``
+     - 84.1 %
+     - 99.0 %
+     - The correction and frequency clamps, part of the histogram restart
+   * - ``qf_cr_lock.sv``
+     - 93.3 %
+     - 90.3 %
+     - Carrier lock loss and its counter
+   * - ``qf_carrier_recovery.sv``
+     - 92.9 %
+     - 96.7 %
+     - Saturation of the derotated output
+
+.. list-table:: Cover points not hit
+   :header-rows: 1
+
+   * - Point
+     - Reason
+   * - ``c_adc_strobe_early``, ``c_adc_stuck_bit``
+     - No top-level test drives an early strobe or a stuck bit. ``unit-frontend_fault`` covers both
+       at the unit.
+   * - ``c_carrier_lock_loss``
+     - No test loses carrier lock, at the unit or at the top
+   * - ``c_framer_sync_two_errors``
+     - No test in the run starts a capture on a sync word with two bit errors
+   * - ``c_irq_clear_meets_set``
+     - No top-level write to IRQ_STATUS meets an event. ``unit-apb_regs`` covers it at the unit.
+   * - ``c_passage_one_profile``
+     - No top-level passage ends with exactly one complete profile
+   * - ``c_sources_together``
+     - The two sources never become ready in the same cycle at the top. ``unit-record_path``
+       covers it at the unit.
+   * - ``c_vote_outlier_dropped``
+     - The skew tests stay within the join tolerance
+   * - ``c_sequence_wrap`` (excluded)
+     - 65,536 records are out of reach of top-level simulation
+
+``make coverage`` therefore fails on the cover points, and the lines and branches pass.
+
+Not run for this plan: ``make targets``, ``make formal`` and ``make mutants``.

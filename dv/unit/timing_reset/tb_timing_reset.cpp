@@ -1,0 +1,220 @@
+// Symbol timing after reset and under a jittering reference
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <memory>
+#include <vector>
+
+#include "Vtb_timing_reset_top.h"
+#include "tb_check.h"
+#include "timing_model.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kCyclesPerAdcSample = 10;
+constexpr int kCyclesPerIqSample = 40;
+constexpr double kPi = 3.14159265358979323846;
+constexpr long kSyncFirstBit = 56;
+
+struct Stamp {
+  uint64_t cycle = 0;
+  double antenna = 0.0;
+  bool lock = false;
+};
+
+class Bench {
+ public:
+  explicit Bench(VerilatedContext* context) : dut_(new Vtb_timing_reset_top(context)) {
+    dut_->clk_i = 0;
+    dut_->rst_ni = 0;
+    dut_->ref_valid_i = 0;
+    dut_->eval();
+    chain_.fir_taps = static_cast<int>(dut_->fir_taps_o);
+    chain_.lat_front_end = static_cast<int>(dut_->lat_front_end_o);
+    chain_.lat_carrier = static_cast<int>(dut_->lat_carrier_o);
+    chain_.lat_boundary = static_cast<int>(dut_->lat_boundary_o);
+  }
+
+  ~Bench() { dut_->final(); }
+
+  const qf::ChainConstants& chain() const { return chain_; }
+  uint64_t cycle() const { return cycle_; }
+  double now() const { return static_cast<double>(cycle_ + time_offset_); }
+
+  // Start a passage whose first sample reaches the unit a few cycles from now
+  std::unique_ptr<qf::TimingStimulus> start(qf::TimingStimulusConfig config) {
+    uint64_t begin = cycle_ + 7;
+    config.first_boundary += static_cast<double>(begin + time_offset_);
+    first_valid_ = begin + 3 * kCyclesPerAdcSample + chain_.lat_front_end + chain_.lat_carrier;
+    return std::make_unique<qf::TimingStimulus>(config, chain_);
+  }
+
+  // Capture time of the ADC sample that completes the next derotated sample
+  double next_capture() const {
+    uint64_t cycle = cycle_;
+    if (cycle < first_valid_) cycle = first_valid_;
+    uint64_t late = (cycle - first_valid_) % kCyclesPerIqSample;
+    if (late != 0) cycle += kCyclesPerIqSample - late;
+    return static_cast<double>(cycle - chain_.lat_front_end - chain_.lat_carrier + time_offset_);
+  }
+
+  // Run one cycle, with a sample in its slot, rotated against a reference offset of jitter(n)
+  template <typename Jitter>
+  bool step(qf::TimingStimulus* stimulus, Jitter jitter, Stamp* stamp) {
+    dut_->ref_valid_i = 0;
+    if (stimulus != nullptr && cycle_ >= first_valid_ && (cycle_ - first_valid_) % kCyclesPerIqSample == 0) {
+      double capture = static_cast<double>(cycle_ - chain_.lat_front_end - chain_.lat_carrier) + time_offset_;
+      qf::RefSample ref = stimulus->next(capture);
+      int offset = jitter(sample_);
+      double angle = offset * 2.0 * kPi / 65536.0;
+      double i = ref.i * std::cos(angle) + ref.q * std::sin(angle);
+      double q = ref.q * std::cos(angle) - ref.i * std::sin(angle);
+      dut_->ref_valid_i = 1;
+      dut_->ref_i_i = static_cast<int16_t>(std::lround(i));
+      dut_->ref_q_i = static_cast<int16_t>(std::lround(q));
+      dut_->ref_phase_i = static_cast<uint16_t>(ref.phase + offset);
+      ++sample_;
+    }
+    dut_->time_i = cycle_ + time_offset_;
+    dut_->eval();
+    dut_->clk_i = 1;
+    dut_->eval();
+    dut_->clk_i = 0;
+    dut_->eval();
+    ++cycle_;
+    if (!dut_->bit_valid_o) return false;
+    stamp->cycle = cycle_;
+    stamp->antenna = static_cast<double>(dut_->bit_stamp_o) - chain_.lat_boundary;
+    stamp->lock = dut_->lock_o;
+    return true;
+  }
+
+  void set_reset(bool active) { dut_->rst_ni = active ? 0 : 1; }
+  bool lock() const { return dut_->lock_o; }
+
+ private:
+  std::unique_ptr<Vtb_timing_reset_top> dut_;
+  qf::ChainConstants chain_;
+  uint64_t cycle_ = 0;
+  uint64_t first_valid_ = 0;
+  uint64_t time_offset_ = 0x0000'7654'3210'0000ull;
+  long sample_ = 0;
+};
+
+qf::TimingStimulusConfig clean_stimulus(double position, double offset_hz, long bits, uint64_t seed) {
+  qf::TimingStimulusConfig config;
+  config.first_boundary = 4.0 * 640.0 + position;
+  config.offset_hz = offset_hz;
+  config.total_bits = bits;
+  config.seed = seed;
+  return config;
+}
+
+int no_jitter(long) { return 0; }
+
+// Hold reset over some bits of traffic, then check the bits that follow it
+// A bit can only start at a boundary that the unit saw, so its stamp must lie after the capture
+// time of the first sample taken after reset, less one bit for the partial bit in progress.
+void check_after_reset(qf::Checker* checker, Bench* bench, qf::TimingStimulus* stimulus, const char* name,
+                       long reset_bits, long run_bits) {
+  Stamp stamp;
+  bench->set_reset(true);
+  uint64_t release = bench->cycle() + static_cast<uint64_t>(reset_bits * stimulus->bit_period());
+  int bits_in_reset = 0;
+  while (bench->cycle() < release)
+    if (bench->step(stimulus, no_jitter, &stamp)) ++bits_in_reset;
+  bench->set_reset(false);
+  double earliest = bench->next_capture() - stimulus->bit_period();
+  checker->check(bits_in_reset == 0, "%s: %d bits during reset", name, bits_in_reset);
+
+  uint64_t end = bench->cycle() + static_cast<uint64_t>(run_bits * stimulus->bit_period());
+  int reported = 0;
+  int early = 0;
+  int late = 0;
+  int misplaced = 0;
+  double first = 0.0;
+  while (bench->cycle() < end) {
+    if (!bench->step(stimulus, no_jitter, &stamp)) continue;
+    if (reported == 0) first = stamp.antenna;
+    ++reported;
+    if (stamp.antenna < earliest) ++early;
+    if (stamp.antenna > bench->now()) ++late;
+    if (stamp.lock) {
+      long boundary = stimulus->nearest_boundary(stamp.antenna);
+      if (std::fabs(stamp.antenna - stimulus->boundary_time(boundary)) > 1.0) ++misplaced;
+    }
+  }
+  checker->progress("%s: %d bits, first stamp %.1f ticks after the first sample", name, reported,
+                    first - earliest - stimulus->bit_period());
+  checker->check(reported > 50, "%s: only %d bits after reset", name, reported);
+  checker->check(early == 0, "%s: %d stamps before the first sample after reset (first %.1f ticks early)", name,
+                 early, earliest - first);
+  checker->check(late == 0, "%s: %d stamps later than the current time", name, late);
+  checker->check(misplaced == 0, "%s: %d locked stamps off their boundary by more than 1 tick", name, misplaced);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  VerilatedContext context;
+  context.commandArgs(argc, argv);
+  qf::Checker checker("timing_reset");
+  uint64_t seed = qf::plusarg(argc, argv, "seed", 1);
+  double offset_hz = static_cast<double>(qf::plusarg(argc, argv, "jitter_offset", 0));
+  Bench bench(&context);
+  const qf::ChainConstants& chain = bench.chain();
+  checker.progress("FirTaps %d, LatFrontEnd %d, LatCarrier %d, LatBoundary %d", chain.fir_taps,
+                   chain.lat_front_end, chain.lat_carrier, chain.lat_boundary);
+
+  // Power-up with traffic already running
+  {
+    auto stimulus = bench.start(clean_stimulus(3.7, 2500.0, 400, seed));
+    check_after_reset(&checker, &bench, stimulus.get(), "power-up", 20, 300);
+  }
+
+  // Long reset in mid-traffic, after lock
+  {
+    auto stimulus = bench.start(clean_stimulus(6.4, -5000.0, 700, seed + 1));
+    Stamp stamp;
+    uint64_t end = bench.cycle() + static_cast<uint64_t>(200 * stimulus->bit_period());
+    while (bench.cycle() < end) bench.step(stimulus.get(), no_jitter, &stamp);
+    checker.check(bench.lock(), "mid-traffic: no lock before reset");
+    check_after_reset(&checker, &bench, stimulus.get(), "mid-traffic", 20, 300);
+  }
+
+  // Reference phase stepping up and down every two samples
+  // The samples are rotated against the added offset, so the carrier is unchanged and the stamps
+  // must stay on their boundaries. Samples in the window differ by up to 44 degrees.
+  for (int amplitude : {1000, 2500, 4000}) {
+    {
+      auto stimulus = bench.start(clean_stimulus(2.3, offset_hz, 400, seed + 10 + amplitude));
+      auto jitter = [amplitude](long sample) { return (sample / 2 % 2 == 0) ? amplitude : -amplitude; };
+      Stamp stamp;
+      bench.set_reset(true);
+      for (int i = 0; i < 20; ++i) bench.step(nullptr, jitter, &stamp);
+      bench.set_reset(false);
+      uint64_t end = bench.cycle() + static_cast<uint64_t>(400 * stimulus->bit_period());
+      int checked = 0;
+      int misplaced = 0;
+      double worst = 0.0;
+      while (bench.cycle() < end) {
+        if (!bench.step(stimulus.get(), jitter, &stamp) || !stamp.lock) continue;
+        long boundary = stimulus->nearest_boundary(stamp.antenna);
+        if (boundary < kSyncFirstBit) continue;
+        double error = stamp.antenna - stimulus->boundary_time(boundary);
+        worst = std::max(worst, std::fabs(error));
+        ++checked;
+        if (std::fabs(error) > 1.0) ++misplaced;
+      }
+      checker.progress("jitter +-%d at %+.0f Hz: %d locked bits, worst stamp error %.2f ticks", amplitude,
+                       offset_hz, checked, worst);
+      checker.check(checked > 200, "jitter +-%d at %+.0f Hz: only %d locked bits", amplitude, offset_hz, checked);
+      checker.check(misplaced == 0, "jitter +-%d at %+.0f Hz: %d stamps off by more than 1 tick", amplitude,
+                    offset_hz, misplaced);
+    }
+  }
+
+  return checker.finish();
+}
