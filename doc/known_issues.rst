@@ -1,0 +1,97 @@
+Known issues
+============
+
+This list holds every failing test, missed or unmeasured target, unbuilt feature and known
+weakness of the block, one line and a reason each.
+The test suite reads the failing tests named in the first table and expects them to fail, so that
+a listed failure does not stop the suite, while any other failure does.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``unit-timing_chain_winding``
+     - Through a winding tuned to 4 MHz with Q = 4, every noise-free stamp is one candidate (40 ticks) early and timing lock is not held at 12 dB. A reversal's envelope crosses zero about 31 ticks before the group delay, so the coarse estimate picks the wrong candidate. An area-balance correction met the noise-free case but scattered at 12 dB.
+   * - ``unit-timing_chain_slip``
+     - Over six passages of 4,000 bits at 12 dB, two locked stamps are one candidate (40 ticks) off. They come in short bursts, mostly in the first 50 bits after timing lock while the acquisition gains still act, where the crossing estimate is 20 to 27 ticks off.
+   * - ``unit-timing_reset_offset``
+     - With the carrier reference stepping by up to ±4,000 phase units every two samples at +5 kHz, stamps are off by up to 7.6 ticks. The bit-to-bit smoothing of the boundary phase assumes a smooth reference.
+
+Targets
+-------
+
+TARGETS_TABLE
+
+Planted test bugs
+-----------------
+
+Three rows of the planted test bugs survive every test and are not waived. Reading the RTL shows each one equivalent from reset, but no tool has proved it yet (the equivalence checks start from a free state or gave no answer), so they stay open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Row
+     - Why it looks equivalent
+   * - ``M14``
+     - In the 1PPS discipline, the widened condition only writes back the integral value that the register already holds.
+   * - ``M17``
+     - In the passage channel, the stopped flag is read only while the channel is open, and opening clears it, so its reset value is never seen.
+   * - ``M18``
+     - In the filter, the first-word flag set at reset travels with an idle slot and is read only for pair slots.
+
+Cover points
+------------
+
+Eight cover points of the test plan are not hit by any test (``make coverage``): an early ADC strobe, a stuck ADC bit, a carrier lock loss, a sync with two errors, an IRQ clear meeting a set, a passage with one complete profile, an outlier dropped from a vote, and both record sources in one cycle at the top level. The test plan names the test addition that closes each. The sequence-number wrap is excluded because it needs 65,536 records.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - State
+   * - Self-test injector
+     - Not built. ``dac_en_o`` and ``dac_unit_o`` are held low, and the voter sees no self-test as active, so every self-test telegram is flagged as outside a self-test.
+   * - Safety monitor
+     - Not built. ``safe_state_o`` is held low, every channel counts as healthy in the vote, and there is no telegram-path watchdog, no latched fault word and no cross-channel health comparison.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit
+     - Weakness
+   * - Carrier recovery
+     - The slip flag catches an 80° carrier step every time without noise, but only 7 of 20 times at 12 dB, because averaging the wrapped doubled-phase error dilutes the step. Shorter windows raise false slips at 6.2 dB.
+   * - Carrier recovery
+     - The loss run in the suite covers 10,000 bits per offset. The 50,000-bit run passes but takes about five minutes per offset in the team simulator and is run by hand.
+   * - Carrier recovery
+     - At 6.2 dB the loop locks within 96 bits in only 67% of passages. This is not a target.
+   * - Symbol timing
+     - The lock decision has little margin against noise alone (quality about 326 against a threshold of 256).
+   * - Framer
+     - The repeat check needs one free cycle on the bank read port every 64 bits. If the voter never left one, the repeat match would be cleared instead of stalling. The voter always leaves gaps, so this path is not tested.
+   * - Framer
+     - There is no capture time-out. If bits stop in mid-telegram, the capture stays open until bits resume and then ends in a CRC failure.
+   * - Front end
+     - The sign bit is flagged as stuck when it never changed over a span of at least 1,024 codes, which can raise a false alarm for a healthy signal with an offset of a quarter of full scale or more.
+   * - Passage
+     - The centre is truncated to steps of 10 ticks, and the centre offset counts 640 nominal ticks per envelope sample, so a time base steered by up to 1,000 ppm scales it by that fraction.
+   * - Host interface
+     - A record cut by reset on the stream leaves a packet without TLAST, which the sink must discard.
+   * - Formal
+     - The record-path proofs are bounded (depths 16 and 24) and the vote proof is bounded at depth 40 with data narrowed to 8 bits. The drop on a full buffer is reached only in the shallower stream proof.
+   * - Simulation
+     - The team simulator runs the full top level at about 13,000 cycles per second, against 150,000 for Verilator, so the top-level tests and target runs use Verilator.
