@@ -103,7 +103,7 @@ def main():
           file=sys.stderr)
 
     out = existing if existing else [notice, header]
-    next_id = len(rows_present) + 1
+    next_id = max([int(r.split("\t")[0][1:]) for r in rows_present] + [0]) + 1
     for unit, path, number, kind, line in chosen:
         old, new = pick_operator(line)
         old_text = line.strip()
