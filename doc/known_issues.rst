@@ -25,7 +25,31 @@ Failing tests
 Targets
 -------
 
-TARGETS_TABLE
+The stated targets are measured at the top level by ``make targets``, which is not part of the
+per-landing suite because it needs about 10⁹ simulated cycles. The figures are never changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Target
+     - Figure
+     - State
+   * - Sync stamp, 25 ns RMS over 200 telegrams at 12 dB, ±5 kHz
+     - 3.1 and 3.3 ns RMS
+     - Met on the two parts run on the final timing logic (80 telegrams). Parts 2 to 4 were not run again. The carrier's phase noise is off in this run, because the stimulus generator keeps bit boundaries on a fixed grid while the noisy carrier drifts, which the air interface does not allow.
+   * - Noise-free sync stamp within one tick
+     - 0.76 tick worst
+     - Met on both parts, measured before the last two changes to the symbol timing. The chain testbench repeats it on the final logic (0.85 tick worst).
+   * - Implementation loss within 1.0 dB at Pb = 10⁻²
+     - not measured
+     - The bit errors of a noisy channel are visible at the ports only through the disagreeing-bit counts of its CRC-failed copies, and at 6.2 dB its copies never joined a vote. The specification needs a rule for this measurement.
+   * - Carrier lock, timing lock and sync within 96 bits in 95% of 200 passages at 10 dB
+     - 88.8 bits (95th percentile) in the chain testbench
+     - The chain testbench meets it over 40 passages. The top-level test has not yet delivered a telegram record in its passages, so the top-level figure is not measured.
+   * - Passage centre within 0.5% of contact duration RMS
+     - not measured
+     - The top-level test received no exit record in its passages, so no centre was measured.
 
 Planted test bugs
 -----------------
@@ -80,7 +104,11 @@ Weaknesses
    * - Carrier recovery
      - At 6.2 dB the loop locks within 96 bits in only 67% of passages. This is not a target.
    * - Symbol timing
-     - The lock decision has little margin against noise alone (quality about 326 against a threshold of 256).
+     - The lock decision has little margin against noise alone (quality about 326 against a threshold of 256). Lock is now dropped only after twice ``lock_hold`` bad windows, so a loop that is really lost needs at least 64 bits to drop lock.
+   * - Symbol timing
+     - In a random top-level run at 12 dB one timing lock loss remains on one channel. It no longer costs a telegram, and its cause has not been found.
+   * - Symbol timing
+     - Through a tuned winding the stamps are exact on a noise-free input once the crossing offset is configured, but at 12 dB the crossing estimate scatters by about 22 ticks RMS, so timing lock comes late and stamps can land one candidate off.
    * - Framer
      - The repeat check needs one free cycle on the bank read port every 64 bits. If the voter never left one, the repeat match would be cleared instead of stalling. The voter always leaves gaps, so this path is not tested.
    * - Framer

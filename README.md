@@ -1,0 +1,128 @@
+# Qufu-BTM
+
+Qufu-BTM is a three-channel DBPSK transponder receiver for the safety ASIC of a
+train-control unit. It decodes the 500 kbit/s uplink of a track transponder on three
+antenna channels, votes the telegrams 2-out-of-3, and stamps every telegram and field
+passage at the antenna plane. It is written in SystemVerilog and runs on one 320 MHz
+clock.
+
+## Block diagram
+
+```
+            ADC x3 (12 bit, 32 MS/s)
+               |
+   +-----------v------------+   per channel (x3)
+   | front end              |   capture, stuck/clip/frozen checks, DC removal,
+   |                        |   fs/8 mixer, decimate-by-4 FIR, gain
+   +-----------+------------+
+               | 16-bit I/Q, 8 MS/s
+   +-----------v------------+        +---------------------------+
+   | carrier recovery       |        | field profile (envelope,  |
+   | z^2, CORDIC, PI, NCO/2 |        | thresholds, centroid)     |
+   +-----------+------------+        +-------------+-------------+
+               | derotated I/Q                     |
+   +-----------v------------+                      |
+   | symbol timing          |<-- time              |
+   | transition counter,    |                      |
+   | carrier-phase stamps   |                      |
+   +-----------+------------+                      |
+               | soft bits, raw stamps             |
+   +-----------v------------+                      |
+   | detector and framer    |                      |
+   | sync, CRC-32, 2 banks  |                      |
+   +-----------+------------+                      |
+               |                                   |
+        latency compensation (raw stamp - path latency - analog delay)
+               |                                   |
+   +-----------v------------+        +-------------v-------------+
+   | aligner and voter      |        | passage fusion            |
+   | 2-out-of-3             |        | entry, exit, centre, stop |
+   +-----------+------------+        +-------------+-------------+
+               |                                   |
+   +-----------v-----------------------------------v-------------+
+   | host interface: record builder, 8-slot buffer, AXI4-Stream,  |
+   | APB4 registers behind one configuration struct, interrupt    |
+   +--------------------------------------------------------------+
+   time base: 64-bit ticks of 3.125 ns, 1PPS discipline, odometer capture
+```
+
+## Features
+
+- Three channel paths, each with ADC fault detection (early strobe, stuck bits, clipping,
+  frozen word), DC removal, an fs/8 mixer without multipliers, and a 76-tap decimating FIR
+  on two shared multipliers.
+- Carrier recovery by squaring with a CORDIC phase detector, a PI loop on a 33-bit NCO,
+  gear shift, an averaged lock detector and a slip flag.
+- Symbol timing by a transition counter with interpolated crossings, histogram
+  acquisition and a second-order loop. Bit-boundary stamps are refined by the recovered
+  carrier phase, with a configured carrier phase delay per channel.
+- Framing with a two-error sync correlator, a 1,024-bit flywheel, confirmed and unconfirmed
+  frame phases, CRC-32 and a repeat check.
+- A 2-out-of-3 voter that accepts a telegram only from two identical CRC-valid copies,
+  with a median-based join tolerance and content classification of self-test telegrams.
+- Field-profile passage estimation per channel and fused, with a stopped-train report.
+- A disciplined time base with missing-pulse, outlier, re-seed and holdover handling,
+  odometer capture, and latency compensation of every stamp.
+- APB4 registers, shadowed configuration applied outside a passage, an eight-record
+  buffer on a 64-bit AXI4-Stream with overflow and sequence numbers, and an interrupt.
+
+The self-test injector and the safety monitor are not built yet. Their outputs
+(`dac_en_o`, `dac_unit_o`, `safe_state_o`) are held low. The known-issues list in
+`doc/known_issues.rst` names these and every failing test and missed target.
+
+## Layout
+
+| Folder | Content |
+| --- | --- |
+| `rtl/` | RTL by unit, with `.f` file lists (`rtl/qf_top.f` for synthesis, `rtl/qf_sim.f` for simulation) |
+| `dv/` | unit and top-level testbenches, models, stimulus generator, mutant scripts, coverage |
+| `formal/` | formal proofs |
+| `doc/` | specification (`interface.rst`), design notes, design review, known issues, test plan |
+| `sw/` | register header `qf_regs.h` and its generator |
+| `syn/` | constraints and layout settings |
+| `tools/` | everything specific to the team's synthesis, layout and simulation tools, see `tools/README.rst` |
+
+## Building and testing
+
+The test command is:
+
+```
+make ci
+```
+
+It runs `make lint` (Verilator `-Wall` and slang on the shipped build), `make elab`
+(the whole design read by synthesis, which refuses latches, loops, undriven and multiply
+driven nets), `make test` (every unit and top-level test, fixed seeds, assertions on,
+random initial state) and `make mutants-ci` (the planted test bugs of the units whose own
+tests pass). Each step ends with a line `N passed, N failed`. The targets of the
+specification are measured by `make targets`, which is not part of `make ci` (see the
+known-issues list). `make coverage`, `make formal`, `make synth` and `make pnr` run the
+other sign-off steps. The tools and their versions are listed in `tools/README.rst`.
+
+## Measured results
+
+Each figure below was measured by the make target named beside it. Figures from `make test`
+come from its run on the committed tree. Synthesis, layout, coverage, formal and target figures
+come from separate runs during development, as noted, and are not repeated by `make ci`.
+
+| Result | Requirement | Measured | Make target |
+| --- | --- | --- | --- |
+| Filter image rejection, ±1.5 MHz around 8 and 16 MHz | at least 60 dB | 75.9 dB worst | `make unit-frontend_fir` |
+| Filter passband flatness to 1 MHz | within 0.1 dB | 0.0015 dB | `make unit-frontend_fir` |
+| Carrier lock at 10 dB, -5, 0 and +5 kHz, 30 passages each | (part of acquisition) | 95th percentile 41 to 44 bits | `make unit-carrier_lock` |
+| False lock loss or slip at 6.2 dB, ±5 kHz | none | none in 10,000 bits per offset | `make unit-carrier_loss` |
+| Noise-free boundary stamps through front end, carrier recovery and symbol timing | within one tick | worst 0.85 tick over 4,668 stamps at 0 and ±5 kHz | `make unit-timing_chain_clean` |
+| Boundary stamps at 12 dB, ±5 kHz, through the same chain | 25 ns RMS | 4.5 and 4.6 ns RMS over 1,499 boundaries each | `make unit-timing_chain_noise` |
+| Carrier lock, timing lock and sync at 10 dB from onset, through the same chain | 95% within 96 bits | 95th percentile 88.8 bits over 40 passages | `make unit-timing_chain_lock` |
+| Sync stamp at 12 dB, ±5 kHz, at the top level | 25 ns RMS over 200 telegrams | 3.1 and 3.3 ns RMS over 80 telegrams (two of five parts) | `make top-targets_stamp.0`, `.1` |
+| Noise-free sync stamp at the top level | within one tick | worst 0.76 tick | `make top-targets_stamp_exact.0`, `.1` |
+| Implementation loss at Pb = 10⁻² | within 1.0 dB | not measured (see the known-issues list) | `make targets` |
+| Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | not measured (see the known-issues list) | `make targets` |
+| Line and branch coverage | 90% | 96.4% and 96.4%, 22 of 31 cover points hit | `make coverage` |
+| Formal proofs | | 4 proved: bank hold in full, record order, record stream and vote agreement bounded | `make formal` |
+| Planted test bugs | 30, at most two waived | 26 killed or proved equivalent, 1 waived, 3 open | `make mutants` |
+| Full-design synthesis, slow corner | 320 MHz | 204,599 cells, +59 ps estimated slack | `make synth` |
+| Layout of five units, WC and BC corners | no violation, no negative slack | routed, no DRC, positive setup and hold | `make pnr-unit` |
+
+The layout runs unit by unit from one configuration and one constraint file, because the full
+design has about 205,000 cells (`syn/README.rst`).
