@@ -21,11 +21,12 @@ QF_TEST(targets_acquisition) {
     double offset = std::uniform_real_distribution<double>(-5000.0, 5000.0)(rng);
     stim::Setup setup = base_setup(rng, 10.0, offset);
 
-    tb.reset();
-    configure_delays(tb, setup);
-    int64_t time_lag = time_offset(tb);
     stim::Generator generator(setup);
     attach(tb, generator);
+    tb.reset();
+    tb.records().clear();
+    configure_delays(tb, setup);
+    int64_t time_lag = time_offset(tb);
     double onset = generator.field_on_ns() / kTickNs;
     double bit = generator.bit_period_ns() / kTickNs;
 
@@ -56,6 +57,21 @@ QF_TEST(targets_acquisition) {
     }
     int64_t telegram = -1;
     if (found) stamp_error_ns(generator, record.fused_stamp(), time_lag, &telegram);
+
+    // Show the framer and voter counts of a missed passage
+    if (!found || telegram != 0) {
+      for (int c = 0; c < kChannels; ++c) {
+        uint32_t counts = tb.apb_read(QF_FR_CRC_OFFSET(c));
+        ChannelStatus status = read_status(tb, c);
+        tb.checker().progress("passage %d channel %d: frame state %u, syncs %u, CRC ok %u, CRC failed %u", passage, c,
+                              status.frame_state, status.syncs, (counts & QF_FR_CRC_OK_MASK) >> QF_FR_CRC_OK_LSB,
+                              (counts & QF_FR_CRC_FAIL_MASK) >> QF_FR_CRC_FAIL_LSB);
+      }
+      uint32_t votes = tb.apb_read(QF_VOTE_COUNT_OFFSET);
+      tb.checker().progress("passage %d: votes accepted %u, rejected %u, lost %u, cycle %llu of %llu", passage,
+                            votes & 0xFFFF, votes >> 16, tb.apb_read(QF_VOTE_LOST_OFFSET) & 0xFFFF,
+                            static_cast<unsigned long long>(tb.cycle()), static_cast<unsigned long long>(end));
+    }
     bool passage_ok = found && telegram == 0;
     for (int c = 0; c < kChannels; ++c) {
       bool member = found && telegram == 0 && (record.member() >> c & 1);
@@ -73,6 +89,7 @@ QF_TEST(targets_acquisition) {
                           when(carrier_at[2]).c_str(), when(timing_at[0]).c_str(), when(timing_at[1]).c_str(),
                           when(timing_at[2]).c_str(), static_cast<long long>(telegram), found ? record.member() : 0u,
                           passage_ok ? "acquired" : "missed");
+    tb.set_adc_source(nullptr);
   }
 
   // Report and judge

@@ -1,9 +1,48 @@
 // Passage centre target
 
+#include "frontend_fir_coef.h"
 #include "targets_common.h"
 
 using namespace qf;
 using namespace qf::targets;
+
+namespace {
+
+// Thresholds as multiples of the noise envelope. At 12 dB the noise alone lies above the reset entry
+// threshold, so the reset values would open every channel before onset and never close it. Lower
+// exit thresholds or longer holds than these leave channels open after the field ends, and a
+// narrower gap lets a channel close on the rising ramp.
+constexpr double kEntryOverNoise = 2.0;
+constexpr double kExitOverNoise = 1.85;
+constexpr uint32_t kPassageHold = 10;
+
+// Mean envelope of noise alone: the filter's noise gain on the mixed ADC noise, in squared I/Q LSB
+double noise_envelope(const stim::Generator& generator, int channel, double gain) {
+  double taps = 0.0;
+  for (int32_t half : kFirHalf) taps += 2.0 * std::pow(static_cast<double>(half) / (1 << kFirCoefFrac), 2);
+  double sigma = 8.0 * generator.noise_sigma(channel) * gain;
+  return sigma * sigma * taps;
+}
+
+// Equalize the channel levels by their gains, then set the thresholds and holds for this noise
+void configure_passage(Harness& tb, const stim::Generator& generator) {
+  double reference = generator.setup().channel[0].amplitude;
+  double noise = 0.0;
+  for (int c = 0; c < kChannels; ++c) {
+    uint32_t gain = static_cast<uint32_t>(std::lround(256.0 * reference / generator.setup().channel[c].amplitude));
+    tb.checker().check(!tb.apb_write(QF_CHAN_GAIN_OFFSET(c), gain), "channel %d gain write refused", c);
+    noise = std::max(noise, noise_envelope(generator, c, gain / 256.0));
+  }
+  uint32_t entry = static_cast<uint32_t>(std::lround(kEntryOverNoise * noise));
+  uint32_t exit = static_cast<uint32_t>(std::lround(kExitOverNoise * noise));
+  tb.checker().progress("noise envelope %.0f, entry threshold %u, exit threshold %u", noise, entry, exit);
+  tb.checker().check(!tb.apb_write(QF_PASS_ENTRY_THRESH_OFFSET, entry), "entry threshold write refused");
+  tb.checker().check(!tb.apb_write(QF_PASS_EXIT_THRESH_OFFSET, exit), "exit threshold write refused");
+  uint32_t hold = (kPassageHold << QF_PASS_HOLD_ENTRY_HOLD_LSB) | (kPassageHold << QF_PASS_HOLD_EXIT_HOLD_LSB);
+  tb.checker().check(!tb.apb_write(QF_PASS_HOLD_OFFSET, hold), "passage hold write refused");
+}
+
+}  // namespace
 
 // Passage centre within 0.5% of contact duration RMS at 12 dB on the plateau, 4 passages in each of 25 parts
 QF_TEST(targets_centre) {
@@ -21,11 +60,13 @@ QF_TEST(targets_centre) {
     stim::Setup setup = base_setup(rng, 12.0, offset);
     setup.speed_kmh = speed;
 
-    tb.reset();
-    configure_delays(tb, setup);
-    int64_t time_lag = time_offset(tb);
     stim::Generator generator(setup);
     attach(tb, generator);
+    tb.reset();
+    tb.records().clear();
+    configure_passage(tb, generator);
+    configure_delays(tb, setup);
+    int64_t time_lag = time_offset(tb);
 
     // Run through the passage and collect its records
     uint64_t end = static_cast<uint64_t>((generator.field_off_ns() + 400 * generator.bit_period_ns()) / kTickNs);
@@ -51,6 +92,7 @@ QF_TEST(targets_centre) {
     shares.push_back(share);
     tb.checker().progress("passage %d at %.1f km/h: contact %.3f ms, centre error %+.4f%% of contact", index, speed,
                           generator.contact_ns() * 1e-6, 100.0 * share);
+    tb.set_adc_source(nullptr);
   }
 
   double error = rms(shares);
