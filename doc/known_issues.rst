@@ -45,11 +45,11 @@ per-landing suite because it needs about 10⁹ simulated cycles. The figures are
      - not measured
      - The bit errors of a noisy channel are visible at the ports only through the disagreeing-bit counts of its CRC-failed copies, and at 6.2 dB its copies never joined a vote. The specification needs a rule for this measurement.
    * - Carrier lock, timing lock and sync within 96 bits in 95% of 200 passages at 10 dB
-     - 88.8 bits (95th percentile) in the chain testbench
-     - The chain testbench meets it over 40 passages. The top-level test has not yet delivered a telegram record in its passages, so the top-level figure is not measured.
+     - 90% of 50 passages
+     - Missed on the two parts run (``make top-targets_acquisition.0`` 96%, ``.1`` 84%). Counted per channel, 145 of 150 channels (96.7%) acquire. In the misses one channel's timing lock comes at 113 to 150 bits although its carrier locked at 38 bits and telegram 0 was still voted on all three channels. The chain testbench reaches 88.8 bits at the 95th percentile over 40 passages. The other six parts were not run.
    * - Passage centre within 0.5% of contact duration RMS
-     - not measured
-     - The top-level test received no exit record in its passages, so no centre was measured.
+     - 0.99% and 1.18% RMS
+     - Missed on the two parts run (``make top-targets_centre.0``, ``.1``, four passages each), with thresholds set for the test's field and noise. The centre lands late: the 2 µs envelope swings by 0.3 to 0.5 times the noise floor, so a channel opens only once the envelope is above the entry threshold and closes only once it is below the exit threshold, which lengthens the trailing side. A noise-free run gives 0.02%. The other 23 parts were not run.
 
 Planted test bugs
 -----------------

@@ -114,10 +114,11 @@ come from separate runs during development, as noted, and are not repeated by `m
 | Noise-free boundary stamps through front end, carrier recovery and symbol timing | within one tick | worst 0.85 tick over 4,668 stamps at 0 and ±5 kHz | `make unit-timing_chain_clean` |
 | Boundary stamps at 12 dB, ±5 kHz, through the same chain | 25 ns RMS | 4.5 and 4.6 ns RMS over 1,499 boundaries each | `make unit-timing_chain_noise` |
 | Carrier lock, timing lock and sync at 10 dB from onset, through the same chain | 95% within 96 bits | 95th percentile 88.8 bits over 40 passages | `make unit-timing_chain_lock` |
+| Acquisition at 10 dB at the top level | 95% of 200 passages within 96 bits | 90% of 50 passages (two of eight parts), missed | `make top-targets_acquisition.0`, `.1` |
 | Sync stamp at 12 dB, ±5 kHz, at the top level | 25 ns RMS over 200 telegrams | 3.1 and 3.3 ns RMS over 80 telegrams (two of five parts) | `make top-targets_stamp.0`, `.1` |
 | Noise-free sync stamp at the top level | within one tick | worst 0.76 tick | `make top-targets_stamp_exact.0`, `.1` |
 | Implementation loss at Pb = 10⁻² | within 1.0 dB | not measured (see the known-issues list) | `make targets` |
-| Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | not measured (see the known-issues list) | `make targets` |
+| Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | 0.99% and 1.18% RMS over 8 passages (two of 25 parts), missed | `make top-targets_centre.0`, `.1` |
 | Line and branch coverage | 90% | 96.4% and 96.4%, 22 of 31 cover points hit | `make coverage` |
 | Formal proofs | | 4 proved: bank hold in full, record order, record stream and vote agreement bounded | `make formal` |
 | Planted test bugs | 30, at most two waived | 26 killed or proved equivalent, 1 waived, 3 open | `make mutants` |
