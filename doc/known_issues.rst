@@ -54,20 +54,18 @@ per-landing suite because it needs about 10⁹ simulated cycles. The figures are
 Planted test bugs
 -----------------
 
-Three rows of the planted test bugs survive every test and are not waived. Reading the RTL shows each one equivalent from reset, but no tool has proved it yet (the equivalence checks start from a free state or gave no answer), so they stay open.
+Two rows of the planted test bugs survive every test and are neither waived nor proved, so they stay open.
 
 .. list-table::
    :header-rows: 1
    :widths: 15 85
 
    * - Row
-     - Why it looks equivalent
+     - State
    * - ``M14``
-     - In the 1PPS discipline, the widened condition only writes back the integral value that the register already holds.
-   * - ``M17``
-     - In the passage channel, the stopped flag is read only while the channel is open, and opening clears it, so its reset value is never seen.
+     - Not equivalent. In the 1PPS discipline the widened condition writes a pending integral one cycle later when ``pps_enable`` falls in the cycle in which an accepted pulse updates the integral, and a bounded search shows the difference on the increment after the next seed pulse. The specification does not yet say which behaviour is wanted there, so no directed test has been written.
    * - ``M18``
-     - In the filter, the first-word flag set at reset travels with an idle slot and is read only for pair slots.
+     - In the filter, the first-word flag set at reset travels with an idle slot and is read only for pair slots. A k-induction proof from reset passed, but the check that the same proof fails on a killed row of that file did not finish, so the proof is not counted.
 
 Cover points
 ------------

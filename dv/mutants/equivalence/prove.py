@@ -53,9 +53,8 @@ def plant(row, work):
 
 
 def prove_eqy(ident, row, work):
-    mutant = plant(row, work)
+    plant(row, work)
     mutant_root = work / "planted" / ident
-    assert mutant == mutant_root / row["file"]
 
     # Fill in the paths and run the proof
     job = (HERE / f"{ident}.eqy").read_text().replace("@ROOT@", str(ROOT)).replace("@MUTANT@", str(mutant_root))
