@@ -36,11 +36,11 @@ per-landing suite because it needs about 10⁹ simulated cycles. The figures are
      - Figure
      - State
    * - Sync stamp, 25 ns RMS over 200 telegrams at 12 dB, ±5 kHz
-     - 3.1 and 3.3 ns RMS
-     - Met on the two parts run on the final timing logic (80 telegrams). Parts 2 to 4 were not run again. The carrier's phase noise is off in this run, because the stimulus generator keeps bit boundaries on a fixed grid while the noisy carrier drifts, which the air interface does not allow.
+     - 3.0 ns RMS
+     - Met over all five parts (200 telegrams, ``make top-targets_stamp.0`` to ``.4``). The carrier's phase noise is off in this run, because the stimulus generator keeps bit boundaries on a fixed grid while the noisy carrier drifts, which the air interface does not allow. The measurement with phase noise waits for that fix to the generator.
    * - Noise-free sync stamp within one tick
      - 0.76 tick worst
-     - Met on both parts, measured before the last two changes to the symbol timing. The chain testbench repeats it on the final logic (0.85 tick worst).
+     - Met on both parts (``make top-targets_stamp_exact.0`` and ``.1``, 0.76 and 0.64 tick worst).
    * - Implementation loss within 1.0 dB at Pb = 10⁻²
      - not measured
      - The bit errors of a noisy channel are visible at the ports only through the disagreeing-bit counts of its CRC-failed copies, and at 6.2 dB its copies never joined a vote. The specification needs a rule for this measurement.

@@ -115,7 +115,7 @@ come from separate runs during development, as noted, and are not repeated by `m
 | Boundary stamps at 12 dB, ±5 kHz, through the same chain | 25 ns RMS | 4.5 and 4.6 ns RMS over 1,499 boundaries each | `make unit-timing_chain_noise` |
 | Carrier lock, timing lock and sync at 10 dB from onset, through the same chain | 95% within 96 bits | 95th percentile 88.8 bits over 40 passages | `make unit-timing_chain_lock` |
 | Acquisition at 10 dB at the top level | 95% of 200 passages within 96 bits | 90% of 50 passages (two of eight parts), missed | `make top-targets_acquisition.0`, `.1` |
-| Sync stamp at 12 dB, ±5 kHz, at the top level | 25 ns RMS over 200 telegrams | 3.1 and 3.3 ns RMS over 80 telegrams (two of five parts) | `make top-targets_stamp.0`, `.1` |
+| Sync stamp at 12 dB, ±5 kHz, at the top level | 25 ns RMS over 200 telegrams | 3.0 ns RMS over 200 telegrams (five parts of 40: 3.1, 3.3, 3.1, 3.2, 2.4 ns), carrier phase noise off | `make top-targets_stamp.0` to `.4` |
 | Noise-free sync stamp at the top level | within one tick | worst 0.76 tick | `make top-targets_stamp_exact.0`, `.1` |
 | Implementation loss at Pb = 10⁻² | within 1.0 dB | not measured (see the known-issues list) | `make targets` |
 | Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | 0.99% and 1.18% RMS over 8 passages (two of 25 parts), missed | `make top-targets_centre.0`, `.1` |
