@@ -120,9 +120,9 @@ come from separate runs during development, as noted, and are not repeated by `m
 | Implementation loss at Pb = 10⁻² | within 1.0 dB | not measured (see the known-issues list) | `make targets` |
 | Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | 0.99% and 1.18% RMS over 8 passages (two of 25 parts), missed | `make top-targets_centre.0`, `.1` |
 | Line and branch coverage | 90% | 96.4% and 96.4%, 22 of 31 cover points hit | `make coverage` |
-| Formal proofs | | 4 proved: bank hold in full, record order, record stream and vote agreement bounded | `make formal` |
+| Formal proofs | | bank hold proved by induction; record order, record stream and vote agreement hold to bounded depths 16, 24 and 40 | `make formal` |
 | Planted test bugs | 30, at most two waived | 27 killed or proved equivalent, 1 waived, 2 open | `make mutants` |
-| Full-design synthesis, slow corner | 320 MHz | 204,599 cells, +59 ps estimated slack | `make synth` |
+| Full-design synthesis, slow corner | 320 MHz | 204,599 cells, +59 ps estimated slack (run before the last pipelining changes) | `make synth` |
 | Layout of five units, WC and BC corners | no violation, no negative slack | routed, no DRC, positive setup and hold | `make pnr-unit` |
 
 The layout runs unit by unit from one configuration and one constraint file, because the full
