@@ -4,6 +4,7 @@
 #include <random>
 
 #include "Vqf_fv_record_order.h"
+#include "record_drive.h"
 #include "tb_check.h"
 #include "verilated.h"
 
@@ -24,13 +25,6 @@ struct Source {
   bool valid = false;
 };
 
-// Pack valid, last and data the way qf_rec_word_t lays them out
-void drive(VlWide<3>& port, bool valid, bool last, uint64_t data) {
-  port[0] = static_cast<uint32_t>(data);
-  port[1] = static_cast<uint32_t>(data >> 32);
-  port[2] = (valid ? 2u : 0u) | (last ? 1u : 0u);
-}
-
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -49,8 +43,8 @@ int main(int argc, char** argv) {
   dut.clk_i = 0;
   dut.rst_ni = 0;
   dut.tready_i = 0;
-  drive(dut.vote_rec_i, false, false, 0);
-  drive(dut.pass_rec_i, false, false, 0);
+  qf::drive_record_word(dut.vote_rec_i, false, false, 0);
+  qf::drive_record_word(dut.pass_rec_i, false, false, 0);
   dut.eval();
 
   for (uint64_t cycle = 0; cycle < cycles; ++cycle) {
@@ -85,7 +79,7 @@ int main(int argc, char** argv) {
       if (source.active && ready[s] && source.index > 0) source.valid = rng() % 4 != 0;
       bool last = source.index + 1 == source.length;
       uint64_t data = word_tag(number, source.index);
-      drive(s == 0 ? dut.vote_rec_i : dut.pass_rec_i, source.active && source.valid, last, data);
+      qf::drive_record_word(s == 0 ? dut.vote_rec_i : dut.pass_rec_i, source.active && source.valid, last, data);
     }
     dut.eval();
 
