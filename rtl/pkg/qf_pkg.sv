@@ -48,6 +48,23 @@ package qf_pkg;
 
   // Self-test DAC
   localparam int unsigned DacUnits = 15;
+  localparam int unsigned PrbsWidth = 31;
+
+  // Safety monitor fault word, one byte per channel and one for the block
+  localparam int unsigned FaultWidth = 32;
+  localparam int unsigned FaultChanBits = 8;
+  localparam int unsigned FaultAdc = 0;
+  localparam int unsigned FaultLock = 1;
+  localparam int unsigned FaultCrc = 2;
+  localparam int unsigned FaultMissing = 3;
+  localparam int unsigned FaultContent = 4;
+  localparam int unsigned FaultSelfTest = 5;
+  localparam int unsigned FaultPassage = 6;
+  localparam int unsigned FaultBlockLsb = NumChannels * FaultChanBits;
+  localparam int unsigned FaultWatchdog = FaultBlockLsb + 0;
+  localparam int unsigned FaultOverflow = FaultBlockLsb + 1;
+  localparam int unsigned FaultOverdue = FaultBlockLsb + 2;
+  localparam int unsigned FaultSelfTestOutside = FaultBlockLsb + 3;
 
   // Record buffer
   localparam int unsigned RecordSlots = 8;
@@ -131,6 +148,28 @@ package qf_pkg;
   } qf_tb_cfg_t;
 
   typedef struct packed {
+    logic [31:0]          interval;
+    logic [15:0]          quiet_time;
+    logic [3:0]           repeat_count;
+    logic [11:0]          header_low;
+    logic [15:0]          amplitude;
+    logic [31:0]          freq_word;
+    logic [PrbsWidth-1:0] prbs_seed;
+  } qf_inj_cfg_t;
+
+  typedef struct packed {
+    logic [7:0]            adc_limit;
+    logic [7:0]            lock_limit;
+    logic [7:0]            crc_limit;
+    logic [7:0]            missing_limit;
+    logic [15:0]           leak_period;
+    logic [23:0]           watchdog_time;
+    logic [31:0]           spread_limit;
+    logic [31:0]           overdue_time;
+    logic [FaultWidth-1:0] safe_mask;
+  } qf_mon_cfg_t;
+
+  typedef struct packed {
     qf_chan_mask_t                  chan_enable;
     qf_chan_cfg_t [NumChannels-1:0] chan;
     qf_fe_cfg_t                     fe;
@@ -139,6 +178,8 @@ package qf_pkg;
     qf_vote_cfg_t                   vote;
     qf_pass_cfg_t                   pass;
     qf_tb_cfg_t                     tb;
+    qf_inj_cfg_t                    inj;
+    qf_mon_cfg_t                    mon;
   } qf_cfg_t;
 
   localparam qf_chan_cfg_t ChanCfgReset = '{
@@ -192,6 +233,26 @@ package qf_pkg;
           nominal_second: NominalSecondTicks,
           kp_shift: 5'd4,
           ki_shift: 5'd10
+      },
+      inj: '{
+          interval: 32'd0,
+          quiet_time: 16'd1024,
+          repeat_count: 4'd4,
+          header_low: 12'h000,
+          amplitude: 16'h1000,
+          freq_word: 32'd53_687_091,
+          prbs_seed: 31'h7FFF_FFFF
+      },
+      mon: '{
+          adc_limit: 8'd1,
+          lock_limit: 8'd4,
+          crc_limit: 8'd4,
+          missing_limit: 8'd4,
+          leak_period: 16'd8192,
+          watchdog_time: 24'd8192,
+          spread_limit: 32'd3_200_000,
+          overdue_time: 32'd0,
+          safe_mask: 32'h0900_0000
       }
   };
 
@@ -251,6 +312,38 @@ package qf_pkg;
     logic                 last;
     logic [WordWidth-1:0] data;
   } qf_rec_word_t;
+
+  // Envelope level against the passage thresholds, one valid cycle per envelope sample
+  typedef struct packed {
+    logic valid;
+    logic above_entry;
+    logic below_exit;
+  } qf_env_level_t;
+
+  // Read of the injected telegram, answered in the next cycle like a bank read
+  typedef struct packed {
+    logic                         enable;
+    logic [BankWordAddrWidth-1:0] word;
+  } qf_expect_read_t;
+
+  // Outcome of one vote, one valid cycle per decided group
+  typedef struct packed {
+    logic          valid;
+    logic          accepted;
+    logic          selftest;
+    qf_chan_mask_t eligible;
+    qf_chan_mask_t joined;
+    qf_chan_mask_t member;
+    qf_chan_mask_t crc_ok;
+    qf_chan_mask_t agree;
+    qf_chan_mask_t expect_match;
+  } qf_vote_result_t;
+
+  // Host requests that act at once, one-cycle pulses
+  typedef struct packed {
+    logic                  selftest_request;
+    logic [FaultWidth-1:0] fault_clear;
+  } qf_host_ctrl_t;
 
   typedef struct packed {
     logic [31:0] count;
@@ -367,6 +460,43 @@ package qf_pkg;
     logic        ev_pps_fault;
   } qf_tb_status_t;
 
+  typedef enum logic [2:0] {
+    InjIdle = 3'd0,
+    InjQuiet = 3'd1,
+    InjPrepare = 3'd2,
+    InjSend = 3'd3,
+    InjSettle = 3'd4
+  } qf_inj_state_e;
+
+  typedef struct packed {
+    qf_inj_state_e state;
+    logic          active;
+    logic          pending;
+    qf_chan_mask_t last_pass;
+    qf_chan_mask_t last_fail;
+    logic          last_aborted;
+    logic [15:0]   pass_count;
+    logic [15:0]   fail_count;
+    logic [15:0]   abort_count;
+    logic          ev_done;
+    logic          ev_abort;
+  } qf_inj_status_t;
+
+  typedef struct packed {
+    logic [7:0] adc;
+    logic [7:0] lock;
+    logic [7:0] crc;
+    logic [7:0] missing;
+  } qf_mon_level_t;
+
+  typedef struct packed {
+    logic [FaultWidth-1:0]           fault;
+    qf_chan_mask_t                   healthy;
+    logic                            safe_state;
+    qf_mon_level_t [NumChannels-1:0] level;
+    logic                            ev_fault;
+  } qf_mon_status_t;
+
   typedef struct packed {
     qf_fe_status_t [NumChannels-1:0] fe;
     qf_cr_status_t [NumChannels-1:0] cr;
@@ -375,6 +505,8 @@ package qf_pkg;
     qf_vote_status_t                 vote;
     qf_pass_status_t                 pass;
     qf_tb_status_t                   tb;
+    qf_inj_status_t                  inj;
+    qf_mon_status_t                  mon;
   } qf_status_t;
 
   // Interrupt causes
@@ -386,6 +518,8 @@ package qf_pkg;
   localparam int unsigned IrqPps = 5;
   localparam int unsigned IrqSelfTestOutside = 6;
   localparam int unsigned IrqPassage = 7;
-  localparam int unsigned IrqCauses = 8;
+  localparam int unsigned IrqFault = 8;
+  localparam int unsigned IrqSelfTest = 9;
+  localparam int unsigned IrqCauses = 10;
 
 endpackage
