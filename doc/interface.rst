@@ -2228,11 +2228,11 @@ cycle, with the outcome that the sections above fix for each.
    * - A third passage record while the fusion holds two
      - The record is dropped and counted in PASS_DROP.
 
-Self-test injector and safety monitor
--------------------------------------
+Self-test injector
+------------------
 
-Neither unit is built yet. Their outputs are held low, and the rules below are part of the
-specification that they will be built and tested against.
+The injector is not built yet. Its outputs are held low, and the rules below are part of the
+specification that it will be built and tested against.
 
 The self-test injector drives ``dac_unit_o`` from a second-order error-feedback modulator with the
 loop filter ``H(z) = 2z^-1 - z^-2``, split as in Complexity and Power Reduction in Digital
@@ -2243,6 +2243,12 @@ modulator's output and stay within that range. The injected telegram has a heade
 self-test range and must decode on all three channels. A self-test starts only after every
 channel's envelope has been below its exit threshold for a configured quiet time, and a real
 field above the entry threshold aborts it uncounted.
+
+Safety monitor
+--------------
+
+The monitor is not built yet. Its output is held low, and the rules below are part of the
+specification that it will be built and tested against.
 
 The safety monitor keeps a health state per channel. These events count against a channel:
 an ADC fault (early strobe, stuck bit, clipping or frozen word), lock loss or a CRC failure while
