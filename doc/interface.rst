@@ -834,6 +834,46 @@ no record and pulses ``ev_reject``.
 
 ``odo_i`` is latched in the first cycle of the vote.
 
+Result and expected words
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every decided group, accepted or rejected, gives one cycle of ``result_o.valid``, in the cycle
+after the decision (the cycle of ``ev_reject`` for a rejected group). The other fields hold their
+values in that cycle only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``accepted``
+     - The telegram was accepted
+   * - ``selftest``
+     - Accepted with a header in the self-test range (a ``RecSelfTest`` record)
+   * - ``eligible``
+     - Channels with ``chan_enable_i`` and ``chan_healthy_i`` set in the cycle that opened the group
+   * - ``joined``
+     - Channels that joined the group, outliers included
+   * - ``member``
+     - Joined channels that are not outliers
+   * - ``crc_ok``
+     - Joined channels whose completion had ``crc_ok`` set
+   * - ``agree``
+     - The agree mask of an accepted telegram, 0 for a rejected group
+   * - ``expect_match``
+     - Members with ``crc_ok`` whose 16 words all equal the expected words
+
+In every cycle of the first pass in which the members' words are read, ``expect_read_o.enable``
+is high and ``expect_read_o.word`` carries the same word number as the members' reads, 0 to 15.
+``expect_data_i`` must hold that word of the expected telegram, in the bank layout, in the next
+cycle, as a framer bank answers a read. It is read in every vote, whether or not a self-test is
+running, and ``expect_match`` is meaningful only while the source of ``expect_data_i`` holds the
+telegram it expects.
+
+A channel that turns unhealthy while a group is open keeps its place when it has already joined.
+If it has not joined, its later completions are ignored and the close of the group no longer
+waits for it, because ``chan_healthy_i`` is sampled in every cycle.
+
 Timing
 ~~~~~~
 
@@ -1423,6 +1463,13 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - W1S
      - 0x0
      - Write 1 to apply the shadow configuration. Reads 1 until the shadow is taken
+   * -
+     -
+     - SELFTEST
+     - 1
+     - W1S
+     - 0x0
+     - Write 1 to request a self-test. Reads 0, the request shows in INJ_STATUS.PENDING
    * - 0x00C
      - CFG_STATUS
      - APPLY_PENDING
@@ -1493,10 +1540,24 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - W1C
      - 0x0
      - A passage event was reported
+   * -
+     -
+     - FAULT
+     - 8
+     - W1C
+     - 0x0
+     - The safety monitor latched a new fault bit
+   * -
+     -
+     - SELFTEST
+     - 9
+     - W1C
+     - 0x0
+     - A self-test ended with a result or was aborted
    * - 0x014
      - IRQ_ENABLE
      - ENABLE
-     - 7:0
+     - 9:0
      - RW
      - 0x0
      - Interrupt enable per cause, bit positions as IRQ_STATUS. Takes effect at once
@@ -1542,6 +1603,34 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - RO
      - 0x0
      - Time bits 63 to 32 latched by the last TIME_LO read
+   * - 0x040
+     - FAULT
+     - CHAN0
+     - 7:0
+     - W1C
+     - 0x0
+     - Latched fault causes of channel 0: bit 0 ADC, 1 lock loss, 2 CRC, 3 missing copy, 4 content, 5 self-test, 6 passage (status.mon.fault). Acts at once
+   * -
+     -
+     - CHAN1
+     - 15:8
+     - W1C
+     - 0x0
+     - Latched fault causes of channel 1, bit positions as CHAN0
+   * -
+     -
+     - CHAN2
+     - 23:16
+     - W1C
+     - 0x0
+     - Latched fault causes of channel 2, bit positions as CHAN0
+   * -
+     -
+     - BLOCK
+     - 31:24
+     - W1C
+     - 0x0
+     - Latched block faults: bit 24 watchdog, 25 overflow, 26 self-test overdue, 27 self-test telegram outside a self-test
 
 .. list-table:: Configuration registers (shadow)
    :header-rows: 1
@@ -1841,6 +1930,118 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - RW
      - 0x1312D000
      - Ticks in one nominal second (cfg.tb.nominal_second)
+   * - 0x1A0
+     - INJ_INTERVAL
+     - VALUE
+     - 31:0
+     - RW
+     - 0x0
+     - Bit periods from the end of a self-test to the next automatic one, 0 for requests only (cfg.inj.interval)
+   * - 0x1A4
+     - INJ_CTRL
+     - QUIET_TIME
+     - 15:0
+     - RW
+     - 0x400
+     - Envelope samples below the exit threshold before a self-test starts (cfg.inj.quiet_time)
+   * -
+     -
+     - REPEAT_COUNT
+     - 19:16
+     - RW
+     - 0x4
+     - Test telegrams per self-test, 0 acts as 1 (cfg.inj.repeat_count)
+   * -
+     -
+     - HEADER_LOW
+     - 31:20
+     - RW
+     - 0x0
+     - Low 12 bits of the test telegram header (cfg.inj.header_low)
+   * - 0x1A8
+     - INJ_AMPLITUDE
+     - VALUE
+     - 15:0
+     - RW
+     - 0x1000
+     - Peak of the modulator input in LSBs (cfg.inj.amplitude)
+   * - 0x1AC
+     - INJ_FREQ
+     - VALUE
+     - 31:0
+     - RW
+     - 0x3333333
+     - Carrier phase step per cycle in 2^-32 turns (cfg.inj.freq_word)
+   * - 0x1B0
+     - INJ_SEED
+     - VALUE
+     - 30:0
+     - RW
+     - 0x7FFFFFFF
+     - Data PRBS seed, zero acts as all ones (cfg.inj.prbs_seed)
+   * - 0x1C0
+     - MON_LIMIT
+     - ADC
+     - 7:0
+     - RW
+     - 0x1
+     - ADC fault level that latches the channel's ADC fault, 0 off (cfg.mon.adc_limit)
+   * -
+     -
+     - LOCK
+     - 15:8
+     - RW
+     - 0x4
+     - Lock-loss level that latches a fault, 0 off (cfg.mon.lock_limit)
+   * -
+     -
+     - CRC
+     - 23:16
+     - RW
+     - 0x4
+     - CRC-failure level that latches a fault, 0 off (cfg.mon.crc_limit)
+   * -
+     -
+     - MISSING
+     - 31:24
+     - RW
+     - 0x4
+     - Missing-copy level that latches a fault, 0 off (cfg.mon.missing_limit)
+   * - 0x1C4
+     - MON_LEAK
+     - PERIOD
+     - 15:0
+     - RW
+     - 0x2000
+     - Bit periods between two decrements of every health level (cfg.mon.leak_period)
+   * - 0x1C8
+     - MON_WATCHDOG
+     - TIME
+     - 23:0
+     - RW
+     - 0x2000
+     - Bit periods allowed between telegram records during a passage (cfg.mon.watchdog_time)
+   * - 0x1CC
+     - MON_SPREAD
+     - LIMIT
+     - 31:0
+     - RW
+     - 0x30D400
+     - Largest spread of the channels' entry or exit stamps in ticks (cfg.mon.spread_limit)
+   * - 0x1D0
+     - MON_OVERDUE
+     - TIME
+     - 31:0
+     - RW
+     - 0x0
+     - Bit periods allowed without a passed self-test, 0 off (cfg.mon.overdue_time)
+   * - 0x1D4
+     - MON_SAFE_MASK
+     - MASK
+     - 31:0
+     - RW
+     - 0x9000000
+     - Latched faults that assert the safe state, bit positions as FAULT (cfg.mon.safe_mask)
 
 .. list-table:: Channel status registers (c = 0 to 2)
    :header-rows: 1
@@ -2194,6 +2395,132 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - RO
      - live
      - Phase re-seeds (status.tb.reseed_count)
+   * - 0x560
+     - INJ_STATUS
+     - STATE
+     - 2:0
+     - RO
+     - live
+     - Injector state: 0 idle, 1 quiet, 2 prepare, 3 send, 4 settle (status.inj.state)
+   * -
+     -
+     - ACTIVE
+     - 4
+     - RO
+     - live
+     - Self-test active (status.inj.active)
+   * -
+     -
+     - PENDING
+     - 5
+     - RO
+     - live
+     - A self-test request waits (status.inj.pending)
+   * -
+     -
+     - LAST_ABORTED
+     - 6
+     - RO
+     - live
+     - The last self-test was aborted (status.inj.last_aborted)
+   * -
+     -
+     - EV_DONE
+     - 7
+     - RO
+     - live
+     - Self-test result event, one cycle (status.inj.ev_done)
+   * -
+     -
+     - EV_ABORT
+     - 8
+     - RO
+     - live
+     - Self-test abort event, one cycle (status.inj.ev_abort)
+   * -
+     -
+     - LAST_PASS
+     - 18:16
+     - RO
+     - live
+     - Channels that passed the last completed self-test (status.inj.last_pass)
+   * -
+     -
+     - LAST_FAIL
+     - 22:20
+     - RO
+     - live
+     - Channels that failed the last completed self-test (status.inj.last_fail)
+   * - 0x564
+     - INJ_COUNT
+     - PASS
+     - 15:0
+     - RO
+     - live
+     - Self-tests passed by every enabled channel (status.inj.pass_count)
+   * -
+     -
+     - FAIL
+     - 31:16
+     - RO
+     - live
+     - Self-tests failed by at least one channel (status.inj.fail_count)
+   * - 0x568
+     - INJ_ABORT
+     - COUNT
+     - 15:0
+     - RO
+     - live
+     - Self-tests aborted by a real field (status.inj.abort_count)
+   * - 0x580
+     - MON_STATUS
+     - HEALTHY
+     - 2:0
+     - RO
+     - live
+     - Healthy channels (status.mon.healthy)
+   * -
+     -
+     - SAFE_STATE
+     - 4
+     - RO
+     - live
+     - Safe state asserted (status.mon.safe_state)
+   * -
+     -
+     - EV_FAULT
+     - 5
+     - RO
+     - live
+     - New fault event, one cycle (status.mon.ev_fault)
+   * - 0x590 + 0x4 c
+     - MON_LEVEL
+     - ADC
+     - 7:0
+     - RO
+     - live
+     - ADC fault level of channel c (status.mon.level[c].adc)
+   * -
+     -
+     - LOCK
+     - 15:8
+     - RO
+     - live
+     - Lock-loss level of channel c (status.mon.level[c].lock)
+   * -
+     -
+     - CRC
+     - 23:16
+     - RO
+     - live
+     - CRC-failure level of channel c (status.mon.level[c].crc)
+   * -
+     -
+     - MISSING
+     - 31:24
+     - RO
+     - live
+     - Missing-copy level of channel c (status.mon.level[c].missing)
 
 Requests that meet
 ------------------
@@ -2227,6 +2554,8 @@ cycle, with the outcome that the sections above fix for each.
      - The second is not taken and is counted in VOTE_LOST.
    * - A third passage record while the fusion holds two
      - The record is dropped and counted in PASS_DROP.
+   * - A write of 1 to a FAULT bit in the cycle in which the monitor sets it
+     - The bit stays set, and the count or run behind it restarts from the new event.
 
 Self-test injector
 ------------------
@@ -2247,14 +2576,394 @@ field above the entry threshold aborts it uncounted.
 Safety monitor
 --------------
 
-The monitor is not built yet. Its output is held low, and the rules below are part of the
-specification that it will be built and tested against.
+The safety monitor (``qf_safety_monitor``) keeps a health state for each channel, runs the
+cross-channel and telegram-path checks, and holds the latched fault word that drives
+``safe_state_o``. A channel with any of its fault bits latched is unhealthy and is removed from
+the vote through the voter's ``chan_healthy_i``. It becomes healthy again only when you clear
+those bits in the FAULT register.
 
-The safety monitor keeps a health state per channel. These events count against a channel:
-an ADC fault (early strobe, stuck bit, clipping or frozen word), lock loss or a CRC failure while
-the channel's own passage is open, a self-test failure (two in a row make a fault), a CRC-valid
-copy that disagrees with an accepted telegram, and no CRC-valid copy from a channel for an accepted
-telegram. Channels that disagree on a passage, and a self-test that is overdue, raise a fault.
-The watchdog expects a telegram record to complete its handshake on the stream within a
-configured time while a passage is active. The safe-state output follows the latched faults in a
-configured mask and is asserted whenever fewer than two channels are healthy.
+Ports
+~~~~~
+
+Every struct port is a type parameter that defaults to the package type named here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 22 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``cfg_i``
+     - in
+     - ``qf_mon_cfg_t``
+     - Monitor configuration (``cfg.mon``), used as it arrives
+   * - ``chan_enable_i``
+     - in
+     - ``qf_chan_mask_t``
+     - ``cfg.chan_enable``
+   * - ``fe_status_i``, ``cr_status_i``, ``st_status_i``
+     - in
+     - per channel
+     - Front end, carrier and timing status. Only ``ev_fault`` and ``ev_lock_loss`` are used.
+   * - ``chan_open_i``
+     - in
+     - ``qf_chan_mask_t``
+     - Each channel's own open state (``open_o`` of its passage channel)
+   * - ``passage_active_i``
+     - in
+     - 1
+     - ``passage_active`` of the fusion
+   * - ``pass_event_i``
+     - in
+     - ``qf_pass_event_t`` x 3
+     - Compensated channel events, stamps at the antenna plane
+   * - ``result_i``
+     - in
+     - ``qf_vote_result_t``
+     - Outcome of each vote (see Voter)
+   * - ``selftest_outside_i``
+     - in
+     - 1
+     - ``status.vote.ev_selftest_outside``
+   * - ``inj_status_i``
+     - in
+     - ``qf_inj_status_t``
+     - Injector status. ``ev_done``, ``ev_abort``, ``last_pass`` and ``last_fail`` are used.
+   * - ``ev_drop_i``
+     - in
+     - 1
+     - A record dropped at a full buffer, one cycle
+   * - ``tvalid_i``, ``tready_i``, ``tlast_i``, ``tdata_i``
+     - in
+     - 1, 1, 1, 64
+     - The record stream at the block's ports, observed only
+   * - ``fault_clear_i``
+     - in
+     - 32
+     - Write-1-to-clear pulse of the FAULT register, one cycle
+   * - ``healthy_o``
+     - out
+     - ``qf_chan_mask_t``
+     - Channel health, to the voter's ``chan_healthy_i``
+   * - ``safe_state_o``
+     - out
+     - 1
+     - Safe-state request
+   * - ``status_o``
+     - out
+     - ``qf_mon_status_t``
+     - Fault word, health, safe state, levels and ``ev_fault``
+
+Configuration (``cfg.mon``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Times are counted in bit periods of 640 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``adc_limit``
+     - 8
+     - 1
+     - Level of the ADC count that latches FaultAdc (0 turns the rule off)
+   * - ``lock_limit``
+     - 8
+     - 4
+     - Level of the lock-loss count that latches FaultLock (0 off)
+   * - ``crc_limit``
+     - 8
+     - 4
+     - Level of the CRC-failure count that latches FaultCrc (0 off)
+   * - ``missing_limit``
+     - 8
+     - 4
+     - Level of the missing-copy count that latches FaultMissing (0 off)
+   * - ``leak_period``
+     - 16
+     - 8,192
+     - Bit periods between two leak steps of every count (0 turns the leak off)
+   * - ``watchdog_time``
+     - 24
+     - 8,192
+     - Bit periods allowed between telegram records during a passage (0 off)
+   * - ``spread_limit``
+     - 32
+     - 3,200,000
+     - Largest distance in ticks between two channels' entry stamps, or exit stamps, of one
+       passage
+   * - ``overdue_time``
+     - 32
+     - 0
+     - Bit periods allowed without a passed self-test (0 off)
+   * - ``safe_mask``
+     - 32
+     - 0x0900_0000
+     - Fault bits that assert ``safe_state_o`` (reset value: FaultWatchdog and
+       FaultSelfTestOutside)
+
+Fault word
+~~~~~~~~~~
+
+Channel c owns bits ``8c`` to ``8c + 7`` of the fault word, and the block bits start at 24. Bits
+that the table does not name always read 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set by
+   * - 8c + 0
+     - FaultAdc
+     - ADC count of channel c reaching ``adc_limit``
+   * - 8c + 1
+     - FaultLock
+     - Lock-loss count of channel c reaching ``lock_limit``
+   * - 8c + 2
+     - FaultCrc
+     - CRC-failure count of channel c reaching ``crc_limit``
+   * - 8c + 3
+     - FaultMissing
+     - Missing-copy count of channel c reaching ``missing_limit``
+   * - 8c + 4
+     - FaultContent
+     - One CRC-valid copy from channel c that differs from an accepted telegram
+   * - 8c + 5
+     - FaultSelfTest
+     - Two failed self-tests of channel c in a row
+   * - 8c + 6
+     - FaultPassage
+     - Channel c disagreeing with the others on a passage
+   * - 24
+     - FaultWatchdog
+     - No telegram record on the stream in time during a passage
+   * - 25
+     - FaultOverflow
+     - ``ev_drop_i``
+   * - 26
+     - FaultOverdue
+     - No passed self-test in time
+   * - 27
+     - FaultSelfTestOutside
+     - ``selftest_outside_i``
+
+A bit latches when its rule fires and stays set until you write 1 to it in the FAULT register.
+``fault_clear_i`` acts in the cycle in which it is high, so a cleared bit reads 0 from the next
+cycle. If a rule fires for a bit in the same cycle in which that bit is cleared, the bit stays
+set. ``healthy_o[c]`` is low exactly while any of bits ``8c`` to ``8c + 6`` is set.
+
+Timing of the rules
+~~~~~~~~~~~~~~~~~~~
+
+The monitor registers its inputs once. An input seen in cycle t therefore acts in cycle t + 1,
+its "update cycle". A rule that fires in update cycle u sets its bit so that it reads 1 in
+``status_o.fault`` from cycle u + 1, and ``ev_fault`` is high in cycle u + 1 when the firing set a
+bit that was clear or was being cleared in cycle u. ``healthy_o`` and ``status_o`` follow the
+fault word in the same cycle. ``safe_state_o`` is registered once more (see Safe state).
+
+A FAULT write and a rule firing meet when the ``fault_clear_i`` pulse falls in the rule's update
+cycle u. For the rules that follow a single input event this is cycle t + 1 after the event.
+
+Counted events
+~~~~~~~~~~~~~~
+
+Four counts per channel hold an 8-bit level each, shown in ``status_o.level[c]``. In its update
+cycle an event adds 1 to the level, which saturates at 255. An event is counted at most once per
+cycle and channel for each count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Count
+     - Event of channel c in input cycle t
+   * - adc
+     - ``fe_status_i[c].ev_fault``
+   * - lock
+     - ``cr_status_i[c].ev_lock_loss`` or ``st_status_i[c].ev_lock_loss``, with
+       ``chan_open_i[c]`` high in the same cycle
+   * - crc
+     - ``result_i.valid`` with ``joined[c]`` set and ``crc_ok[c]`` clear, ``chan_open_i[c]`` high
+       in the same cycle, and ``crc_ok`` set for at least one other channel. Accepted and rejected
+       groups both count.
+   * - missing
+     - ``result_i.valid`` and ``accepted``, with ``eligible[c]`` set, ``chan_open_i[c]`` high in
+       the same cycle, and no CRC-valid copy from c (``joined[c]`` and ``crc_ok[c]`` not both set)
+
+A joined channel with a failed CRC in an accepted group adds to both crc and missing. Lock loss
+and CRC events outside the channel's own open state are never counted, because a channel that
+couples more weakly than the others loses lock at every field edge (design review DR-9). A
+self-test holds no channel open, so self-test telegrams never add to crc or missing.
+
+Every ``leak_period`` bit periods, each nonzero level drops by 1. Counting cycles n = 0, 1, 2, ...
+from the first cycle in which ``rst_ni`` is high, a bit tick falls in every cycle with
+n mod 640 = 639. A leak counter adds 1 at each bit tick, and at the tick where it reaches
+``leak_period`` it returns to 0 and that cycle is a leak cycle. With a constant ``leak_period``
+of P, the leak cycles are n = 640·P·k - 1 for k = 1, 2, 3, ... A ``leak_period`` of 0 holds the
+leak counter at 0.
+
+In an update cycle, with L the level, e the event (0 or 1), d = 1 in a leak cycle when L > 0
+(else 0), and C the clear of the count's fault bit:
+
+- The rule fires when e = 1, the limit is not 0, and min(255, L + e - d) >= limit.
+- The new level is min(255, B + e - d'), where B is 0 when C is high and L otherwise, and d' is
+  1 in a leak cycle when B > 0.
+
+The firing is judged on the level before the clear, so a clear that meets an event at the limit
+leaves the bit set, and the level restarts from that event alone. Clearing a counted fault bit
+therefore also empties its count, and the channel returns to the vote with a fresh count.
+
+Content and self-test
+~~~~~~~~~~~~~~~~~~~~~
+
+A ``result_i.valid`` with ``accepted`` in which channel c has ``member[c]`` and ``crc_ok[c]`` set
+and ``agree[c]`` clear fires FaultContent of c at once. This is the most serious channel fault,
+because a CRC-valid copy with other content means the channel decoded a different transponder.
+
+Each channel keeps a one-bit run of failed self-tests. An ``inj_status_i.ev_done`` with
+``ev_abort`` low in the same cycle is a finished self-test. For each channel c of it:
+
+- With ``last_fail[c]`` set, FaultSelfTest of c fires when the run is set, and the run is set.
+- With ``last_pass[c]`` set, the run is cleared.
+- With neither, the run is kept.
+
+An aborted self-test (``ev_abort``) counts as neither and leaves the run as it is. The run is
+judged before a clear of FaultSelfTest in the same update cycle, and the clear empties it, so that
+after a clear two new failures are needed.
+
+Passage checks
+~~~~~~~~~~~~~~
+
+The monitor keeps, for each channel, whether it was seen open during the passage, its last entry
+stamp and its last exit stamp:
+
+- Seen: set by any cycle with ``chan_open_i[c]`` and ``passage_active_i`` both high.
+- Entry stamp: taken from ``pass_event_i[c]`` with ``valid`` and ``kind`` = ``PassEntry``. It also
+  discards the channel's exit stamp.
+- Exit stamp: taken from ``pass_event_i[c]`` with ``valid`` and ``kind`` = ``PassExit``.
+  ``PassStopped`` is not used.
+
+The passage is evaluated in cycle E = f + 64, where f is the first cycle in which
+``passage_active_i`` is low after it was high. The evaluation uses the inputs of cycles up to
+E - 1, and the included channels are those with ``chan_enable_i`` and ``healthy_o`` high in cycle
+E. In cycle E the seen flags and stamps are discarded. An event in cycle E or later belongs to the
+next evaluation.
+
+FaultPassage of an included channel c fires when either holds:
+
+- c was not seen open during the passage.
+- c disagrees on its entry stamps or on its exit stamps, judged for each kind on its own.
+
+Two stored stamps of one kind disagree when they differ by more than ``spread_limit`` ticks (the
+difference is taken as a signed 64-bit value). Among the included channels that hold a stamp of
+that kind, a channel that disagrees with every other one is at fault. If no channel disagrees with
+every other one, every channel that disagrees with at least one other is at fault. With two such
+channels that disagree, both are therefore at fault. FaultPassage fires in update cycle E + 2
+and reads 1 from cycle E + 3.
+
+Watchdog
+~~~~~~~~
+
+The watchdog times the telegram path at the block's own stream ports, so that records dropped at
+a full buffer or held back by a host that does not take them trip it (design review DR-8). A
+record starts with the first word handshake after reset or after a word with ``tlast_i``. It is a
+telegram record when ``tdata_i[63:60]`` of its first word is ``RecTelegram``. Its end is the
+handshake (``tvalid_i`` and ``tready_i``) of its word with ``tlast_i``.
+
+Let W be ``watchdog_time``. The timer restarts in every cycle r in which ``passage_active_i`` is
+high and either ``passage_active_i`` was low in cycle r - 1, a telegram record ends in cycle r, or
+the watchdog expires in cycle r. It expires in cycle r + 640·W when ``passage_active_i`` stayed
+high and no telegram record ended in cycles r + 1 to r + 640·W. A telegram record that ends in
+exactly cycle r + 640·W is in time. FaultWatchdog fires in update cycle r + 640·W + 1 and reads 1
+from r + 640·W + 2. While ``passage_active_i`` is low or W is 0 the timer is stopped and holds
+no time. A watchdog that expired and was cleared fires again after another 640·W cycles without
+a telegram record.
+
+Overdue self-test
+~~~~~~~~~~~~~~~~~
+
+A finished self-test (``ev_done`` with ``ev_abort`` low) with ``last_fail`` all zero is a passed
+self-test. Let V be ``overdue_time``. The timer restarts in cycle 0 after reset, in every cycle
+with a passed self-test and in every cycle in which it expires, and it is held at zero while V is
+0. It expires in the first cycle at a multiple of 640 cycles after its restart at which the time
+since the restart is at least 640·V cycles and no passed self-test came in between. With a
+constant V that is cycle r + 640·V. FaultOverdue fires in the following update cycle, as for the
+watchdog.
+
+Block inputs
+~~~~~~~~~~~~
+
+``ev_drop_i`` fires FaultOverflow and ``selftest_outside_i`` fires FaultSelfTestOutside, each in
+the update cycle after the input.
+
+Safe state
+~~~~~~~~~~
+
+``safe_state_o`` is high in cycle u + 1 when, in cycle u, the fault word has a bit set that is
+also set in ``safe_mask``, or fewer than two channels have both ``chan_enable_i`` and
+``healthy_o`` high. It is therefore asserted one cycle after the fault bit first reads 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause in cycle t
+     - ``safe_state_o`` high from
+   * - Event of a per-channel rule, ``ev_drop_i`` or ``selftest_outside_i``
+     - t + 3
+   * - Watchdog expiry in cycle x
+     - x + 3
+   * - Passage evaluation in cycle E
+     - E + 4
+   * - ``chan_enable_i`` or ``safe_mask`` change
+     - t + 1
+   * - ``fault_clear_i`` pulse that clears the last cause
+     - low from t + 2
+
+An assertion in the monitor checks each of these latencies. ``safe_state_o`` stays high until you
+clear every latched bit that caused it and at least two enabled channels are healthy again.
+
+While ``rst_ni`` is low, ``safe_state_o`` is high, so that a block held in reset requests the safe
+state. It is still high in the first cycle in which ``rst_ni`` is high and follows the rule above
+from the second cycle. With no fault latched and at least two channels enabled, it is therefore
+low from the second cycle after reset.
+
+Health and the vote
+~~~~~~~~~~~~~~~~~~~
+
+The voter samples ``chan_healthy_i`` in every cycle. A channel that turns unhealthy while a group
+is open keeps its place when it has already joined, and that group is voted as if it had stayed
+healthy. If it has not joined yet, its later completions are ignored, and the group no longer
+waits for it. ``result_i.eligible`` shows the channels that were enabled and healthy when the
+group opened.
+
+Status (``status.mon``)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``fault``
+     - The latched fault word
+   * - ``healthy``
+     - Equal to ``healthy_o``
+   * - ``safe_state``
+     - Equal to ``safe_state_o``
+   * - ``level[c]``
+     - The four counts of channel c (``adc``, ``lock``, ``crc``, ``missing``)
+   * - ``ev_fault``
+     - One-cycle pulse when a rule sets a bit that was clear or was being cleared, for the
+       interrupt cause FAULT
+
+Reset
+~~~~~
+
+Reset clears the fault word, every count, the self-test runs, the passage flags and stamps, and
+both timers. The leak counter and the bit tick restart with cycle 0.

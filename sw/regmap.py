@@ -23,6 +23,7 @@ REGISTERS = [
     ]),
     ("CTRL", 0x008, 0, [
         ("APPLY", 0, 0, W1S, 0, "Write 1 to apply the shadow configuration. Reads 1 until the shadow is taken"),
+        ("SELFTEST", 1, 1, W1S, 0, "Write 1 to request a self-test. Reads 0, the request shows in INJ_STATUS.PENDING"),
     ]),
     ("CFG_STATUS", 0x00C, 0, [
         ("APPLY_PENDING", 0, 0, RO, 0, "An apply request waits for the passage or self-test to end"),
@@ -37,9 +38,11 @@ REGISTERS = [
         ("PPS", 5, 5, W1C, 0, "The time base reported a 1PPS fault"),
         ("SELFTEST_OUTSIDE", 6, 6, W1C, 0, "A self-test telegram was accepted outside a self-test"),
         ("PASSAGE", 7, 7, W1C, 0, "A passage event was reported"),
+        ("FAULT", 8, 8, W1C, 0, "The safety monitor latched a new fault bit"),
+        ("SELFTEST", 9, 9, W1C, 0, "A self-test ended with a result or was aborted"),
     ]),
     ("IRQ_ENABLE", 0x014, 0, [
-        ("ENABLE", 7, 0, RW, 0x00, "Interrupt enable per cause, bit positions as IRQ_STATUS. Takes effect at once"),
+        ("ENABLE", 9, 0, RW, 0x000, "Interrupt enable per cause, bit positions as IRQ_STATUS. Takes effect at once"),
     ]),
     ("BUF_STATUS", 0x020, 0, [
         ("SLOTS", 3, 0, RO, 0, "Complete records held in the buffer, 0 to 8"),
@@ -54,6 +57,12 @@ REGISTERS = [
     ]),
     ("TIME_HI", 0x034, 0, [
         ("VALUE", 31, 0, RO, 0, "Time bits 63 to 32 latched by the last TIME_LO read"),
+    ]),
+    ("FAULT", 0x040, 0, [
+        ("CHAN0", 7, 0, W1C, 0, "Latched fault causes of channel 0: bit 0 ADC, 1 lock loss, 2 CRC, 3 missing copy, 4 content, 5 self-test, 6 passage (status.mon.fault). Acts at once"),
+        ("CHAN1", 15, 8, W1C, 0, "Latched fault causes of channel 1, bit positions as CHAN0"),
+        ("CHAN2", 23, 16, W1C, 0, "Latched fault causes of channel 2, bit positions as CHAN0"),
+        ("BLOCK", 31, 24, W1C, 0, "Latched block faults: bit 24 watchdog, 25 overflow, 26 self-test overdue, 27 self-test telegram outside a self-test"),
     ]),
     # Configuration
     ("CHAN_ENABLE", 0x100, 0, [
@@ -136,6 +145,44 @@ REGISTERS = [
     ]),
     ("TB_NOMINAL_SECOND", 0x194, 0, [
         ("VALUE", 31, 0, RW, "tb.nominal_second", "Ticks in one nominal second (cfg.tb.nominal_second)"),
+    ]),
+    ("INJ_INTERVAL", 0x1A0, 0, [
+        ("VALUE", 31, 0, RW, "inj.interval", "Bit periods from the end of a self-test to the next automatic one, 0 for requests only (cfg.inj.interval)"),
+    ]),
+    ("INJ_CTRL", 0x1A4, 0, [
+        ("QUIET_TIME", 15, 0, RW, "inj.quiet_time", "Envelope samples below the exit threshold before a self-test starts (cfg.inj.quiet_time)"),
+        ("REPEAT_COUNT", 19, 16, RW, "inj.repeat_count", "Test telegrams per self-test, 0 acts as 1 (cfg.inj.repeat_count)"),
+        ("HEADER_LOW", 31, 20, RW, "inj.header_low", "Low 12 bits of the test telegram header (cfg.inj.header_low)"),
+    ]),
+    ("INJ_AMPLITUDE", 0x1A8, 0, [
+        ("VALUE", 15, 0, RW, "inj.amplitude", "Peak of the modulator input in LSBs (cfg.inj.amplitude)"),
+    ]),
+    ("INJ_FREQ", 0x1AC, 0, [
+        ("VALUE", 31, 0, RW, "inj.freq_word", "Carrier phase step per cycle in 2^-32 turns (cfg.inj.freq_word)"),
+    ]),
+    ("INJ_SEED", 0x1B0, 0, [
+        ("VALUE", 30, 0, RW, "inj.prbs_seed", "Data PRBS seed, zero acts as all ones (cfg.inj.prbs_seed)"),
+    ]),
+    ("MON_LIMIT", 0x1C0, 0, [
+        ("ADC", 7, 0, RW, "mon.adc_limit", "ADC fault level that latches the channel's ADC fault, 0 off (cfg.mon.adc_limit)"),
+        ("LOCK", 15, 8, RW, "mon.lock_limit", "Lock-loss level that latches a fault, 0 off (cfg.mon.lock_limit)"),
+        ("CRC", 23, 16, RW, "mon.crc_limit", "CRC-failure level that latches a fault, 0 off (cfg.mon.crc_limit)"),
+        ("MISSING", 31, 24, RW, "mon.missing_limit", "Missing-copy level that latches a fault, 0 off (cfg.mon.missing_limit)"),
+    ]),
+    ("MON_LEAK", 0x1C4, 0, [
+        ("PERIOD", 15, 0, RW, "mon.leak_period", "Bit periods between two decrements of every health level (cfg.mon.leak_period)"),
+    ]),
+    ("MON_WATCHDOG", 0x1C8, 0, [
+        ("TIME", 23, 0, RW, "mon.watchdog_time", "Bit periods allowed between telegram records during a passage (cfg.mon.watchdog_time)"),
+    ]),
+    ("MON_SPREAD", 0x1CC, 0, [
+        ("LIMIT", 31, 0, RW, "mon.spread_limit", "Largest spread of the channels' entry or exit stamps in ticks (cfg.mon.spread_limit)"),
+    ]),
+    ("MON_OVERDUE", 0x1D0, 0, [
+        ("TIME", 31, 0, RW, "mon.overdue_time", "Bit periods allowed without a passed self-test, 0 off (cfg.mon.overdue_time)"),
+    ]),
+    ("MON_SAFE_MASK", 0x1D4, 0, [
+        ("MASK", 31, 0, RW, "mon.safe_mask", "Latched faults that assert the safe state, bit positions as FAULT (cfg.mon.safe_mask)"),
     ]),
     # Channel status
     ("FE_STATUS", 0x400, 0x40, [
@@ -229,6 +276,34 @@ REGISTERS = [
     ]),
     ("TB_RESEED", 0x54C, 0, [
         ("COUNT", 15, 0, RO, None, "Phase re-seeds (status.tb.reseed_count)"),
+    ]),
+    ("INJ_STATUS", 0x560, 0, [
+        ("STATE", 2, 0, RO, None, "Injector state: 0 idle, 1 quiet, 2 prepare, 3 send, 4 settle (status.inj.state)"),
+        ("ACTIVE", 4, 4, RO, None, "Self-test active (status.inj.active)"),
+        ("PENDING", 5, 5, RO, None, "A self-test request waits (status.inj.pending)"),
+        ("LAST_ABORTED", 6, 6, RO, None, "The last self-test was aborted (status.inj.last_aborted)"),
+        ("EV_DONE", 7, 7, RO, None, "Self-test result event, one cycle (status.inj.ev_done)"),
+        ("EV_ABORT", 8, 8, RO, None, "Self-test abort event, one cycle (status.inj.ev_abort)"),
+        ("LAST_PASS", 18, 16, RO, None, "Channels that passed the last completed self-test (status.inj.last_pass)"),
+        ("LAST_FAIL", 22, 20, RO, None, "Channels that failed the last completed self-test (status.inj.last_fail)"),
+    ]),
+    ("INJ_COUNT", 0x564, 0, [
+        ("PASS", 15, 0, RO, None, "Self-tests passed by every enabled channel (status.inj.pass_count)"),
+        ("FAIL", 31, 16, RO, None, "Self-tests failed by at least one channel (status.inj.fail_count)"),
+    ]),
+    ("INJ_ABORT", 0x568, 0, [
+        ("COUNT", 15, 0, RO, None, "Self-tests aborted by a real field (status.inj.abort_count)"),
+    ]),
+    ("MON_STATUS", 0x580, 0, [
+        ("HEALTHY", 2, 0, RO, None, "Healthy channels (status.mon.healthy)"),
+        ("SAFE_STATE", 4, 4, RO, None, "Safe state asserted (status.mon.safe_state)"),
+        ("EV_FAULT", 5, 5, RO, None, "New fault event, one cycle (status.mon.ev_fault)"),
+    ]),
+    ("MON_LEVEL", 0x590, 0x4, [
+        ("ADC", 7, 0, RO, None, "ADC fault level of channel c (status.mon.level[c].adc)"),
+        ("LOCK", 15, 8, RO, None, "Lock-loss level of channel c (status.mon.level[c].lock)"),
+        ("CRC", 23, 16, RO, None, "CRC-failure level of channel c (status.mon.level[c].crc)"),
+        ("MISSING", 31, 24, RO, None, "Missing-copy level of channel c (status.mon.level[c].missing)"),
     ]),
 ]
 

@@ -3,7 +3,8 @@
 module qf_host_if #(
     parameter type cfg_t = qf_pkg::qf_cfg_t,
     parameter type status_t = qf_pkg::qf_status_t,
-    parameter type rec_word_t = qf_pkg::qf_rec_word_t
+    parameter type rec_word_t = qf_pkg::qf_rec_word_t,
+    parameter type ctrl_t = qf_pkg::qf_host_ctrl_t
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -34,9 +35,11 @@ module qf_host_if #(
     input  logic                                     tready_i,
     output logic             [qf_pkg::WordWidth-1:0] tdata_o,
     output logic                                     tlast_o,
-    // Interrupt and configuration
+    // Interrupt, configuration and host requests
     output logic                                     irq_o,
-    output cfg_t                                     cfg_o
+    output cfg_t                                     cfg_o,
+    output ctrl_t                                    ctrl_o,
+    output logic                                     ev_drop_o
 );
 
   import qf_pkg::*;
@@ -59,7 +62,8 @@ module qf_host_if #(
 
   qf_apb_regs #(
       .cfg_t   (cfg_t),
-      .status_t(status_t)
+      .status_t(status_t),
+      .ctrl_t  (ctrl_t)
   ) u_regs (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -82,7 +86,8 @@ module qf_host_if #(
       .ev_record_i      (ev_record),
       .ev_drop_i        (ev_drop),
       .irq_o            (irq_o),
-      .cfg_o            (cfg_o)
+      .cfg_o            (cfg_o),
+      .ctrl_o           (ctrl_o)
   );
 
   qf_record_builder #(
@@ -135,5 +140,7 @@ module qf_host_if #(
       .tdata_o     (tdata_o),
       .tlast_o     (tlast_o)
   );
+
+  assign ev_drop_o = ev_drop;
 
 endmodule

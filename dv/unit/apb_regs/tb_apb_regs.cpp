@@ -15,8 +15,8 @@
 
 namespace {
 
-constexpr int kCfgBits = 580;
-constexpr int kStatusBits = 998;
+constexpr int kCfgBits = 891;
+constexpr int kStatusBits = 1193;
 constexpr int kStatusWords = (kStatusBits + 31) / 32;
 constexpr uint32_t kStatusTopMask = (1u << (kStatusBits - 32 * (kStatusWords - 1))) - 1u;
 constexpr int kChannels = 3;
@@ -91,6 +91,22 @@ std::vector<Field> cfg_fields() {
   list.push_back(QF_FIELD(TB_NOMINAL_SECOND, VALUE, QF_TB_NOMINAL_SECOND_OFFSET, 32));
   list.push_back(QF_FIELD(TB_CTRL, KP_SHIFT, QF_TB_CTRL_OFFSET, 5));
   list.push_back(QF_FIELD(TB_CTRL, KI_SHIFT, QF_TB_CTRL_OFFSET, 5));
+  list.push_back(QF_FIELD(INJ_INTERVAL, VALUE, QF_INJ_INTERVAL_OFFSET, 32));
+  list.push_back(QF_FIELD(INJ_CTRL, QUIET_TIME, QF_INJ_CTRL_OFFSET, 16));
+  list.push_back(QF_FIELD(INJ_CTRL, REPEAT_COUNT, QF_INJ_CTRL_OFFSET, 4));
+  list.push_back(QF_FIELD(INJ_CTRL, HEADER_LOW, QF_INJ_CTRL_OFFSET, 12));
+  list.push_back(QF_FIELD(INJ_AMPLITUDE, VALUE, QF_INJ_AMPLITUDE_OFFSET, 16));
+  list.push_back(QF_FIELD(INJ_FREQ, VALUE, QF_INJ_FREQ_OFFSET, 32));
+  list.push_back(QF_FIELD(INJ_SEED, VALUE, QF_INJ_SEED_OFFSET, 31));
+  list.push_back(QF_FIELD(MON_LIMIT, ADC, QF_MON_LIMIT_OFFSET, 8));
+  list.push_back(QF_FIELD(MON_LIMIT, LOCK, QF_MON_LIMIT_OFFSET, 8));
+  list.push_back(QF_FIELD(MON_LIMIT, CRC, QF_MON_LIMIT_OFFSET, 8));
+  list.push_back(QF_FIELD(MON_LIMIT, MISSING, QF_MON_LIMIT_OFFSET, 8));
+  list.push_back(QF_FIELD(MON_LEAK, PERIOD, QF_MON_LEAK_OFFSET, 16));
+  list.push_back(QF_FIELD(MON_WATCHDOG, TIME, QF_MON_WATCHDOG_OFFSET, 24));
+  list.push_back(QF_FIELD(MON_SPREAD, LIMIT, QF_MON_SPREAD_OFFSET, 32));
+  list.push_back(QF_FIELD(MON_OVERDUE, TIME, QF_MON_OVERDUE_OFFSET, 32));
+  list.push_back(QF_FIELD(MON_SAFE_MASK, MASK, QF_MON_SAFE_MASK_OFFSET, 32));
   return list;
 }
 
@@ -154,6 +170,30 @@ std::vector<Field> status_fields() {
   list.push_back(QF_LIVE(TB_PPS_COUNT, MISSING, QF_TB_PPS_COUNT_OFFSET, 16));
   list.push_back(QF_LIVE(TB_RESEED, COUNT, QF_TB_RESEED_OFFSET, 16));
   list.push_back(QF_LIVE(TB_STATUS, EV_PPS_FAULT, QF_TB_STATUS_OFFSET, 1));
+  list.push_back(QF_LIVE(INJ_STATUS, STATE, QF_INJ_STATUS_OFFSET, 3));
+  list.push_back(QF_LIVE(INJ_STATUS, ACTIVE, QF_INJ_STATUS_OFFSET, 1));
+  list.push_back(QF_LIVE(INJ_STATUS, PENDING, QF_INJ_STATUS_OFFSET, 1));
+  list.push_back(QF_LIVE(INJ_STATUS, LAST_PASS, QF_INJ_STATUS_OFFSET, 3));
+  list.push_back(QF_LIVE(INJ_STATUS, LAST_FAIL, QF_INJ_STATUS_OFFSET, 3));
+  list.push_back(QF_LIVE(INJ_STATUS, LAST_ABORTED, QF_INJ_STATUS_OFFSET, 1));
+  list.push_back(QF_LIVE(INJ_COUNT, PASS, QF_INJ_COUNT_OFFSET, 16));
+  list.push_back(QF_LIVE(INJ_COUNT, FAIL, QF_INJ_COUNT_OFFSET, 16));
+  list.push_back(QF_LIVE(INJ_ABORT, COUNT, QF_INJ_ABORT_OFFSET, 16));
+  list.push_back(QF_LIVE(INJ_STATUS, EV_DONE, QF_INJ_STATUS_OFFSET, 1));
+  list.push_back(QF_LIVE(INJ_STATUS, EV_ABORT, QF_INJ_STATUS_OFFSET, 1));
+  list.push_back(QF_LIVE(FAULT, BLOCK, QF_FAULT_OFFSET, 8));
+  list.push_back(QF_LIVE(FAULT, CHAN2, QF_FAULT_OFFSET, 8));
+  list.push_back(QF_LIVE(FAULT, CHAN1, QF_FAULT_OFFSET, 8));
+  list.push_back(QF_LIVE(FAULT, CHAN0, QF_FAULT_OFFSET, 8));
+  list.push_back(QF_LIVE(MON_STATUS, HEALTHY, QF_MON_STATUS_OFFSET, 3));
+  list.push_back(QF_LIVE(MON_STATUS, SAFE_STATE, QF_MON_STATUS_OFFSET, 1));
+  for (int c = kChannels - 1; c >= 0; --c) {
+    list.push_back(QF_LIVE(MON_LEVEL, ADC, QF_MON_LEVEL_OFFSET(c), 8));
+    list.push_back(QF_LIVE(MON_LEVEL, LOCK, QF_MON_LEVEL_OFFSET(c), 8));
+    list.push_back(QF_LIVE(MON_LEVEL, CRC, QF_MON_LEVEL_OFFSET(c), 8));
+    list.push_back(QF_LIVE(MON_LEVEL, MISSING, QF_MON_LEVEL_OFFSET(c), 8));
+  }
+  list.push_back(QF_LIVE(MON_STATUS, EV_FAULT, QF_MON_STATUS_OFFSET, 1));
   return list;
 }
 
@@ -164,6 +204,7 @@ std::vector<Field> host_fields() {
       QF_FIELD(VERSION, MINOR, QF_VERSION_OFFSET, 16),
       QF_FIELD(VERSION, MAJOR, QF_VERSION_OFFSET, 16),
       QF_FIELD(CTRL, APPLY, QF_CTRL_OFFSET, 1),
+      QF_FIELD(CTRL, SELFTEST, QF_CTRL_OFFSET, 1),
       QF_FIELD(CFG_STATUS, APPLY_PENDING, QF_CFG_STATUS_OFFSET, 1),
       QF_FIELD(CFG_STATUS, MATCH, QF_CFG_STATUS_OFFSET, 1),
       QF_FIELD(IRQ_STATUS, RECORD, QF_IRQ_STATUS_OFFSET, 1),
@@ -174,7 +215,9 @@ std::vector<Field> host_fields() {
       QF_FIELD(IRQ_STATUS, PPS, QF_IRQ_STATUS_OFFSET, 1),
       QF_FIELD(IRQ_STATUS, SELFTEST_OUTSIDE, QF_IRQ_STATUS_OFFSET, 1),
       QF_FIELD(IRQ_STATUS, PASSAGE, QF_IRQ_STATUS_OFFSET, 1),
-      QF_FIELD(IRQ_ENABLE, ENABLE, QF_IRQ_ENABLE_OFFSET, 8),
+      QF_FIELD(IRQ_STATUS, FAULT, QF_IRQ_STATUS_OFFSET, 1),
+      QF_FIELD(IRQ_STATUS, SELFTEST, QF_IRQ_STATUS_OFFSET, 1),
+      QF_FIELD(IRQ_ENABLE, ENABLE, QF_IRQ_ENABLE_OFFSET, 10),
       QF_FIELD(BUF_STATUS, SLOTS, QF_BUF_STATUS_OFFSET, 4),
       QF_FIELD(BUF_STATUS, OVERFLOW, QF_BUF_STATUS_OFFSET, 1),
       QF_FIELD(BUF_STATUS, LOST, QF_BUF_STATUS_OFFSET, 16),
@@ -591,7 +634,10 @@ int main(int argc, char** argv) {
   const uint32_t read_only[] = {QF_ID_OFFSET, QF_VERSION_OFFSET, QF_CFG_STATUS_OFFSET, QF_REC_SEQ_OFFSET,
                                 QF_TIME_LO_OFFSET, QF_TIME_HI_OFFSET};
   for (uint32_t offset : read_only) bench.write(offset, 0xFFFFFFFFu, 0xF, true);
-  for (uint32_t offset : bench.status_regs()) bench.write(offset, 0xFFFFFFFFu, 0xF, true);
+  // FAULT is read from the monitor but takes W1C writes, so it is no read-only register
+  for (uint32_t offset : bench.status_regs()) {
+    if (offset != QF_FAULT_OFFSET) bench.write(offset, 0xFFFFFFFFu, 0xF, true);
+  }
   expect_shadow(bench, model, "after error writes");
   check.check(bench.read(QF_ID_OFFSET) == QF_ID_VALUE_RESET, "ID unchanged");
   check.check(cfg_status(bench) == QF_CFG_STATUS_MATCH_MASK, "no apply from error writes");
@@ -673,9 +719,9 @@ int main(int argc, char** argv) {
   // Interrupt causes: latch, W1C, and set winning over a clear in one cycle
   check.progress("interrupt causes");
   {
-    bench.write(QF_IRQ_ENABLE_OFFSET, 0xFF);
-    check.check(bench.read(QF_IRQ_ENABLE_OFFSET) == 0xFF, "IRQ_ENABLE reads back without an apply");
-    bench.write(QF_IRQ_STATUS_OFFSET, 0xFF);
+    bench.write(QF_IRQ_ENABLE_OFFSET, 0x3FF);
+    check.check(bench.read(QF_IRQ_ENABLE_OFFSET) == 0x3FF, "IRQ_ENABLE reads back without an apply");
+    bench.write(QF_IRQ_STATUS_OFFSET, 0x3FF);
     bench.step();
     check.check(bench.read(QF_IRQ_STATUS_OFFSET) == 0, "IRQ_STATUS clear");
     check.check(dut->irq_o == 0, "irq low with no cause");
@@ -709,6 +755,9 @@ int main(int argc, char** argv) {
     causes.push_back(
         {QF_IRQ_STATUS_SELFTEST_OUTSIDE_MASK, status_bit("VOTE_EVENTS.EV_SELFTEST_OUTSIDE", -1), 0});
     causes.push_back({QF_IRQ_STATUS_PASSAGE_MASK, status_bit("PASS_STATUS.EV_PASSAGE", -1), 0});
+    causes.push_back({QF_IRQ_STATUS_FAULT_MASK, status_bit("MON_STATUS.EV_FAULT", -1), 0});
+    causes.push_back({QF_IRQ_STATUS_SELFTEST_MASK, status_bit("INJ_STATUS.EV_DONE", -1), 0});
+    causes.push_back({QF_IRQ_STATUS_SELFTEST_MASK, status_bit("INJ_STATUS.EV_ABORT", -1), 0});
 
     auto pulse = [&](const Cause& cause, bool on) {
       if (cause.input == 1) dut->ev_record_i = on;
@@ -781,19 +830,19 @@ int main(int argc, char** argv) {
                 bench.read(QF_IRQ_ENABLE_OFFSET));
     check.check(cfg_status(bench) == QF_CFG_STATUS_MATCH_MASK, "IRQ_ENABLE write leaves the shadow alone");
     expect_cfg_o(bench, model, "after an IRQ_ENABLE write");
-    bench.write(QF_IRQ_ENABLE_OFFSET, 0xFFFFFF00u, 0xE);
+    bench.write(QF_IRQ_ENABLE_OFFSET, 0xFFFFFC00u, 0xE);
     check.check(bench.read(QF_IRQ_ENABLE_OFFSET) == 0x01, "unstrobed byte of IRQ_ENABLE kept");
     check.check(dut->irq_o == 1, "irq high while RECORD is enabled");
     bench.write(QF_IRQ_ENABLE_OFFSET, 0xFFFFFFFEu);
     check.check(dut->irq_o == 1, "irq still high at the edge of the masking write");
     bench.step();
     check.check(dut->irq_o == 0, "irq low one cycle after the masking write");
-    check.check(bench.read(QF_IRQ_ENABLE_OFFSET) == 0xFE, "reserved bits of IRQ_ENABLE read 0");
+    check.check(bench.read(QF_IRQ_ENABLE_OFFSET) == 0x3FE, "reserved bits of IRQ_ENABLE read 0");
     bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
     dut->passage_active_i = 0;
     dut->eval();
     bench.step();
-    check.check(bench.read(QF_IRQ_ENABLE_OFFSET) == 0xFE, "apply leaves IRQ_ENABLE alone");
+    check.check(bench.read(QF_IRQ_ENABLE_OFFSET) == 0x3FE, "apply leaves IRQ_ENABLE alone");
     check.check(dut->irq_o == 0, "masked cause keeps irq low after the apply");
     bench.write(QF_IRQ_STATUS_OFFSET, 0xFF, 0xE);
     check.check(bench.read(QF_IRQ_STATUS_OFFSET) == QF_IRQ_STATUS_RECORD_MASK,
@@ -817,6 +866,59 @@ int main(int argc, char** argv) {
     buf = bench.read(QF_BUF_STATUS_OFFSET);
     check.check((buf & QF_BUF_STATUS_LOST_MASK) == QF_BUF_STATUS_LOST_MASK, "LOST saturates");
     bench.write(QF_IRQ_STATUS_OFFSET, 0xFF);
+  }
+
+  // Self-test requests and fault clears leave as one-cycle pulses after the access phase
+  check.progress("host request pulses");
+  {
+    auto watch = [&](uint32_t addr, uint32_t data, uint32_t strb, bool* request, uint32_t* clear) {
+      int request_cycles = 0;
+      int clear_cycles = 0;
+      *request = false;
+      *clear = 0;
+      dut->psel_i = 1;
+      dut->penable_i = 0;
+      dut->pwrite_i = 1;
+      dut->paddr_i = addr;
+      dut->pwdata_i = data;
+      dut->pstrb_i = strb;
+      dut->eval();
+      bench.step();
+      dut->penable_i = 1;
+      dut->eval();
+      check.check(dut->ctrl_o_selftest == 0 && dut->ctrl_o_fault_clear == 0, "no pulse before the access");
+      bench.step();
+      bench.idle();
+      dut->eval();
+      for (int i = 0; i < 4; ++i) {
+        if (dut->ctrl_o_selftest) {
+          ++request_cycles;
+          *request = true;
+        }
+        if (dut->ctrl_o_fault_clear) {
+          ++clear_cycles;
+          *clear = dut->ctrl_o_fault_clear;
+        }
+        bench.step();
+      }
+      check.check(request_cycles <= 1 && clear_cycles <= 1, "pulses last one cycle (%d, %d)", request_cycles,
+                  clear_cycles);
+    };
+    bool request = false;
+    uint32_t clear = 0;
+    watch(QF_CTRL_OFFSET, QF_CTRL_SELFTEST_MASK, 0xF, &request, &clear);
+    check.check(request && clear == 0, "CTRL.SELFTEST gives a request pulse");
+    check.check((bench.read(QF_CTRL_OFFSET) & QF_CTRL_SELFTEST_MASK) == 0, "CTRL.SELFTEST reads 0");
+    watch(QF_CTRL_OFFSET, QF_CTRL_SELFTEST_MASK, 0xE, &request, &clear);
+    check.check(!request, "CTRL.SELFTEST in an unstrobed byte has no effect");
+    for (int round = 0; round < 8; ++round) {
+      uint32_t data = static_cast<uint32_t>(rng());
+      uint32_t strb = static_cast<uint32_t>(rng() % 16);
+      watch(QF_FAULT_OFFSET, data, strb, &request, &clear);
+      uint32_t expected = data & strobe_mask(strb);
+      check.check(!request && clear == expected, "FAULT write 0x%08x strobe 0x%x clears 0x%08x, expected 0x%08x",
+                  data, strb, clear, expected);
+    }
   }
 
   // 64-bit time read as a latched pair across a carry into the high word

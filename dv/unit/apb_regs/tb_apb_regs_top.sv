@@ -24,10 +24,13 @@ module tb_apb_regs_top
     input  logic                              ev_record_i,
     input  logic                              ev_drop_i,
     output logic                              irq_o,
-    output logic     [   $bits(qf_cfg_t)-1:0] cfg_o
+    output logic     [   $bits(qf_cfg_t)-1:0] cfg_o,
+    output logic                              ctrl_o_selftest,
+    output logic     [        FaultWidth-1:0] ctrl_o_fault_clear
 );
 
   qf_cfg_t cfg;
+  qf_host_ctrl_t ctrl;
 
   qf_apb_regs u_dut (
       .clk_i            (clk_i),
@@ -51,9 +54,12 @@ module tb_apb_regs_top
       .ev_record_i      (ev_record_i),
       .ev_drop_i        (ev_drop_i),
       .irq_o            (irq_o),
-      .cfg_o            (cfg)
+      .cfg_o            (cfg),
+      .ctrl_o           (ctrl)
   );
 
   assign cfg_o = cfg;
+  assign ctrl_o_selftest = ctrl.selftest_request;
+  assign ctrl_o_fault_clear = ctrl.fault_clear;
 
 endmodule
