@@ -47,23 +47,51 @@ Channel
 
 The channel registers its configuration on every cycle, because configuration reaches the unit
 late in the cycle. The envelope sample is then compared with both thresholds, and the weight
-w = envelope - ``exit_thresh`` (0 when negative) is formed.
+w = envelope - ``exit_thresh`` (0 when negative) is formed. The two comparisons also leave the
+channel on ``level_o`` for the self-test injector, one valid cycle per envelope sample.
 
-A closed channel counts consecutive samples at or above ``entry_thresh``. When the count reaches
+A closed channel counts consecutive samples above ``entry_thresh``. When the count reaches
 ``entry_hold``, the channel opens and reports ``PassEntry``. The stamp is that of the first
 sample of the run. An open channel counts consecutive samples below ``exit_thresh``. When that
 count reaches ``exit_hold``, the channel closes and reports ``PassExit``, stamped with the first
 sample of the exit run. A hold of 0 acts as 1. The entry threshold must not be below the exit
 threshold.
 
-The sample index k counts from 0 at the first sample of the entry run. When an open channel
-reaches k ≥ ``stopped_limit`` before its exit completes, it reports ``PassStopped`` (stamped with
-that sample) and freezes its sums. Its later ``PassExit`` then has no centre.
+Profile window
+~~~~~~~~~~~~~~
+
+The centre is summed over a profile window whose edges follow the same rule on both flanks.
+While the channel is closed it keeps tentative sums from the first sample that is not below
+``exit_thresh``. A run of ``exit_hold`` samples below ``exit_thresh`` drops them, which mirrors
+the exit rule, and the next sample that is not below the threshold starts a new window. The
+entry run only decides when the channel opens. By then the window already holds the rising
+flank from the exit level upward, and it runs on to the close. The weight of either flank is
+therefore taken against the same level from its first sample above it, and the centre does not
+depend on which threshold opened the channel.
+
+The sample index k counts from 0 at the first sample of the window. A closed window that reaches
+k ≥ ``stopped_limit`` starts again, so that a field held between the two thresholds cannot run
+the index into its limit. When an open channel reaches k ≥ ``stopped_limit`` before its exit
+completes, it reports ``PassStopped`` (stamped with that sample) and freezes its sums. Its later
+``PassExit`` then has no centre.
+
+A self-test needs one exception. The injected field is set below ``entry_thresh`` but may lie
+above ``exit_thresh`` for the whole self-test, several thousand samples. A passage that starts
+meanwhile would weight that stretch far ahead of its own flank and move the centre by a large
+share of the contact. While ``selftest_i`` is high, every sample that is not above
+``entry_thresh`` therefore drops the window. Such a passage keeps its rising flank only from the
+end of the self-test, normally once the field has crossed ``entry_thresh``, and its centre can be
+late by up to about 1 % of the contact.
+
+Note that the window normally starts a few samples before the entry run. When a noise peak
+crosses ``exit_thresh`` less than ``exit_hold`` samples before the field rises, the window also
+holds those few noise samples. Their weights are small and the trailing flank has the same
+exposure, so they add to the scatter of the centre but not to its mean.
 
 Centroid
 ~~~~~~~~
 
-The centre index is ĉ = Σ w_k·k / Σ w_k over the samples from the entry run to the close.
+The centre index is ĉ = Σ w_k·k / Σ w_k over the samples of the window up to the close.
 Forming Σ w_k·k would need a 32 × 24-bit product per sample. Instead the channel keeps the
 running weight S_k = Σ_{j≤k} w_j and the sum of running weights U = Σ_k S_k. With K + 1 samples
 summed, Σ w_k·k = (K + 1)·S_K - U, so
@@ -94,13 +122,17 @@ Event timing
 ~~~~~~~~~~~~
 
 Every event is a one-cycle pulse on ``event_o``. Count from the cycle in which ``iq_i.valid`` is
-asserted for the last sample of the deciding envelope sample.
+asserted for the last sample of the deciding envelope sample. ``level_o`` carries the flags of
+every envelope sample, whether or not it decides anything, and its flags are 0 outside the valid
+cycle.
 
 .. list-table::
    :header-rows: 1
 
-   * - Event
+   * - Output
      - Cycles later
+   * - ``level_o.valid``
+     - 5
    * - ``PassEntry``, ``PassStopped``
      - 6
    * - ``PassExit`` without a centre
@@ -110,6 +142,85 @@ asserted for the last sample of the deciding envelope sample.
 
 ``open_o`` rises in the same cycle as ``PassEntry`` and falls 6 cycles after the reference of the
 closing sample, before ``PassExit``.
+
+Centre accuracy
+~~~~~~~~~~~~~~~
+
+The window rule was chosen on a double-precision model of the channel (``dv/model/passage_study.cpp``,
+``make passage-model``), which needs no RTL. It builds 100 passages from 40 to 400 km/h at 12 dB
+with ±5 kHz offset on three channels, the same spread as the top-level centre target. Each
+channel runs through the mixer, the decimation filter with its real coefficients and the
+envelope. The thresholds and holds are those of the top-level target (2.0 and 1.85 times the
+noise envelope, holds of 10). At 12 dB the plateau envelope is 2.13 times the noise envelope, so
+the field's quarter-amplitude edges lie well below the noise and the thresholds are crossed on
+the ramps. The fused centre is formed as the fusion forms it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel rule
+     - RMS error (% of contact)
+     - Mean error (%)
+   * - Window from the start of the entry run
+     - 1.148
+     - +1.094
+   * - Window from the first sample above ``exit_thresh`` (the present rule)
+     - 0.173
+     - -0.007
+   * - As above, with negative weights kept in the window
+     - 0.184
+     - -0.016
+   * - As above, weights taken from the noise floor instead of ``exit_thresh``
+     - 0.324
+     - -0.025
+   * - As above, 16-sample moving average, holds of 10
+     - 30.9
+     - -25.9
+   * - As above, 16-sample moving average, holds of 26
+     - 0.148
+     - +0.001
+   * - The unit's reference model on the same envelopes in whole LSB
+     - 0.173
+     - -0.007
+
+A window that starts with the entry run is late by about 1 %, because the rising flank is then
+weighted only from the entry threshold and the falling flank down to the exit threshold. Once both flanks are cut at the same
+level the mean error is gone, so the noise floor leaves no bias that needs removing, and taking
+the weights from the floor only adds noise from the window's far ends. A moving average
+correlates neighbouring samples, so that a run of ``exit_hold`` samples below the threshold
+follows soon after entry and closes the channel on the rising flank. With holds lengthened by the
+averaging length it gains about 15 % in RMS, which is not worth tying the holds to the average.
+The envelope is therefore used without further smoothing. The last row runs the reference model
+that the unit testbench holds the RTL to, so it is the figure expected from the RTL, and
+``make passage-model`` fails when it misses 0.5 %.
+
+At the top level the centre target runs 4 passages in each of 25 parts. The parts below were run
+with the present rule. The others were not run here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Passages
+     - RMS error (% of contact)
+   * - ``make top-targets_centre.0``
+     - 4
+     - 0.157
+   * - ``make top-targets_centre.1``
+     - 4
+     - 0.105
+   * - ``make top-targets_centre.2``
+     - 4
+     - 0.133
+   * - ``make top-targets_centre.3``
+     - 4
+     - 0.121
+   * - ``make top-targets_centre.4``
+     - 4
+     - 0.228
+   * - The five parts together
+     - 20
+     - 0.155
 
 Fusion
 ------
@@ -218,8 +329,9 @@ with random phase and Gaussian noise of 20 LSB per rail. The model (``dv/model/p
 computes the envelope bit for bit, runs the channel rules with the centroid in double
 precision, applies the fusion rules to predict every record, and follows the two-record queue to
 predict the drops. The testbench checks every channel event (kind, stamp, centre and cycle),
-every record word, and the open states and status once per envelope sample. The stream is held back at random throughout (ready low on 20 %
-of cycles and stalls of up to 150 cycles).
+every record word, the level flags of every envelope sample with their cycle, and the open
+states and status once per envelope sample. The stream is held back at random throughout (ready
+low on 20 % of cycles and stalls of up to 150 cycles).
 
 .. list-table::
    :header-rows: 1
@@ -228,6 +340,10 @@ of cycles and stalls of up to 150 cycles).
      - Checked
    * - Symmetric and asymmetric profiles on three channels
      - Events, centres within (-10, 0] ticks of the model, records
+   * - Long symmetric ramps through both thresholds (ramps of 50 to 70 samples)
+     - Each channel's centre within 60 ticks of the profile's axis, computed from the profile
+       alone. The noise moves it by at most 10 ticks RMS. A window that starts with the entry
+       run puts it 150 to 380 ticks late.
    * - Profiles near full scale
      - Carries between the 32-bit sections of both sums
    * - Channel C silent, A leaves three samples before B
@@ -237,6 +353,12 @@ of cycles and stalls of up to 150 cycles).
    * - Level between the thresholds, a three-sample burst, a dip between the thresholds and a
        two-sample drop
      - Exactly one passage
+   * - Level between the thresholds for 700 samples against a stop limit of 300, then a passage
+     - The closed window restarts, so one passage with a centre and no stopped record
+   * - Field between the thresholds for 400 samples with ``selftest_i`` high, then a passage that
+       rises through it, with ``selftest_i`` falling after entry
+     - Each channel's centre within 0.5 sample of the noise-free centroid from the first sample
+       above ``entry_thresh``. Without the self-test rule it lands 8 samples early.
    * - Reset in mid-passage
      - Outputs idle in reset, a new entry afterwards
    * - One enabled channel, then two with one silent
@@ -256,16 +378,16 @@ of cycles and stalls of up to 150 cycles).
    * - Target
      - Result (the simulator and Verilator)
    * - ``make unit-passage``
-     - 36,798 passed, 0 failed
+     - 85,989 passed, 0 failed
 
-Over 50 centres the largest error against the double-precision centroid is 9.99 ticks, within
-the 10-tick step. Seeds 2 to 6 also pass. The centre error of a whole passage at 12 dB is a top-level target and is not
-measured here.
+Over 59 centres the largest error against the double-precision centroid is under the 10-tick
+step, and 18,087 level flags are checked. Seeds 2 to 8 also pass. The centre error
+of a whole passage at 12 dB is a top-level target and is not measured here.
 
 The RTL is clean in Verilator ``-Wall`` and slang except one waiver. ``cfg_i`` of the fusion is
 not read, because the stop rule follows the channels' own events. Verilator's waiver sits at the
 port with this reason, and slang still reports ``-Wunused-port`` on it. The structural lint of
 synthesis finds no latch, loop or undriven net. At the slow corner with ideal clocks,
-``make synth-unit UNIT=passage`` gives 5,010 cells (1,244 registers) per channel with 184 ps of
+``make synth-unit UNIT=passage`` gives 5,127 cells (1,256 registers) per channel with 338 ps of
 slack. ``make synth-unit UNIT=qf_passage_fusion`` gives 13,398 cells (4,054 registers) with
 509 ps. Coverage, formal proofs and layout have not been run for this unit.

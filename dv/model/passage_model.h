@@ -66,29 +66,38 @@ class Channel {
   bool open() const { return open_; }
   void reset() { *this = Channel(config_); }
 
-  bool sample(uint32_t envelope, uint64_t stamp, Event& event) {
+  bool sample(uint32_t envelope, uint64_t stamp, Event& event, bool selftest = false) {
     uint32_t entry_hold = std::max<uint32_t>(config_.entry_hold, 1);
     uint32_t exit_hold = std::max<uint32_t>(config_.exit_hold, 1);
-    bool above = envelope >= config_.entry_thresh;
+    bool above = envelope > config_.entry_thresh;
     bool below = envelope < config_.exit_thresh;
     double weight = below ? 0.0 : static_cast<double>(envelope - config_.exit_thresh);
 
     if (!open_) {
+      // Keep the profile window from the first sample above the exit threshold
+      quiet_run_ = below ? std::min(quiet_run_ + 1, kHoldLimit) : 0;
+      bool drop = !above && (selftest || quiet_run_ >= exit_hold);
+      if (drop) {
+        window_ = false;
+      } else {
+        bool start = !window_ || index_ >= config_.stopped_limit;
+        uint32_t k = start ? 0 : index_;
+        if (start) {
+          weight_sum_ = 0;
+          moment_sum_ = 0;
+        }
+        window_ = true;
+        weight_sum_ += weight;
+        moment_sum_ += weight * k;
+        index_ = std::min(k + 1, kIndexLimit);
+      }
+
       if (!above) {
         entry_run_ = 0;
         return false;
       }
-      bool start = entry_run_ == 0;
-      uint32_t k = start ? 0 : index_;
-      if (start) {
-        entry_stamp_ = stamp;
-        weight_sum_ = 0;
-        moment_sum_ = 0;
-      }
-      weight_sum_ += weight;
-      moment_sum_ += weight * k;
+      if (entry_run_ == 0) entry_stamp_ = stamp;
       entry_run_ = std::min(entry_run_ + 1, kHoldLimit);
-      index_ = std::min(k + 1, kIndexLimit);
       if (entry_run_ < entry_hold) return false;
       open_ = true;
       stopped_ = false;
@@ -118,6 +127,8 @@ class Channel {
     if (exit_done) {
       open_ = false;
       entry_run_ = 0;
+      quiet_run_ = kHoldLimit;
+      window_ = false;
       event = Event{kExit, exit_stamp_, false, 0.0};
       if (!stopped_ && weight_sum_ > 0) {
         event.centre_valid = true;
@@ -139,6 +150,8 @@ class Channel {
   bool stopped_ = false;
   uint32_t entry_run_ = 0;
   uint32_t exit_run_ = 0;
+  uint32_t quiet_run_ = kHoldLimit;
+  bool window_ = false;
   uint32_t index_ = 0;
   uint64_t entry_stamp_ = 0;
   uint64_t exit_stamp_ = 0;

@@ -5,15 +5,18 @@ module qf_passage_chan
 #(
     parameter type cfg_t = qf_pkg::qf_pass_cfg_t,
     parameter type iq_t = qf_pkg::qf_iq_t,
-    parameter type event_t = qf_pkg::qf_pass_event_t
+    parameter type event_t = qf_pkg::qf_pass_event_t,
+    parameter type level_t = qf_pkg::qf_env_level_t
 ) (
     input  logic     clk_i,
     input  logic     rst_ni,
     input  cfg_t     cfg_i,
     input  qf_time_t time_i,
     input  iq_t      iq_i,
+    input  logic     selftest_i,
     output logic     open_o,
-    output event_t   event_o
+    output event_t   event_o,
+    output level_t   level_o
 );
 
   localparam int unsigned EnvelopeWidth = 32;
@@ -57,6 +60,8 @@ module qf_passage_chan
   logic                                       stopped_q;
   logic     [                  HoldWidth-1:0] entry_run_q;
   logic     [                  HoldWidth-1:0] exit_run_q;
+  logic     [                  HoldWidth-1:0] quiet_run_q;
+  logic                                       window_q;
   logic     [                 IndexWidth-1:0] index_q;
   qf_time_t                                   entry_stamp_q;
   qf_time_t                                   exit_stamp_q;
@@ -92,6 +97,9 @@ module qf_passage_chan
   logic     [                  HoldWidth-1:0] entry_hold;
   logic     [                  HoldWidth-1:0] exit_hold;
   logic                                       run_start;
+  logic     [                  HoldWidth-1:0] quiet_next;
+  logic                                       window_drop;
+  logic                                       window_start;
   logic     [                 IndexWidth-1:0] sample_index;
   logic     [                 IndexWidth-1:0] next_index;
   logic                                       entry_done;
@@ -139,7 +147,7 @@ module qf_passage_chan
     end else begin
       sample_valid_q <= envelope_valid;
       if (envelope_valid) begin
-        above_entry_q <= envelope >= cfg_q.entry_thresh;
+        above_entry_q <= envelope > cfg_q.entry_thresh;
         below_exit_q <= weight_difference[EnvelopeWidth];
         weight_q <= weight_difference[EnvelopeWidth] ? '0 : weight_difference[EnvelopeWidth-1:0];
         sample_stamp_q <= envelope_stamp;
@@ -152,7 +160,19 @@ module qf_passage_chan
   assign exit_hold = (cfg_q.exit_hold == '0) ? HoldWidth'(1) : cfg_q.exit_hold;
 
   assign run_start = !open_q && above_entry_q && (entry_run_q == '0);
-  assign sample_index = run_start ? '0 : index_q;
+
+  // Keep the profile window from the first sample above the exit threshold, and drop it after a run
+  // of exit_hold samples below, as an open channel closes. Both flanks are then weighted from the
+  // same level. A closed window restarts at the stop limit, so that a field held between the
+  // thresholds cannot run the index into its limit.
+  assign quiet_next = !below_exit_q ? '0 : (quiet_run_q == HoldLimit) ? HoldLimit : quiet_run_q + 1'b1;
+
+  // An injected field may lie between the thresholds for a whole self-test, and a passage that
+  // starts meanwhile would weight it far ahead of its own flank. Drop the window during a self-test.
+  assign window_drop = !above_entry_q &&
+      (selftest_i || ((HoldWidth + 1)'(quiet_next) >= (HoldWidth + 1)'(exit_hold)));
+  assign window_start = !open_q && !window_drop && (!window_q || (index_q >= cfg_q.stopped_limit));
+  assign sample_index = window_start ? '0 : index_q;
   assign next_index = (sample_index == IndexLimit) ? IndexLimit : sample_index + 1'b1;
   assign entry_done = sample_valid_q && !open_q && above_entry_q &&
       ((HoldWidth + 1)'(entry_run_q) + 1'b1 >= (HoldWidth + 1)'(entry_hold));
@@ -161,7 +181,7 @@ module qf_passage_chan
       ((HoldWidth + 1)'(exit_run_q) + 1'b1 >= (HoldWidth + 1)'(exit_hold));
   assign stop_now = sample_valid_q && open_q && !stopped_q && !exit_done &&
       (sample_index >= cfg_q.stopped_limit);
-  assign sum_now = sample_valid_q && ((!open_q && above_entry_q) || (open_q && !stopped_q && !stop_now));
+  assign sum_now = sample_valid_q && ((!open_q && !window_drop) || (open_q && !stopped_q && !stop_now));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -169,6 +189,8 @@ module qf_passage_chan
       stopped_q <= 1'b0;
       entry_run_q <= '0;
       exit_run_q <= '0;
+      quiet_run_q <= HoldLimit;
+      window_q <= 1'b0;
       index_q <= '0;
       entry_stamp_q <= '0;
       exit_stamp_q <= '0;
@@ -176,10 +198,15 @@ module qf_passage_chan
       close_pending_q <= 1'b0;
       close_stopped_q <= 1'b0;
     end else begin
+      // Follow the profile window and the entry run while closed
       if (sample_valid_q && !open_q) begin
+        quiet_run_q <= quiet_next;
+        window_q <= !window_drop;
+        if (!window_drop) begin
+          index_q <= next_index;
+        end
         if (above_entry_q) begin
           entry_run_q <= (entry_run_q == HoldLimit) ? HoldLimit : entry_run_q + 1'b1;
-          index_q <= next_index;
           if (run_start) begin
             entry_stamp_q <= sample_stamp_q;
           end
@@ -212,6 +239,8 @@ module qf_passage_chan
       if (exit_done) begin
         open_q <= 1'b0;
         entry_run_q <= '0;
+        quiet_run_q <= HoldLimit;
+        window_q <= 1'b0;
         close_pending_q <= 1'b1;
         close_stopped_q <= stopped_q;
       end else if (finish) begin
@@ -245,7 +274,7 @@ module qf_passage_chan
       sum_step_q <= {sum_step_q[SumSteps-2:0], sample_valid_q};
       if (sample_valid_q) begin
         sum_enable_q <= sum_now;
-        sum_clear_q  <= run_start;
+        sum_clear_q  <= window_start;
       end
 
       if (sum_step_q[0] && sum_enable_q) begin
@@ -362,6 +391,14 @@ module qf_passage_chan
   assign open_o  = open_q;
   assign event_o = event_q;
 
+  // Show both comparisons to the self-test injector
+  always_comb begin
+    level_o = '0;
+    level_o.valid = sample_valid_q;
+    level_o.above_entry = sample_valid_q && above_entry_q;
+    level_o.below_exit = sample_valid_q && below_exit_q;
+  end
+
   // Decisions never meet the end of a centre computation
   a_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
@@ -370,6 +407,13 @@ module qf_passage_chan
 
   a_event_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) event_o.valid |=> !event_o.valid);
+
+  // An entry always finds a live profile window
+  a_window_at_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_done |-> window_q || window_start);
+
+  a_level_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) level_o.valid |=> !level_o.valid);
 
   a_entry_when_closed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -2,7 +2,7 @@
 
 `define PASSAGE_STATE(top) { \
     top.cfg_q, top.sample_valid_q, top.above_entry_q, top.below_exit_q, top.weight_q, \
-    top.sample_stamp_q, top.open_q, top.entry_run_q, top.exit_run_q, top.index_q, \
+    top.sample_stamp_q, top.open_q, top.entry_run_q, top.exit_run_q, top.quiet_run_q, top.window_q, top.index_q, \
     top.entry_stamp_q, top.exit_stamp_q, top.exit_index_q, top.close_pending_q, \
     top.close_stopped_q, top.sum_step_q, top.sum_enable_q, top.sum_clear_q, top.weight_low_q, \
     top.weight_high_q, top.weight_carry_q, top.moment_low_q, top.moment_mid_q, \
@@ -26,7 +26,8 @@ module M17_miter
     input logic           rst_ni,
     input qf_pass_cfg_t   cfg_i,
     input qf_time_t       time_i,
-    input qf_iq_t         iq_i
+    input qf_iq_t         iq_i,
+    input logic           selftest_i
 );
 
   logic            past_valid_q = 1'b0;
@@ -34,15 +35,19 @@ module M17_miter
   logic            mutant_open;
   qf_pass_event_t  original_event;
   qf_pass_event_t  mutant_event;
+  qf_env_level_t   original_level;
+  qf_env_level_t   mutant_level;
 
   qf_passage_chan u_original (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .cfg_i  (cfg_i),
       .time_i (time_i),
-      .iq_i   (iq_i),
-      .open_o (original_open),
-      .event_o(original_event)
+      .iq_i      (iq_i),
+      .selftest_i(selftest_i),
+      .open_o    (original_open),
+      .event_o   (original_event),
+      .level_o   (original_level)
   );
 
   qf_passage_chan_mutant u_mutant (
@@ -50,9 +55,11 @@ module M17_miter
       .rst_ni (rst_ni),
       .cfg_i  (cfg_i),
       .time_i (time_i),
-      .iq_i   (iq_i),
-      .open_o (mutant_open),
-      .event_o(mutant_event)
+      .iq_i      (iq_i),
+      .selftest_i(selftest_i),
+      .open_o    (mutant_open),
+      .event_o   (mutant_event),
+      .level_o   (mutant_level)
   );
 
   always_ff @(posedge clk_i) begin
@@ -68,7 +75,8 @@ module M17_miter
 
   // Compare the outputs
   always_comb begin
-    a_outputs : assert (original_open == mutant_open && original_event == mutant_event);
+    a_outputs : assert (original_open == mutant_open && original_event == mutant_event &&
+                        original_level == mutant_level);
   end
 
 `ifndef OUTPUTS_ONLY

@@ -18,7 +18,7 @@ CONTROLS = {
     "M17": {
         "id": "M17-control",
         "file": "rtl/passage/qf_passage_chan.sv",
-        "line": "193",
+        "line": "216",
         "old": "stopped_q <= 1'b0;",
         "new": "stopped_q <= 1'b1;",
     },

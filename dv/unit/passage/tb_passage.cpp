@@ -26,6 +26,11 @@ constexpr uint64_t kSampleOffset = 7;
 constexpr uint64_t kTimeOrigin = 1'000'000'000;
 constexpr double kCentreTolerance = 11.0;
 constexpr double kCentreStep = 10.0;
+// Five times the noise share of the centre (at most 10 ticks RMS here) plus one 10-tick step
+constexpr double kAxisTolerance = 60.0;
+// Without the self-test rule the injected stretch moves the centre by more than 8 slots
+constexpr double kSelfTestTolerance = 0.5;
+constexpr uint64_t kLevelDelay = 5;
 constexpr uint64_t kDecisionDelay = 6;
 constexpr uint64_t kExitDelay = 12;
 constexpr uint64_t kCentreDelay = 47;
@@ -40,6 +45,12 @@ uint64_t event_stamp(const Vtb_passage_top& dut, int c) {
   return static_cast<uint64_t>(dut.event_stamp_o[2 * c]) | (static_cast<uint64_t>(dut.event_stamp_o[2 * c + 1]) << 32);
 }
 uint32_t event_before(const Vtb_passage_top& dut, int c) { return dut.event_before_o[c]; }
+
+struct ExpectedLevel {
+  bool above_entry;
+  bool below_exit;
+  uint64_t sample_cycle;
+};
 
 struct Point {
   int slot;
@@ -107,6 +118,7 @@ class Bench {
     dut_.exit_hold_i = config_.exit_hold;
     dut_.stopped_limit_i = config_.stopped_limit;
     dut_.chan_enable_i = enable_;
+    dut_.selftest_i = selftest_;
     uint64_t delays = 0;
     for (int c = 0; c < kChannels; ++c) delays |= static_cast<uint64_t>(kAnalogDelay[c]) << (16 * c);
     dut_.analog_delay_i = delays;
@@ -121,6 +133,11 @@ class Bench {
 
   // Hold the stream back, so the queue fills and drops later records
   void set_hold(bool hold) { hold_ = hold; }
+
+  void set_selftest(bool selftest) {
+    selftest_ = selftest;
+    dut_.selftest_i = selftest;
+  }
 
   void set_enable(unsigned enable) {
     enable_ = enable;
@@ -142,6 +159,7 @@ class Bench {
     fusion_.reset();
     queue_.reset();
     for (auto& q : expected_events_) q.clear();
+    for (auto& q : expected_levels_) q.clear();
     queued_ -= static_cast<int>(expected_records_.size());
     expected_records_.clear();
     words_.clear();
@@ -207,7 +225,9 @@ class Bench {
       uint64_t stamp;
       if (!envelopes_[c].add(i_value[c], q_value[c], now, envelope, stamp)) continue;
       completed = true;
-      has_event[c] = channels_[c].sample(envelope, stamp, events[c]);
+      expected_levels_[c].push_back({envelope > config_.entry_thresh, envelope < config_.exit_thresh, cycle_});
+      if (c == 0) slot_stamps_[static_cast<int>(sample_ / 16)] = stamp;
+      has_event[c] = channels_[c].sample(envelope, stamp, events[c], selftest_);
       if (has_event[c]) expected_events_[c].push_back({events[c], cycle_});
     }
     if (!completed) return;
@@ -306,6 +326,31 @@ class Bench {
       expected_events_[c].pop_front();
     }
 
+    // Compare the level flags of every envelope sample
+    for (int c = 0; c < kChannels; ++c) {
+      bool valid = dut_.level_valid_o >> c & 1;
+      bool due = !expected_levels_[c].empty() && cycle_ - expected_levels_[c].front().sample_cycle >= kLevelDelay;
+      if (!valid && !due) {
+        if ((dut_.level_above_o >> c & 1) || (dut_.level_below_o >> c & 1)) {
+          checker_.check(false, "cycle %llu channel %d level flags set without valid", ull(cycle_), c);
+        }
+        continue;
+      }
+      if (!checker_.check(valid && due, "cycle %llu channel %d level valid %d, expected %d", ull(cycle_), c, valid,
+                          due)) {
+        if (due) expected_levels_[c].pop_front();
+        continue;
+      }
+      const ExpectedLevel& want = expected_levels_[c].front();
+      bool above = dut_.level_above_o >> c & 1;
+      bool below = dut_.level_below_o >> c & 1;
+      checker_.check(above == want.above_entry && below == want.below_exit,
+                     "cycle %llu channel %d level above %d below %d, expected %d %d", ull(cycle_), c, above, below,
+                     want.above_entry, want.below_exit);
+      ++levels_checked_;
+      expected_levels_[c].pop_front();
+    }
+
     // Check the open states and status away from the events
     if (cycle_ == status_check_at_) {
       for (int c = 0; c < kChannels; ++c) {
@@ -331,6 +376,14 @@ class Bench {
 
  public:
   uint64_t ev_passage() const { return ev_passage_; }
+  uint64_t levels_checked() const { return levels_checked_; }
+  int64_t lat_envelope() const { return lat_envelope_; }
+
+  // Raw stamp of the envelope sample that covers this slot, 0 when none was seen
+  uint64_t slot_stamp(int slot) const {
+    auto it = slot_stamps_.find(slot);
+    return it == slot_stamps_.end() ? 0 : it->second;
+  }
   int records() const { return records_; }
   int dropped() const { return dropped_; }
   int queued() const { return queued_; }
@@ -381,6 +434,9 @@ class Bench {
   qf::passage::Fusion fusion_;
   qf::passage::RecordQueue queue_;
   std::array<std::deque<ExpectedEvent>, kChannels> expected_events_;
+  std::array<std::deque<ExpectedLevel>, kChannels> expected_levels_;
+  std::map<int, uint64_t> slot_stamps_;
+  uint64_t levels_checked_ = 0;
   std::deque<Record> expected_records_;
   std::vector<uint64_t> words_;
   std::vector<uint64_t> last_record_;
@@ -389,6 +445,7 @@ class Bench {
   uint64_t active_fall_cycle_ = 0;
   int64_t lat_envelope_ = 0;
   unsigned enable_ = 7;
+  bool selftest_ = false;
   uint64_t cycle_ = 0;
   uint64_t sample_ = 0;
   uint64_t status_check_at_ = 0;
@@ -433,6 +490,16 @@ int main(int argc, char** argv) {
                        trapezoid(9, 40, 60, 40, 9e6)});
   mark("symmetric", begin);
 
+  // Long ramps through both thresholds: the centre must sit on the profile's axis
+  schedule.gap(20);
+  begin = schedule.slots;
+  const std::array<std::array<int, 3>, kChannels> ramps = {{{10, 60, 20}, {12, 50, 30}, {9, 70, 10}}};
+  schedule.block(180, {trapezoid(ramps[0][0], ramps[0][1], ramps[0][2], ramps[0][1], 9e6),
+                       trapezoid(ramps[1][0], ramps[1][1], ramps[1][2], ramps[1][1], 6e6),
+                       trapezoid(ramps[2][0], ramps[2][1], ramps[2][2], ramps[2][1], 12e6)});
+  const int ramps_begin = begin;
+  mark("ramps", begin);
+
   // Near full scale, so the weight and moment sums carry across their 32-bit sections
   schedule.gap(20);
   begin = schedule.slots;
@@ -471,6 +538,27 @@ int main(int argc, char** argv) {
     schedule.block(140, {shape, shape, shape});
   }
   mark("hysteresis", begin);
+
+  // A field held between the thresholds past the stop limit restarts the closed window, then a passage
+  schedule.gap(20);
+  begin = schedule.slots;
+  {
+    std::vector<Point> shape = {{0, 0}, {5, 1.5e6}, {705, 1.5e6}, {735, 9e6}, {775, 9e6}, {805, 0}, {820, 0}};
+    schedule.block(820, {shape, shape, shape});
+  }
+  mark("held between", begin);
+
+  // An injected field between the thresholds through a self-test, which a passage cuts short
+  schedule.gap(20);
+  begin = schedule.slots;
+  schedule.at(begin - 10, [&] { bench.set_selftest(true); });
+  {
+    std::vector<Point> shape = {{0, 0}, {5, 1.5e6}, {405, 1.5e6}, {445, 9e6}, {485, 9e6}, {525, 0}, {540, 0}};
+    schedule.block(540, {shape, shape, shape});
+  }
+  schedule.at(begin + 410, [&] { bench.set_selftest(false); });
+  const int selftest_begin = begin;
+  mark("self-test", begin);
 
   // Reset in mid-passage
   schedule.gap(20);
@@ -576,6 +664,20 @@ int main(int argc, char** argv) {
                       "review: A did not leave three samples before B");
         checker.check(bench.active_fall_cycle() > bench.last_exit_cycle(1), "review: passage closed before B left");
       }
+      if (part == "ramps") {
+        // A ramp of r slots, then the peak for p + 1 slots, is symmetric about slot r + p / 2
+        const auto& r = bench.last_record();
+        uint64_t origin = bench.slot_stamp(ramps_begin);
+        checker.check(types[4] == 1 && r.size() == 8 && origin != 0, "ramps: one exit record expected");
+        for (int c = 0; c < kChannels && r.size() == 8 && origin != 0; ++c) {
+          double axis = ramps[c][0] + ramps[c][1] + ramps[c][2] / 2.0;
+          double want = static_cast<double>(origin) + axis * 640.0 - bench.lat_envelope() - kAnalogDelay[c];
+          double error = static_cast<double>(r[3 + c]) - want;
+          checker.progress("ramps: channel %d centre %+.1f ticks from the axis", c, error);
+          checker.check(std::fabs(error) <= kAxisTolerance, "ramps: channel %d centre %.1f ticks from the axis", c,
+                        error);
+        }
+      }
       if (part == "stopped") {
         checker.check(types[3] == 1 && types[5] == 1 && types[4] == 1, "stopped: entry, stopped and exit expected");
         const auto& r = bench.last_record();
@@ -594,6 +696,34 @@ int main(int argc, char** argv) {
         checker.check(types[3] + types[4] + types[5] == 0, "reset with records queued: records after reset");
       }
       if (part == "hysteresis") checker.check(passages == 1, "hysteresis: %u passages", passages);
+      if (part == "self-test") {
+        // Weight the noise-free profile from its first slot above the entry threshold
+        const auto& r = bench.last_record();
+        uint64_t origin = bench.slot_stamp(selftest_begin);
+        checker.check(passages == 1 && types[4] == 1 && r.size() == 8 && origin != 0,
+                      "self-test: one passage with an exit record expected");
+        for (int c = 0; c < kChannels && r.size() == 8 && origin != 0; ++c) {
+          const auto& power = schedule.power[c];
+          int first = selftest_begin;
+          while (power[first] <= kEntryThresh) ++first;
+          double weight = 0.0;
+          double moment = 0.0;
+          for (int j = first; j < selftest_begin + 540; ++j) {
+            double w = std::max(power[j] - kExitThresh, 0.0);
+            weight += w;
+            moment += w * (j - selftest_begin);
+          }
+          double want = moment / weight;
+          double slot = (static_cast<double>(r[3 + c]) + bench.lat_envelope() + kAnalogDelay[c] -
+                         static_cast<double>(origin)) / 640.0;
+          checker.progress("self-test: channel %d centre at slot %.2f, expected %.2f", c, slot, want);
+          checker.check(std::fabs(slot - want) <= kSelfTestTolerance, "self-test: channel %d centre at slot %.2f",
+                        c, slot);
+        }
+      }
+      if (part == "held between") {
+        checker.check(passages == 1 && types[5] == 0, "held between: %u passages, %d stopped", passages, types[5]);
+      }
       if (part == "two enabled") checker.check(passages == 0, "two enabled: %u passages", passages);
       if (part == "one enabled") checker.check(passages == 1, "one enabled: %u passages", passages);
       for (int t = 3; t <= 5; ++t) before_types[t] = bench.records_of(t);
@@ -608,6 +738,8 @@ int main(int argc, char** argv) {
   checker.check(bench.ev_passage() == static_cast<uint64_t>(bench.queued()) + 2,
                 "ev_passage pulsed %llu times for %d queued records", Bench::ull(bench.ev_passage()), bench.queued());
   checker.check(bench.records() == bench.queued(), "%d records received, %d queued", bench.records(), bench.queued());
+  checker.check(bench.levels_checked() > 0, "no level flags checked");
+  checker.progress("%llu level flags checked", Bench::ull(bench.levels_checked()));
   checker.progress("done at cycle %llu", Bench::ull(bench.cycle()));
   dut.final();
   return checker.finish();

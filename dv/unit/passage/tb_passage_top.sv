@@ -19,12 +19,16 @@ module tb_passage_top
     input  logic          [           31:0]              odo_count_i,
     input  qf_time_t                                     odo_stamp_i,
     input  logic                                         rec_ready_i,
+    input  logic                                         selftest_i,
     output qf_chan_mask_t                                open_o,
     output logic          [NumChannels-1:0]              event_valid_o,
     output logic          [NumChannels-1:0][        1:0] event_kind_o,
     output logic          [NumChannels-1:0]              event_centre_valid_o,
     output qf_time_t      [NumChannels-1:0]              event_stamp_o,
     output logic          [NumChannels-1:0][       31:0] event_before_o,
+    output logic          [NumChannels-1:0]              level_valid_o,
+    output logic          [NumChannels-1:0]              level_above_o,
+    output logic          [NumChannels-1:0]              level_below_o,
     output logic                                         passage_active_o,
     output logic                                         rec_valid_o,
     output logic                                         rec_last_o,
@@ -43,6 +47,7 @@ module tb_passage_top
   qf_odo_t odo;
   qf_iq_t [NumChannels-1:0] iq;
   qf_pass_event_t [NumChannels-1:0] event_raw;
+  qf_env_level_t [NumChannels-1:0] level;
   qf_pass_event_t [NumChannels-1:0] event_payload;
   qf_pass_event_t [NumChannels-1:0] event_comp;
   logic [NumChannels-1:0] comp_valid;
@@ -69,14 +74,20 @@ module tb_passage_top
     end
 
     qf_passage_chan u_chan (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .cfg_i  (cfg),
-        .time_i (time_i),
-        .iq_i   (iq[c]),
-        .open_o (open_o[c]),
-        .event_o(event_raw[c])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .cfg_i     (cfg),
+        .time_i    (time_i),
+        .iq_i      (iq[c]),
+        .selftest_i(selftest_i),
+        .open_o    (open_o[c]),
+        .event_o   (event_raw[c]),
+        .level_o   (level[c])
     );
+
+    assign level_valid_o[c] = level[c].valid;
+    assign level_above_o[c] = level[c].above_entry;
+    assign level_below_o[c] = level[c].below_exit;
 
     qf_event_comp #(
         .payload_t  (qf_pass_event_t),
