@@ -62,7 +62,7 @@ REGISTERS = [
         ("CHAN0", 7, 0, W1C, 0, "Latched fault causes of channel 0: bit 0 ADC, 1 lock loss, 2 CRC, 3 missing copy, 4 content, 5 self-test, 6 passage (status.mon.fault). Acts at once"),
         ("CHAN1", 15, 8, W1C, 0, "Latched fault causes of channel 1, bit positions as CHAN0"),
         ("CHAN2", 23, 16, W1C, 0, "Latched fault causes of channel 2, bit positions as CHAN0"),
-        ("BLOCK", 31, 24, W1C, 0, "Latched block faults: bit 24 watchdog, 25 overflow, 26 self-test overdue, 27 self-test telegram outside a self-test"),
+        ("BLOCK", 31, 24, W1C, 0, "Latched block faults: bit 24 watchdog, 25 overflow, 26 self-test overdue, 27 self-test telegram outside a self-test, 28 early ADC strobe"),
     ]),
     # Configuration
     ("CHAN_ENABLE", 0x100, 0, [
@@ -90,7 +90,9 @@ REGISTERS = [
     ]),
     ("CR_WINDOW", 0x144, 0, [
         ("LOCK_WINDOW_LOG2", 3, 0, RW, "cr.lock_window_log2", "Lock detector window, log2 of bits (cfg.cr.lock_window_log2)"),
-        ("SLIP_WINDOW_LOG2", 11, 8, RW, "cr.slip_window_log2", "Slip detector window, log2 of bits (cfg.cr.slip_window_log2)"),
+        ("SLIP_WINDOW_LOG2", 11, 8, RW, "cr.slip_window_log2", "Slip detector level and noise averaging, log2 of bits (cfg.cr.slip_window_log2)"),
+        ("SLIP_THRESH", 23, 16, RW, "cr.slip_thresh", "Slip threshold in sixteenths of the mean magnitude of the derotated quadrature part (cfg.cr.slip_thresh)"),
+        ("SLIP_SNR_FLOOR", 31, 24, RW, "cr.slip_snr_floor", "Slip detector armed only while the mean magnitude of the derotated in-phase part is at least this many sixteenths of that of the quadrature part (cfg.cr.slip_snr_floor)"),
     ]),
     ("CR_LOCK_THRESH", 0x148, 0, [
         ("ENTER", 15, 0, RW, "cr.lock_enter_thresh", "Lock entry threshold (cfg.cr.lock_enter_thresh)"),
@@ -232,6 +234,7 @@ REGISTERS = [
     ]),
     ("FR_REPEAT", 0x428, 0x40, [
         ("COUNT", 15, 0, RO, None, "Repeated telegrams that matched (status.fr[c].repeat_count)"),
+        ("TIMEOUT", 31, 16, RO, None, "Captures dropped because no bit came for 2,560 cycles (status.fr[c].timeout_count)"),
     ]),
     # Shared status
     ("VOTE_COUNT", 0x500, 0, [

@@ -54,7 +54,6 @@ module qf_apb_regs #(
   localparam logic [11:0] AddrFault = 12'h040;
 
   localparam int unsigned BufOverflowBit = 8;
-  localparam int unsigned CtrlApplyBit = 0;
   localparam int unsigned CtrlSelfTestBit = 1;
 
   cfg_t shadow_q;
@@ -214,7 +213,7 @@ module qf_apb_regs #(
   end
 
   // Hold the apply request until no passage or self-test runs
-  assign apply_write = write && addr == AddrCtrl && write_ones[CtrlApplyBit];
+  assign apply_write = write && addr == AddrCtrl && write_ones[0];
   assign apply_take  = pending_q && !passage_active_i && !selftest_active_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -70,6 +70,8 @@ module qf_reg_config #(
       AddrCrWindow: begin
         image_o[3:0]  = shadow_i.cr.lock_window_log2;
         image_o[11:8] = shadow_i.cr.slip_window_log2;
+        image_o[23:16] = shadow_i.cr.slip_thresh;
+        image_o[31:24] = shadow_i.cr.slip_snr_floor;
       end
       AddrCrLockThresh: begin
         image_o[15:0]  = shadow_i.cr.lock_enter_thresh;
@@ -180,6 +182,8 @@ module qf_reg_config #(
         AddrCrWindow: begin
           shadow_o.cr.lock_window_log2 = merged[3:0];
           shadow_o.cr.slip_window_log2 = merged[11:8];
+          shadow_o.cr.slip_thresh      = merged[23:16];
+          shadow_o.cr.slip_snr_floor   = merged[31:24];
         end
         AddrCrLockThresh: begin
           shadow_o.cr.lock_enter_thresh = merged[15:0];

@@ -176,6 +176,7 @@ module qf_reg_status #(
       if (addr_i == AddrFrRepeat + chan * ChanStatusStride) begin
         hit_o = 1'b1;
         image_o[15:0] = status_i.fr[c].repeat_count;
+        image_o[31:16] = status_i.fr[c].timeout_count;
       end
     end
   end

@@ -34,6 +34,9 @@ package qf_pkg;
   localparam int unsigned PreambleBits = 56;
   localparam logic [SyncBits-1:0] SyncWord = 32'hCF74284F;
   localparam int unsigned SyncMaxErrors = 2;
+  localparam int unsigned FramerIdleBits = 4;
+  localparam int unsigned FramerIdleCycles = FramerIdleBits * CyclesPerBit;
+  localparam int unsigned FramerFadeShift = 4;
   localparam logic [31:0] CrcPolynomial = 32'h04C11DB7;
   localparam logic [31:0] CrcInit = 32'hFFFFFFFF;
   localparam logic [31:0] CrcFinalXor = 32'hFFFFFFFF;
@@ -65,6 +68,7 @@ package qf_pkg;
   localparam int unsigned FaultOverflow = FaultBlockLsb + 1;
   localparam int unsigned FaultOverdue = FaultBlockLsb + 2;
   localparam int unsigned FaultSelfTestOutside = FaultBlockLsb + 3;
+  localparam int unsigned FaultStrobe = FaultBlockLsb + 4;
 
   // Record buffer
   localparam int unsigned RecordSlots = 8;
@@ -111,6 +115,8 @@ package qf_pkg;
     logic [7:0]  gear_hold;
     logic [3:0]  slip_window_log2;
     logic [31:0] freq_clamp;
+    logic [7:0]  slip_thresh;
+    logic [7:0]  slip_snr_floor;
   } qf_cr_cfg_t;
 
   typedef struct packed {
@@ -204,8 +210,10 @@ package qf_pkg;
           lock_enter_hold: 8'd2,
           lock_exit_hold: 8'd4,
           gear_hold: 8'd1,
-          slip_window_log2: 4'd2,
-          freq_clamp: 32'h0062_4DD3
+          slip_window_log2: 4'd5,
+          freq_clamp: 32'h0062_4DD3,
+          slip_thresh: 8'd72,
+          slip_snr_floor: 8'd38
       },
       st: '{
           kp_acq_shift: 5'd2,
@@ -249,7 +257,7 @@ package qf_pkg;
           crc_limit: 8'd4,
           missing_limit: 8'd4,
           leak_period: 16'd8192,
-          watchdog_time: 24'd8192,
+          watchdog_time: 24'd3072,
           spread_limit: 32'd3_200_000,
           overdue_time: 32'd0,
           safe_mask: 32'h0900_0000
@@ -428,6 +436,7 @@ package qf_pkg;
     logic [15:0]     crc_fail_count;
     logic [15:0]     repeat_count;
     logic            ev_crc_fail;
+    logic [15:0]     timeout_count;
   } qf_fr_status_t;
 
   typedef struct packed {

@@ -15,8 +15,8 @@
 
 namespace {
 
-constexpr int kCfgBits = 891;
-constexpr int kStatusBits = 1193;
+constexpr int kCfgBits = 907;
+constexpr int kStatusBits = 1241;
 constexpr int kStatusWords = (kStatusBits + 31) / 32;
 constexpr uint32_t kStatusTopMask = (1u << (kStatusBits - 32 * (kStatusWords - 1))) - 1u;
 constexpr int kChannels = 3;
@@ -69,6 +69,8 @@ std::vector<Field> cfg_fields() {
   list.push_back(QF_FIELD(CR_HOLD, GEAR_HOLD, QF_CR_HOLD_OFFSET, 8));
   list.push_back(QF_FIELD(CR_WINDOW, SLIP_WINDOW_LOG2, QF_CR_WINDOW_OFFSET, 4));
   list.push_back(QF_FIELD(CR_FREQ_CLAMP, VALUE, QF_CR_FREQ_CLAMP_OFFSET, 32));
+  list.push_back(QF_FIELD(CR_WINDOW, SLIP_THRESH, QF_CR_WINDOW_OFFSET, 8));
+  list.push_back(QF_FIELD(CR_WINDOW, SLIP_SNR_FLOOR, QF_CR_WINDOW_OFFSET, 8));
   list.push_back(QF_FIELD(ST_GAIN, KP_ACQ_SHIFT, QF_ST_GAIN_OFFSET, 5));
   list.push_back(QF_FIELD(ST_GAIN, KI_ACQ_SHIFT, QF_ST_GAIN_OFFSET, 5));
   list.push_back(QF_FIELD(ST_GAIN, KP_TRK_SHIFT, QF_ST_GAIN_OFFSET, 5));
@@ -146,6 +148,7 @@ std::vector<Field> status_fields() {
     list.push_back(QF_LIVE(FR_CRC, FAIL, QF_FR_CRC_OFFSET(c), 16));
     list.push_back(QF_LIVE(FR_REPEAT, COUNT, QF_FR_REPEAT_OFFSET(c), 16));
     list.push_back(QF_LIVE(FR_STATUS, EV_CRC_FAIL, QF_FR_STATUS_OFFSET(c), 1));
+    list.push_back(QF_LIVE(FR_REPEAT, TIMEOUT, QF_FR_REPEAT_OFFSET(c), 16));
   }
   list.push_back(QF_LIVE(VOTE_COUNT, ACCEPTED, QF_VOTE_COUNT_OFFSET, 16));
   list.push_back(QF_LIVE(VOTE_COUNT, REJECTED, QF_VOTE_COUNT_OFFSET, 16));
