@@ -30,7 +30,6 @@ CarrierSettings carrier_reset_settings() {
   settings.lock_enter_hold = 2;
   settings.lock_exit_hold = 4;
   settings.gear_hold = 1;
-  settings.slip_window_log2 = 2;
   settings.freq_clamp = carrier_freq_word(6000.0);
   return settings;
 }
@@ -44,11 +43,6 @@ void CarrierModel::reset() {
   freq_ = 0.0;
   lock_count_ = 0;
   lock_sum_ = 0.0;
-  slip_samples_ = 0;
-  slip_sum_ = 0.0;
-  slip_armed_ = false;
-  previous_half_sum_ = 0.0;
-  previous_half_armed_ = false;
   enter_run_ = 0;
   exit_run_ = 0;
   held_windows_ = 0;
@@ -56,7 +50,6 @@ void CarrierModel::reset() {
   tracking_ = false;
   lock_metric_ = 0.0;
   lock_loss_count_ = 0;
-  slip_count_ = 0;
 }
 
 CarrierOutput CarrierModel::step(Complex sample) {
@@ -109,28 +102,78 @@ CarrierOutput CarrierModel::step(Complex sample) {
     }
   }
 
-  // Average the error over the slip window while tracking, once every half window
-  uint64_t half_length = (uint64_t{kSamplesPerBit} << settings_.slip_window_log2) / 2;
-  if (slip_samples_ == 0) slip_armed_ = tracking_;
-  slip_sum_ += error;
-  if (++slip_samples_ == half_length) {
-    double average = (slip_sum_ + previous_half_sum_) / static_cast<double>(2 * half_length);
-    bool armed = slip_armed_ && previous_half_armed_ && tracking_;
-    if (armed && std::fabs(average) > 0.25) {
-      ++slip_count_;
-      out.slip = true;
-    }
-    previous_half_sum_ = slip_sum_;
-    previous_half_armed_ = slip_armed_ && tracking_;
-    slip_sum_ = 0.0;
-    slip_samples_ = 0;
-  }
-  if (!tracking_) slip_armed_ = false;
-
   out.lock = lock_;
   out.tracking = tracking_;
   out.lock_metric = lock_metric_;
   return out;
+}
+
+SlipSettings slip_reset_settings() { return SlipSettings{}; }
+
+void SlipDetector::reset() {
+  for (int q = 0; q < 8; ++q) parts_[q] = held_parts_[q] = Complex(0.0, 0.0);
+  samples_ = 0;
+  held_samples_ = 0;
+  error_sum_ = 0.0;
+  bit_armed_ = false;
+  held_armed_ = false;
+  started_ = false;
+  noise_ = 0.0;
+  level_ = 0.0;
+}
+
+bool SlipDetector::close_bit() {
+  // Turn the held bit by the reference move the loop made over the bit after it, which is half
+  // the mean doubled-phase error, then look for opposite signs on both sides of a quarter split
+  int parts = settings_.segments;
+  int width = kSamplesPerBit / parts;
+  if (held_samples_ < kSamplesPerBit - 1 || held_samples_ > kSamplesPerBit + 1) return false;
+  double turn = settings_.rotate ? -kPi * error_sum_ / kSamplesPerBit : 0.0;
+  Complex rotation = std::polar(1.0, turn);
+  double limit = settings_.thresh / 16.0 * noise_;
+  bool slip = false;
+  for (int split = 1; split < parts; ++split) {
+    Complex left(0.0, 0.0);
+    Complex right(0.0, 0.0);
+    for (int q = 0; q < parts; ++q) (q < split ? left : right) += held_parts_[q];
+    double before = left.real();
+    double after = (right * rotation).real();
+    if (before * after >= 0.0) continue;
+    int guard = settings_.guard ? 1 : 0;
+    double margin = std::min(std::fabs(before) / (limit * std::sqrt(split * width - guard)),
+                             std::fabs(after) / (limit * std::sqrt((parts - split) * width - guard)));
+    slip = slip || margin > 1.0;
+  }
+  return slip;
+}
+
+bool SlipDetector::step(Complex derotated, double error_cycles, bool first, bool armed) {
+  bool slip = false;
+  if (first) {
+    if (started_ && held_armed_ && bit_armed_) slip = close_bit();
+    for (int q = 0; q < 8; ++q) {
+      held_parts_[q] = parts_[q];
+      parts_[q] = Complex(0.0, 0.0);
+    }
+    held_samples_ = samples_;
+    held_armed_ = started_ && bit_armed_;
+    samples_ = 0;
+    error_sum_ = 0.0;
+    started_ = true;
+    bit_armed_ = armed && level_ * 16.0 >= settings_.snr_floor * noise_;
+  }
+  int width = kSamplesPerBit / settings_.segments;
+  bool edge = samples_ == 0 || samples_ >= kSamplesPerBit - 1;
+  if (!settings_.guard || !edge) parts_[std::min(samples_ / width, settings_.segments - 1)] += derotated;
+  error_sum_ += error_cycles;
+  ++samples_;
+  bit_armed_ = bit_armed_ && armed;
+
+  // Track the mean |Im| and |Re| over about 2^window bits
+  double rate = std::ldexp(1.0, -(settings_.window_log2 + 4));
+  noise_ += (std::fabs(derotated.imag()) - noise_) * rate;
+  level_ += (std::fabs(derotated.real()) - level_) * rate;
+  return slip;
 }
 
 std::vector<double> noise_filter_taps() {

@@ -27,7 +27,6 @@ struct CarrierSettings {
   int lock_enter_hold = 2;
   int lock_exit_hold = 4;
   int gear_hold = 4;
-  int slip_window_log2 = 4;
   uint32_t freq_clamp = 0;
 };
 
@@ -44,7 +43,6 @@ struct CarrierOutput {
   bool lock = false;
   bool tracking = false;
   bool lock_loss = false;
-  bool slip = false;
   bool window_end = false;
   double lock_metric = 0.0;
 };
@@ -62,7 +60,6 @@ class CarrierModel {
   double lock_metric() const { return lock_metric_; }
   double freq_cycles() const { return freq_; }
   uint64_t lock_loss_count() const { return lock_loss_count_; }
-  uint64_t slip_count() const { return slip_count_; }
   void set_freq_cycles(double freq) { freq_ = freq; }
   void set_phase_cycles(double doubled_phase) { phase_ = doubled_phase; }
 
@@ -72,11 +69,6 @@ class CarrierModel {
   double freq_ = 0.0;
   uint64_t lock_count_ = 0;
   double lock_sum_ = 0.0;
-  uint64_t slip_samples_ = 0;
-  double slip_sum_ = 0.0;
-  bool slip_armed_ = false;
-  double previous_half_sum_ = 0.0;
-  bool previous_half_armed_ = false;
   int enter_run_ = 0;
   int exit_run_ = 0;
   int held_windows_ = 0;
@@ -84,7 +76,51 @@ class CarrierModel {
   bool tracking_ = false;
   double lock_metric_ = 0.0;
   uint64_t lock_loss_count_ = 0;
-  uint64_t slip_count_ = 0;
+};
+
+// Slip detector settings. The first three are the configuration fields (threshold and floor in
+// sixteenths of the mean |Im|). The hardware always turns the later side and splits at quarters,
+// and the other two values are there for the study.
+struct SlipSettings {
+  int window_log2 = 5;
+  int thresh = 72;
+  int snr_floor = 38;
+  bool rotate = true;
+  int segments = 4;
+  bool guard = true;
+};
+
+SlipSettings slip_reset_settings();
+
+// Within-bit slip detector: a sign change of the real part across a split of the bit
+class SlipDetector {
+ public:
+  explicit SlipDetector(const SlipSettings& settings) : settings_(settings) {}
+
+  void reset();
+
+  // Take one derotated sample with its doubled-phase error. first marks the first sample of a
+  // bit and armed the carrier and timing lock. Returns true when the bit before the one that
+  // has just ended holds a slip.
+  bool step(Complex derotated, double error_cycles, bool first, bool armed);
+
+  double noise_mean() const { return noise_; }
+  double level_mean() const { return level_; }
+
+ private:
+  bool close_bit();
+
+  SlipSettings settings_;
+  Complex parts_[8];
+  Complex held_parts_[8];
+  int samples_ = 0;
+  int held_samples_ = 0;
+  double error_sum_ = 0.0;
+  bool bit_armed_ = false;
+  bool held_armed_ = false;
+  bool started_ = false;
+  double noise_ = 0.0;
+  double level_ = 0.0;
 };
 
 // Baseband stimulus as seen at the front-end output
@@ -110,6 +146,8 @@ class BasebandSource {
   uint64_t samples() const { return sample_; }
   double noise_sigma() const { return noise_sigma_; }
   double filter_power_gain() const { return filter_power_; }
+  uint64_t bit_index() const { return bit_index_; }
+  int filter_delay() const { return static_cast<int>(taps_.size() / 2); }
 
  private:
   SourceSettings settings_;

@@ -10,6 +10,8 @@ module qf_carrier_recovery #(
     input  logic    rst_ni,
     input  cfg_t    cfg_i,
     input  iq_t     iq_i,
+    input  logic    bit_strobe_i,
+    input  logic    bit_lock_i,
     output ref_t    ref_o,
     output status_t status_o
 );
@@ -170,16 +172,13 @@ module qf_carrier_recovery #(
       .lock_enter_hold_i  (cfg_i.lock_enter_hold),
       .lock_exit_hold_i   (cfg_i.lock_exit_hold),
       .gear_hold_i        (cfg_i.gear_hold),
-      .slip_window_log2_i (cfg_i.slip_window_log2),
       .error_valid_i      (detect_done),
       .error_i            (doubled_error),
       .lock_o             (lock),
       .tracking_o         (tracking),
       .lock_metric_o      (status_o.lock_metric),
       .lock_loss_count_o  (status_o.lock_loss_count),
-      .slip_count_o       (status_o.slip_count),
-      .ev_lock_loss_o     (status_o.ev_lock_loss),
-      .ev_slip_o          (status_o.ev_slip)
+      .ev_lock_loss_o     (status_o.ev_lock_loss)
   );
 
   // Derotate the sample by the halved reference
@@ -254,6 +253,28 @@ module qf_carrier_recovery #(
       out_phase_q <= ref_phase_q;
     end
   end
+
+  // Look for slips in the derotated output, bit by bit
+  qf_cr_slip #(
+      .SampleWidth(IqWidth),
+      .ErrorWidth (AngleWidth)
+  ) u_slip (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .window_log2_i (cfg_i.slip_window_log2),
+      .thresh_i      (cfg_i.slip_thresh),
+      .snr_floor_i   (cfg_i.slip_snr_floor),
+      .tracking_i    (tracking),
+      .bit_lock_i    (bit_lock_i),
+      .bit_strobe_i  (bit_strobe_i),
+      .sample_valid_i(out_valid_q),
+      .sample_i_i    (out_i_q),
+      .sample_q_i    (out_q_q),
+      .error_valid_i (detect_done),
+      .error_i       (doubled_error),
+      .slip_count_o  (status_o.slip_count),
+      .ev_slip_o     (status_o.ev_slip)
+  );
 
   assign ref_o.valid = out_valid_q;
   assign ref_o.i = out_i_q;

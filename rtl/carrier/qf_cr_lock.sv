@@ -1,4 +1,4 @@
-// Carrier lock, gear and slip detector
+// Carrier lock and gear
 
 module qf_cr_lock #(
     parameter int unsigned ErrorWidth = 20
@@ -11,16 +11,13 @@ module qf_cr_lock #(
     input  logic        [           7:0] lock_enter_hold_i,
     input  logic        [           7:0] lock_exit_hold_i,
     input  logic        [           7:0] gear_hold_i,
-    input  logic        [           3:0] slip_window_log2_i,
     input  logic                         error_valid_i,
     input  logic signed [ErrorWidth-1:0] error_i,
     output logic                         lock_o,
     output logic                         tracking_o,
     output logic        [          15:0] lock_metric_o,
     output logic        [          15:0] lock_loss_count_o,
-    output logic        [          15:0] slip_count_o,
-    output logic                         ev_lock_loss_o,
-    output logic                         ev_slip_o
+    output logic                         ev_lock_loss_o
 );
 
   import qf_pkg::SamplesPerBit;
@@ -30,62 +27,38 @@ module qf_cr_lock #(
   localparam int unsigned CountWidth = MaxLog2 + BitShift;
   localparam int unsigned CosWidth = 16;
   localparam int unsigned CosSumWidth = CosWidth + CountWidth;
-  localparam int unsigned ErrorSumWidth = ErrorWidth + CountWidth;
   localparam int unsigned IndexWidth = 7;
   localparam int unsigned HoldWidth = 8;
-  localparam logic signed [ErrorWidth-1:0] QuarterTurn = ErrorWidth'(1) <<< (ErrorWidth - 2);
 
-  logic                            index_valid_q;
-  logic        [   IndexWidth-1:0] index_q;
-  logic signed [   ErrorWidth-1:0] error_d_q;
-  logic                            cos_valid_q;
-  logic signed [     CosWidth-1:0] cos_q;
-  logic signed [   ErrorWidth-1:0] error_dd_q;
+  logic                          index_valid_q;
+  logic        [ IndexWidth-1:0] index_q;
+  logic                          cos_valid_q;
+  logic signed [   CosWidth-1:0] cos_q;
 
-  logic        [   CountWidth-1:0] lock_count_q;
-  logic signed [  CosSumWidth-1:0] cos_sum_q;
-  logic                            lock_total_valid_q;
-  logic signed [  CosSumWidth-1:0] lock_total_q;
-  logic                            lock_average_valid_q;
-  logic signed [     CosWidth-1:0] lock_average_q;
+  logic        [ CountWidth-1:0] lock_count_q;
+  logic signed [CosSumWidth-1:0] cos_sum_q;
+  logic                          lock_total_valid_q;
+  logic signed [CosSumWidth-1:0] lock_total_q;
+  logic                          lock_average_valid_q;
+  logic signed [   CosWidth-1:0] lock_average_q;
 
-  logic        [   CountWidth-1:0] slip_count_samples_q;
-  logic signed [ErrorSumWidth-1:0] error_sum_q;
-  logic                            slip_armed_q;
-  logic                            half_valid_q;
-  logic                            half_armed_q;
-  logic signed [ErrorSumWidth-1:0] half_sum_q;
-  logic                            previous_half_armed_q;
-  logic signed [ErrorSumWidth-1:0] previous_half_sum_q;
-  logic                            slip_total_valid_q;
-  logic                            slip_total_armed_q;
-  logic signed [ErrorSumWidth-1:0] slip_total_q;
-  logic                            slip_average_valid_q;
-  logic                            slip_average_armed_q;
-  logic signed [   ErrorWidth-1:0] slip_average_q;
+  logic                          lock_q;
+  logic                          tracking_q;
+  logic        [  HoldWidth-1:0] enter_run_q;
+  logic        [  HoldWidth-1:0] exit_run_q;
+  logic        [  HoldWidth-1:0] held_windows_q;
+  logic        [           15:0] lock_loss_count_q;
+  logic                          ev_lock_loss_q;
 
-  logic                            lock_q;
-  logic                            tracking_q;
-  logic        [    HoldWidth-1:0] enter_run_q;
-  logic        [    HoldWidth-1:0] exit_run_q;
-  logic        [    HoldWidth-1:0] held_windows_q;
-  logic        [             15:0] lock_loss_count_q;
-  logic        [             15:0] slip_count_q;
-  logic                            ev_lock_loss_q;
-  logic                            ev_slip_q;
-
-  logic        [   ErrorWidth-1:0] magnitude;
-  logic signed [     CosWidth-1:0] cos_value;
-  logic        [   CountWidth-1:0] lock_last;
-  logic        [   CountWidth-1:0] slip_last;
-  logic signed [  CosSumWidth-1:0] cos_sum_next;
-  logic signed [ErrorSumWidth-1:0] error_sum_next;
-  logic        [    HoldWidth-1:0] enter_need;
-  logic        [    HoldWidth-1:0] exit_need;
-  logic                            metric_high;
-  logic                            metric_low;
-  logic        [              4:0] lock_shift;
-  logic        [              4:0] slip_shift;
+  logic        [ ErrorWidth-1:0] magnitude;
+  logic signed [   CosWidth-1:0] cos_value;
+  logic        [ CountWidth-1:0] lock_last;
+  logic signed [CosSumWidth-1:0] cos_sum_next;
+  logic        [  HoldWidth-1:0] enter_need;
+  logic        [  HoldWidth-1:0] exit_need;
+  logic                          metric_high;
+  logic                          metric_low;
+  logic        [            4:0] lock_shift;
 
   // Look up the cosine of the error magnitude
   assign magnitude = $unsigned(error_i[ErrorWidth-1] ? -error_i : error_i);
@@ -104,7 +77,6 @@ module qf_cr_lock #(
   always_ff @(posedge clk_i) begin
     if (error_valid_i) begin
       index_q <= magnitude[ErrorWidth-1] ? {IndexWidth{1'b1}} : magnitude[ErrorWidth-2-:IndexWidth];
-      error_d_q <= error_i;
     end
   end
 
@@ -116,7 +88,6 @@ module qf_cr_lock #(
   always_ff @(posedge clk_i) begin
     if (index_valid_q) begin
       cos_q <= cos_value;
-      error_dd_q <= error_d_q;
     end
   end
 
@@ -155,76 +126,6 @@ module qf_cr_lock #(
       lock_average_valid_q <= lock_total_valid_q;
       if (lock_total_valid_q) begin
         lock_average_q <= CosWidth'(lock_total_q >>> lock_shift);
-      end
-    end
-  end
-
-  // Accumulate half slip windows
-  assign slip_shift = {1'b0, slip_window_log2_i} + 5'(BitShift);
-  assign slip_last = (CountWidth'(1'b1) << (slip_shift - 1'b1)) - 1'b1;
-  assign error_sum_next = error_sum_q + ErrorSumWidth'(error_dd_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slip_count_samples_q <= '0;
-      error_sum_q <= '0;
-      slip_armed_q <= 1'b0;
-      half_valid_q <= 1'b0;
-      half_armed_q <= 1'b0;
-      half_sum_q <= '0;
-    end else begin
-      half_valid_q <= 1'b0;
-      if (cos_valid_q) begin
-        if (slip_count_samples_q == '0) begin
-          slip_armed_q <= tracking_q;
-        end else if (!tracking_q) begin
-          slip_armed_q <= 1'b0;
-        end
-        if (slip_count_samples_q >= slip_last) begin
-          slip_count_samples_q <= '0;
-          error_sum_q <= '0;
-          half_valid_q <= 1'b1;
-          half_armed_q <= slip_armed_q && tracking_q;
-          half_sum_q <= error_sum_next;
-        end else begin
-          slip_count_samples_q <= slip_count_samples_q + 1'b1;
-          error_sum_q <= error_sum_next;
-        end
-      end else if (!tracking_q) begin
-        slip_armed_q <= 1'b0;
-      end
-    end
-  end
-
-  // Join each half window with the one before, so the window slides by half its length
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      previous_half_armed_q <= 1'b0;
-      previous_half_sum_q <= '0;
-      slip_total_valid_q <= 1'b0;
-      slip_total_armed_q <= 1'b0;
-      slip_total_q <= '0;
-    end else begin
-      slip_total_valid_q <= half_valid_q;
-      if (half_valid_q) begin
-        previous_half_armed_q <= half_armed_q;
-        previous_half_sum_q <= half_sum_q;
-        slip_total_armed_q <= half_armed_q && previous_half_armed_q;
-        slip_total_q <= half_sum_q + previous_half_sum_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slip_average_valid_q <= 1'b0;
-      slip_average_armed_q <= 1'b0;
-      slip_average_q <= '0;
-    end else begin
-      slip_average_valid_q <= slip_total_valid_q;
-      slip_average_armed_q <= slip_total_armed_q;
-      if (slip_total_valid_q) begin
-        slip_average_q <= ErrorWidth'(slip_total_q >>> slip_shift);
       end
     end
   end
@@ -277,30 +178,11 @@ module qf_cr_lock #(
     end
   end
 
-  // Flag a slip when the tracking error average leaves a quarter turn
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slip_count_q <= '0;
-      ev_slip_q <= 1'b0;
-    end else begin
-      ev_slip_q <= 1'b0;
-      if (slip_average_valid_q && slip_average_armed_q && tracking_q &&
-          (slip_average_q > QuarterTurn || slip_average_q < -QuarterTurn)) begin
-        ev_slip_q <= 1'b1;
-        if (slip_count_q != '1) begin
-          slip_count_q <= slip_count_q + 1'b1;
-        end
-      end
-    end
-  end
-
   assign lock_o = lock_q;
   assign tracking_o = tracking_q;
   assign lock_metric_o = $unsigned(lock_average_q);
   assign lock_loss_count_o = lock_loss_count_q;
-  assign slip_count_o = slip_count_q;
   assign ev_lock_loss_o = ev_lock_loss_q;
-  assign ev_slip_o = ev_slip_q;
 
   // Gear and event consistency
   a_tracking_needs_lock :
@@ -308,8 +190,5 @@ module qf_cr_lock #(
 
   a_loss_drops_lock :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ev_lock_loss_q |-> !lock_q && !tracking_q);
-
-  a_slip_while_tracking :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ev_slip_q |-> $past(tracking_q));
 
 endmodule

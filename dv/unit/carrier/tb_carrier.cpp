@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdint>
+#include <deque>
 #include <memory>
 #include <string>
 #include <vector>
@@ -19,6 +20,8 @@ constexpr int kCyclesPerSample = 40;
 constexpr int kLatCarrier = 21;
 constexpr double kAmplitude = 6000.0;
 constexpr double kRequiredLockBits = 96.0;
+constexpr int kStrobeDelay = 2;
+constexpr int kSlipDelay = 10;
 
 struct SampleResult {
   bool valid = false;
@@ -28,6 +31,7 @@ struct SampleResult {
   uint16_t phase = 0;
   bool lock = false;
   bool tracking = false;
+  bool slip = false;
   int lock_losses = 0;
   int slips = 0;
 };
@@ -42,6 +46,9 @@ class Bench {
   Bench(VerilatedContext* context, qf::Checker* checker)
       : context_(context), dut_(new Vtb_carrier_top(context)), checker_(checker) {
     apply(qf::carrier_reset_settings());
+    apply_slip(qf::slip_reset_settings());
+    dut_->bit_strobe_i = 0;
+    dut_->bit_lock_i = 1;
     dut_->clk_i = 0;
     dut_->rst_ni = 0;
     dut_->iq_valid_i = 0;
@@ -61,8 +68,13 @@ class Bench {
     dut_->lock_enter_hold_i = s.lock_enter_hold;
     dut_->lock_exit_hold_i = s.lock_exit_hold;
     dut_->gear_hold_i = s.gear_hold;
-    dut_->slip_window_log2_i = s.slip_window_log2;
     dut_->freq_clamp_i = s.freq_clamp;
+  }
+
+  void apply_slip(const qf::SlipSettings& s) {
+    dut_->slip_window_log2_i = s.window_log2;
+    dut_->slip_thresh_i = s.thresh;
+    dut_->slip_snr_floor_i = s.snr_floor;
   }
 
   void tick() {
@@ -87,8 +99,9 @@ class Bench {
     expected_slips_ = 0;
   }
 
-  // Send one sample and run one sample period, checking the output timing and values
-  SampleResult push(qf::Complex sample, int period = kCyclesPerSample) {
+  // Send one sample and run one sample period, checking the output timing and values. A sample
+  // that starts a bit gets the bit strobe two cycles after its output, as the symbol timing gives it.
+  SampleResult push(qf::Complex sample, bool first_of_bit = false, int period = kCyclesPerSample) {
     SampleResult result;
     int16_t in_i = quantize(sample.real());
     int16_t in_q = quantize(sample.imag());
@@ -102,6 +115,8 @@ class Bench {
         dut_->iq_valid_i = 0;
         dut_->eval();
       }
+      dut_->bit_strobe_i = first_of_bit && n == kLatCarrier + kStrobeDelay - 1;
+      dut_->eval();
       if (dut_->ref_valid_o) {
         if (result.valid) checker_->check(false, "cycle %llu: second output for one sample", cycle());
         result.valid = true;
@@ -112,7 +127,13 @@ class Bench {
       }
       result.lock_losses += dut_->ev_lock_loss_o;
       result.slips += dut_->ev_slip_o;
+      if (dut_->ev_slip_o) {
+        checker_->check(first_of_bit && n == kLatCarrier + kStrobeDelay - 1 + kSlipDelay,
+                        "cycle %llu: slip flag %d cycles into a sample period, strobe %d", cycle(),
+                        n, first_of_bit);
+      }
     }
+    result.slip = result.slips > 0;
     result.lock = dut_->lock_o;
     result.tracking = dut_->tracking_o;
     expected_losses_ += result.lock_losses;
@@ -168,6 +189,83 @@ class Bench {
   uint64_t expected_slips_ = 0;
   double max_rotation_error_ = 0.0;
   uint64_t rotation_checks_ = 0;
+};
+
+// Bit boundaries of a source as they leave its filter, the symbol timing's view when locked.
+// A shift moves the strobe by whole samples, later when positive.
+class BitGrid {
+ public:
+  explicit BitGrid(int shift = 0) : shift_(shift) {}
+
+  bool next(const qf::BasebandSource& source) {
+    size_t depth = static_cast<size_t>(source.filter_delay() + kMaxShift) + 1;
+    bits_.push_back(source.bit_index());
+    if (bits_.size() > depth) bits_.pop_front();
+    if (bits_.size() < depth) return false;
+    uint64_t bit = bits_[static_cast<size_t>(kMaxShift - shift_)];
+    bool first = bit != last_;
+    last_ = bit;
+    return first;
+  }
+
+ private:
+  static constexpr int kMaxShift = 4;
+  int shift_;
+  std::deque<uint64_t> bits_;
+  uint64_t last_ = ~0ull;
+};
+
+// One stimulus into the hardware and the model, with the bit strobe from the grid
+class SlipRun {
+ public:
+  SlipRun(Bench& bench, const qf::SourceSettings& settings, int strobe_shift = 0)
+      : bench_(bench), source_(settings), model_(qf::carrier_reset_settings()),
+        detector_(qf::slip_reset_settings()), grid_(strobe_shift) {
+    model_.reset();
+    detector_.reset();
+    bench_.reset();
+  }
+
+  // Run samples; returns the hardware slip events, the model's go to model_slips()
+  int run(long samples) {
+    int slips = 0;
+    for (long n = 0; n < samples; ++n) {
+      qf::Complex sample = source_.next();
+      bool first = grid_.next(source_);
+      last_ = bench_.push(sample, first);
+      slips += last_.slips;
+      qf::Complex quantized(quantize(sample.real()), quantize(sample.imag()));
+      qf::CarrierOutput out = model_.step(quantized);
+      model_slips_ += detector_.step(out.derotated, out.error_cycles, first, out.tracking);
+    }
+    return slips;
+  }
+
+  bool acquire(int limit_bits) {
+    for (int bit = 0; bit < limit_bits && !last_.tracking; ++bit) run(qf::kSamplesPerBit);
+    return last_.tracking;
+  }
+
+  // Hardware reference against the carrier, in cycles
+  double reference_offset() const {
+    return std::remainder(source_.carrier_phase_rad() / (2.0 * kPi) - last_.phase / 65536.0, 1.0);
+  }
+
+  qf::BasebandSource& source() { return source_; }
+  const SampleResult& last() const { return last_; }
+  long model_slips() const { return model_slips_; }
+  bool model_armed() const {
+    return detector_.level_mean() * 16.0 >= detector_.noise_mean() * qf::slip_reset_settings().snr_floor;
+  }
+
+ private:
+  Bench& bench_;
+  qf::BasebandSource source_;
+  qf::CarrierModel model_;
+  qf::SlipDetector detector_;
+  BitGrid grid_;
+  SampleResult last_;
+  long model_slips_ = 0;
 };
 
 double percentile(std::vector<double> values, double fraction) {
@@ -259,60 +357,143 @@ void acquire(Bench& bench, qf::Checker& checker, qf::BasebandSource& source, con
   checker.check(tracking, "%s: no tracking within %d bits", name, limit_bits);
 }
 
-// Carrier phase steps while tracking
-void test_step(Bench& bench, qf::Checker& checker, double ebn0_db, int trials, bool strict_large) {
-  for (double step_deg : {20.0, 80.0}) {
-    int flagged = 0;
-    int model_flagged = 0;
-    int losses = 0;
-    for (int trial = 0; trial < trials; ++trial) {
-      qf::SourceSettings source_settings;
-      source_settings.ebn0_db = ebn0_db;
-      source_settings.noise_on = ebn0_db < 90.0;
-      source_settings.offset_hz = (trial % 2) ? 5000.0 : -5000.0;
-      source_settings.amplitude = kAmplitude;
-      source_settings.seed = 700 + trial;
-      qf::BasebandSource source(source_settings);
-      qf::CarrierModel model(qf::carrier_reset_settings());
-      model.reset();
-      bench.reset();
-      bool tracking = false;
-      int n = 0;
-      int settle = 20 * qf::kSamplesPerBit + (trial * 5) % 32;
-      for (; n < 400 * qf::kSamplesPerBit && settle > 0; ++n) {
-        qf::Complex sample = source.next();
-        SampleResult out = bench.push(sample);
-        model.step(qf::Complex(quantize(sample.real()), quantize(sample.imag())));
-        tracking = out.tracking;
-        if (tracking) --settle;
-      }
-      checker.check(tracking, "step trial %d: not tracking before the step", trial);
-      uint16_t slips_before = bench.dut().slip_count_o;
-      uint16_t losses_before = bench.dut().lock_loss_count_o;
-      uint64_t model_before = model.slip_count();
-      source.step_phase(step_deg * kPi / 180.0);
-      for (int k = 0; k < 30 * qf::kSamplesPerBit; ++k) {
-        qf::Complex sample = source.next();
-        bench.push(sample);
-        model.step(qf::Complex(quantize(sample.real()), quantize(sample.imag())));
-      }
-      flagged += bench.dut().slip_count_o != slips_before;
-      losses += bench.dut().lock_loss_count_o != losses_before;
-      model_flagged += model.slip_count() != model_before;
-      bench.check_counters();
-    }
-    checker.progress("phase step %.0f deg at %s: slip flag in %d of %d (model %d), lock lost in %d",
-                     step_deg, ebn0_db < 90.0 ? std::to_string(ebn0_db).substr(0, 4).c_str()
-                                              : "no noise",
-                     flagged, trials, model_flagged, losses);
-    if (step_deg < 45.0) {
-      checker.check(flagged == 0, "20 deg step raised the slip flag in %d of %d", flagged, trials);
-    } else if (strict_large) {
-      checker.check(flagged == trials, "80 deg step raised the slip flag in only %d of %d",
-                    flagged, trials);
-    }
-    checker.check(losses == 0, "phase step lost lock in %d of %d", losses, trials);
+// Carrier phase steps while tracking, with the step placed at a set sample of the bit
+struct StepCount {
+  int trials = 0;
+  int slipped = 0;
+  int flagged_slips = 0;
+  int flagged_others = 0;
+  int model_flags = 0;
+  int losses = 0;
+};
+
+StepCount run_steps(Bench& bench, qf::Checker& checker, double ebn0_db, double step_deg,
+                    int trials, int position) {
+  StepCount count;
+  for (int trial = 0; trial < trials; ++trial) {
+    qf::SourceSettings source_settings;
+    source_settings.ebn0_db = ebn0_db;
+    source_settings.noise_on = ebn0_db < 90.0;
+    source_settings.offset_hz = (trial % 2) ? 5000.0 : -5000.0;
+    source_settings.amplitude = kAmplitude;
+    source_settings.seed = 700 + trial + static_cast<uint64_t>(step_deg) * 1000;
+    SlipRun run(bench, source_settings);
+    bool tracking = run.acquire(400);
+    checker.check(tracking, "step trial %d: not tracking before the step", trial);
+
+    // Settle, then step at the chosen sample of a bit (a negative position draws one)
+    run.run(40 * qf::kSamplesPerBit);
+    int at = position >= 0 ? position : (trial * 7 + 3) % qf::kSamplesPerBit;
+    long skip = (at - static_cast<long>(run.source().samples()) % qf::kSamplesPerBit + 32) %
+                qf::kSamplesPerBit;
+    run.run(skip);
+    double before = run.reference_offset();
+    uint16_t losses_before = bench.dut().lock_loss_count_o;
+    long model_before = run.model_slips();
+    double sign = (trial % 4 < 2) ? 1.0 : -1.0;
+    run.source().step_phase(sign * step_deg * kPi / 180.0);
+    int flags = run.run(60 * qf::kSamplesPerBit);
+    bool slipped = std::fabs(std::remainder(run.reference_offset() - before, 1.0)) > 0.25;
+    ++count.trials;
+    count.slipped += slipped;
+    count.flagged_slips += slipped && flags > 0;
+    count.flagged_others += !slipped && flags > 0;
+    count.model_flags += run.model_slips() != model_before;
+    count.losses += bench.dut().lock_loss_count_o != losses_before;
+    bench.check_counters();
   }
+  return count;
+}
+
+// Noise-free steps in the middle of a bit: the flag marks exactly the steps that slip
+void test_step(Bench& bench, qf::Checker& checker, int trials) {
+  for (double step_deg : {20.0, 60.0, 80.0, 120.0, 170.0}) {
+    StepCount count = run_steps(bench, checker, 99.0, step_deg, trials, 7);
+    checker.progress("noise-free %.0f deg step at sample 7: reference slipped in %d of %d, flagged "
+                     "%d of those and %d others (model %d), lock lost in %d",
+                     step_deg, count.slipped, count.trials, count.flagged_slips,
+                     count.flagged_others, count.model_flags, count.losses);
+    bool slips = step_deg > 90.0;
+    checker.check(count.slipped == (slips ? count.trials : 0), "%.0f deg step slipped %d of %d",
+                  step_deg, count.slipped, count.trials);
+    checker.check(count.flagged_slips == count.slipped && count.flagged_others == 0,
+                  "%.0f deg step flagged %d slips of %d and %d others", step_deg,
+                  count.flagged_slips, count.slipped, count.flagged_others);
+    checker.check(count.losses == 0, "phase step lost lock in %d of %d", count.losses, count.trials);
+  }
+}
+
+// Steps at 12 dB anywhere in the bit: no flag up to 60 degrees, 95% of slips flagged from 100 to 170
+void test_slip(Bench& bench, qf::Checker& checker, int trials) {
+  for (double step_deg : {20.0, 40.0, 60.0}) {
+    StepCount count = run_steps(bench, checker, 12.0, step_deg, trials, -1);
+    checker.progress("12 dB %.0f deg steps: flagged %d of %d (model %d), reference slipped in %d",
+                     step_deg, count.flagged_slips + count.flagged_others, count.trials,
+                     count.model_flags, count.slipped);
+    checker.check(count.flagged_slips + count.flagged_others == 0,
+                  "%.0f deg steps raised the slip flag in %d of %d", step_deg,
+                  count.flagged_slips + count.flagged_others, count.trials);
+  }
+  // A locked run raises no flag: armed at 12 dB, also with the strobe a sample off, and at 10 dB
+  // where the Eb/N0 floor arms it only now and then
+  const struct {
+    double ebn0_db;
+    int shift;
+  } runs[] = {{12.0, 0}, {12.0, 1}, {12.0, -1}, {10.0, 0}};
+  for (const auto& locked : runs) {
+  int shift = locked.shift;
+  for (double offset : {5000.0, -5000.0}) {
+    qf::SourceSettings source_settings;
+    source_settings.ebn0_db = locked.ebn0_db;
+    source_settings.offset_hz = offset;
+    source_settings.amplitude = kAmplitude;
+    source_settings.seed = 41 + static_cast<uint64_t>(offset > 0) + 2 * static_cast<uint64_t>(shift + 1);
+    SlipRun run(bench, source_settings, shift);
+    checker.check(run.acquire(400), "locked run: no tracking within 400 bits");
+
+    // Let the level and noise means settle over a few averaging windows first
+    int flags = run.run(200 * qf::kSamplesPerBit);
+    int armed_bits = 0;
+    const int bits = 4000;
+    for (int bit = 0; bit < bits; ++bit) {
+      flags += run.run(qf::kSamplesPerBit);
+      armed_bits += run.model_armed();
+    }
+    checker.progress("%.0f dB %+.0f Hz locked run over %d bits, strobe %+d samples: slip flags %d, "
+                     "Eb/N0 floor passed in %d bits (model)", locked.ebn0_db, offset, bits, shift, flags,
+                     armed_bits);
+    checker.check(flags == 0, "locked run raised %d slip flags", flags);
+    if (locked.ebn0_db >= 12.0) {
+      checker.check(armed_bits >= bits * 99 / 100, "12 dB locked run below the Eb/N0 floor in %d bits",
+                    bits - armed_bits);
+    }
+  }
+  }
+
+  StepCount total;
+  for (double step_deg : {100.0, 110.0, 120.0, 130.0, 140.0, 150.0, 160.0, 170.0}) {
+    StepCount count = run_steps(bench, checker, 12.0, step_deg, trials, -1);
+    checker.progress("12 dB %.0f deg steps: reference slipped in %d of %d, flagged %d of those "
+                     "(model %d of %d steps), %d flags without a slip",
+                     step_deg, count.slipped, count.trials, count.flagged_slips, count.model_flags,
+                     count.trials, count.flagged_others);
+    total.trials += count.trials;
+    total.slipped += count.slipped;
+    total.flagged_slips += count.flagged_slips;
+    total.flagged_others += count.flagged_others;
+    total.model_flags += count.model_flags;
+  }
+  double caught = total.slipped ? static_cast<double>(total.flagged_slips) / total.slipped : 0.0;
+  double model = static_cast<double>(total.model_flags) / total.trials;
+  double hardware = static_cast<double>(total.flagged_slips + total.flagged_others) / total.trials;
+  checker.progress("12 dB 100 to 170 deg: %d slips in %d steps, %.1f%% flagged, hardware flags "
+                   "%.1f%% of steps against the model's %.1f%%",
+                   total.slipped, total.trials, 100.0 * caught, 100.0 * hardware, 100.0 * model);
+  checker.check(std::fabs(hardware - model) <= 0.08,
+                "hardware flags %.1f%% of steps, the model %.1f%%", 100.0 * hardware,
+                100.0 * model);
+  checker.check(caught >= 0.95, "slip flag caught %.1f%% of slips from 100 to 170 deg, 95%% required",
+                100.0 * caught);
 }
 
 // Long locked run at the lowest Eb/N0: no lock loss, no slip
@@ -323,18 +504,21 @@ void test_loss(Bench& bench, qf::Checker& checker, long bits, double ebn0_db) {
     source_settings.offset_hz = offset;
     source_settings.amplitude = kAmplitude;
     source_settings.seed = 91 + static_cast<uint64_t>(offset > 0);
-    qf::BasebandSource source(source_settings);
-    bench.reset();
+    SlipRun run(bench, source_settings);
+
     // Acquisition at this Eb/N0 is slow and is not a target, so allow it plenty of time
-    acquire(bench, checker, source, "loss run", 3000);
+    bool tracking = run.acquire(3000);
+    checker.check(tracking, "loss run: no tracking within 3000 bits");
     uint16_t losses_before = bench.dut().lock_loss_count_o;
     uint16_t slips_before = bench.dut().slip_count_o;
     int untracked = 0;
     double metric_sum = 0.0;
     double metric_min = 1.0;
     long metrics = 0;
+    long model_before = run.model_slips();
     for (long n = 0; n < bits * qf::kSamplesPerBit; ++n) {
-      SampleResult out = bench.push(source.next());
+      run.run(1);
+      const SampleResult& out = run.last();
       untracked += !out.tracking;
       if (n % qf::kSamplesPerBit == 0) {
         double metric = static_cast<int16_t>(bench.dut().lock_metric_o) / 32768.0;
@@ -348,10 +532,10 @@ void test_loss(Bench& bench, qf::Checker& checker, long bits, double ebn0_db) {
     }
     int losses = bench.dut().lock_loss_count_o - losses_before;
     int slips = bench.dut().slip_count_o - slips_before;
-    checker.progress("loss run %.1f dB %+.0f Hz over %ld bits: lock losses %d, slips %d, samples "
-                     "out of tracking %d, lock metric mean %.3f min %.3f",
-                     ebn0_db, offset, bits, losses, slips, untracked, metric_sum / metrics,
-                     metric_min);
+    checker.progress("loss run %.1f dB %+.0f Hz over %ld bits: lock losses %d, slips %d (model %ld), "
+                     "samples out of tracking %d, lock metric mean %.3f min %.3f",
+                     ebn0_db, offset, bits, losses, slips, run.model_slips() - model_before,
+                     untracked, metric_sum / metrics, metric_min);
     checker.check(losses == 0, "false lock losses %d", losses);
     checker.check(slips == 0, "false slips %d", slips);
     checker.check(untracked == 0, "tracking dropped for %d samples", untracked);
@@ -465,8 +649,9 @@ int main(int argc, char** argv) {
     test_lock(bench, checker, passages, 0.0);
     test_lock(bench, checker, passages / 3, -30.0);
   } else if (test == "step") {
-    test_step(bench, checker, 99.0, qf::plusarg(argc, argv, "trials", 8), true);
-    test_step(bench, checker, 12.0, qf::plusarg(argc, argv, "noisy_trials", 20), false);
+    test_step(bench, checker, qf::plusarg(argc, argv, "trials", 8));
+  } else if (test == "slip") {
+    test_slip(bench, checker, qf::plusarg(argc, argv, "trials", 25));
   } else if (test == "loss") {
     test_loss(bench, checker, qf::plusarg(argc, argv, "bits", 50000), 6.2);
   } else if (test == "wrap") {

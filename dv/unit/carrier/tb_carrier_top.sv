@@ -17,6 +17,10 @@ module tb_carrier_top
     input  logic [ 7:0] gear_hold_i,
     input  logic [ 3:0] slip_window_log2_i,
     input  logic [31:0] freq_clamp_i,
+    input  logic [ 7:0] slip_thresh_i,
+    input  logic [ 7:0] slip_snr_floor_i,
+    input  logic        bit_strobe_i,
+    input  logic        bit_lock_i,
     input  logic        iq_valid_i,
     input  logic [15:0] iq_i_i,
     input  logic [15:0] iq_q_i,
@@ -51,18 +55,22 @@ module tb_carrier_top
   assign cfg.gear_hold = gear_hold_i;
   assign cfg.slip_window_log2 = slip_window_log2_i;
   assign cfg.freq_clamp = freq_clamp_i;
+  assign cfg.slip_thresh = slip_thresh_i;
+  assign cfg.slip_snr_floor = slip_snr_floor_i;
 
   assign iq.valid = iq_valid_i;
   assign iq.i = iq_i_i;
   assign iq.q = iq_q_i;
 
   qf_carrier_recovery u_dut (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .cfg_i   (cfg),
-      .iq_i    (iq),
-      .ref_o   (ref_iq),
-      .status_o(status)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg),
+      .iq_i        (iq),
+      .bit_strobe_i(bit_strobe_i),
+      .bit_lock_i  (bit_lock_i),
+      .ref_o       (ref_iq),
+      .status_o    (status)
   );
 
   assign ref_valid_o = ref_iq.valid;

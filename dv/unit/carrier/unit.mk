@@ -1,4 +1,4 @@
-CARRIER_TESTS := lock step loss wrap reset
+CARRIER_TESTS := lock step slip loss wrap reset
 UNIT_TESTS += $(addprefix carrier_,$(CARRIER_TESTS))
 
 $(foreach t,$(CARRIER_TESTS),$(eval carrier_$(t)_TOP := tb_carrier_top))
@@ -8,7 +8,8 @@ $(foreach t,$(CARRIER_TESTS),$(eval carrier_$(t)_CPP := dv/unit/carrier/tb_carri
 $(foreach t,$(CARRIER_TESTS),$(eval carrier_$(t)_DEPS := dv/model/carrier_model.h))
 
 carrier_lock_ARGS := +test=lock +passages=30
-carrier_step_ARGS := +test=step +trials=8 +noisy_trials=20
+carrier_step_ARGS := +test=step +trials=8
+carrier_slip_ARGS := +test=slip +trials=25
 carrier_loss_ARGS := +test=loss +bits=10000
 carrier_wrap_ARGS := +test=wrap +bits=3000
 carrier_reset_ARGS := +test=reset +rounds=6
