@@ -27,6 +27,7 @@ module qf_fv_bank_hold
   qf_framer u_dut (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .restart_i  (1'b0),
       .bit_i      (bit_i),
       .hold_i     (hold_i),
       .read_i     (read_i),

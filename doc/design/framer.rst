@@ -66,7 +66,12 @@ capture are both the position where the counter wraps. The three states of
 
 * ``FrameHunt`` accepts any window within two errors, except the one at the
   ignored position.
-* ``FrameUnconfirmed`` covers the first capture after a hunt detection.
+* ``FrameUnconfirmed`` covers the first capture after a hunt detection. If
+  its CRC fails, the phase is ignored for one period only when the
+  correlator saw a rival sync during the capture. A sync-like pattern in the
+  data always has one, because the true sync lies inside its capture. A weak
+  channel at the true phase has none, so at 6.2 dB every copy is captured
+  rather than every other one.
 * ``FrameConfirmed`` looks only at the expected position. A missing sync there
   starts a coasted capture while fewer than two syncs in a row have been
   missed.
@@ -78,6 +83,40 @@ register while the word is assembled, so it needs one free cycle of the read
 port in every 64 bits. The voter always has the port first. When the
 reference word has not arrived by the time its word is written, repeat match
 is cleared for that telegram rather than stalling.
+
+Capture time-out
+----------------
+
+When the field ends in the middle of a telegram, a capture would otherwise run
+on through noise and end in a CRC failure, which the safety monitor would
+count against the channel. The framer ends it early on either of two
+conditions and reports it as a time-out instead.
+
+The symbol timing keeps delivering bits when the field is gone, so the main
+condition is a fade. When a capture starts at a found sync, the framer keeps
+1/16 of the sync window's magnitude sum as a floor. While it captures or waits
+at a confirmed phase, the sliding 32-bit magnitude sum that
+``qf_framer_detect`` already keeps for the quality is compared with that floor
+at every bit. The magnitude is the product of two soft levels, so 1/16 is a
+12 dB drop of the signal. With soft levels of amplitude A and noise sigma,
+noise alone gives a mean magnitude of (2/pi) sigma^2 against A^2, which is
+0.32 / (Eb/N0): about 1/50 of the sync's sum at 12 dB and 1/13 at 6.2 dB.
+The fade therefore catches a field exit from a sync at about 8 dB or better,
+and a weaker exit still ends in a CRC failure. A 6 dB fade never ends a capture. A coasted capture keeps the floor
+of the last found sync, so a dead channel cannot coast on its own noise.
+
+The second condition is a gap in the bit stream. A 12-bit counter measures
+the cycles since the last ``bit_i.valid`` and times out when it reaches
+``FramerIdleCycles`` (2,560 cycles, four bit periods) with no bit. Four bit
+periods leave a wide margin over the longest normal gap. The symbol timing
+spaces bits 600 to 680 cycles apart, and when its histogram moves it drops one
+bit, which makes a gap of about 1,300 cycles. The counter stops one past the
+limit, so a silent input gives one time-out.
+
+Either time-out drops the capture with no completion, no CRC event and no CRC
+count, counts it in ``timeout_count``, and returns to hunt. The same pulse
+restarts ``qf_framer_detect`` (previous level, window fill and magnitude sum),
+so the first sync after it is never built from bits on both sides of it.
 
 Bank choice
 -----------
@@ -105,6 +144,9 @@ Assertions
      - ``done_o.valid`` lasts one cycle
    * - ``a_bit_spacing``, ``a_bit_after_close``
      - A new bit arrives only when the previous one has left the pipeline
+   * - ``a_timeout_quiet``, ``a_restart_idle``
+     - A gap time-out never meets a bit in the pipeline, a word write or a
+       completion, and a restart of the detector never meets a bit in it
 
 Verification
 ------------
@@ -131,15 +173,30 @@ across the next capture, and reads it back in a burst and at random.
      - Two coasted captures with sync errors 3, hunt on the third
    * - One, then two CRC failures in a row
      - Phase kept after one, hunt after two
-   * - 24 random rounds with resets in mid-traffic, long holds and forced banks
+   * - Bits stop for more than 2,560 cycles after 1, 40, 500, 991 and 1,000
+       bits of a telegram, then a new passage
+     - No completion and no CRC failure at the time-out, one time-out when a
+       capture was open, hunt, and two good telegrams with a repeat match
+       afterwards
+   * - A gap of exactly 2,560 cycles inside a capture
+     - Capture kept, CRC-valid telegram with repeat match
+   * - The field drops after 400 bits of a telegram, with 1,200 bits of zero
+       levels, of noise up to 200 and of noise up to 1,000 after it
+     - No completion and no CRC failure, one dropped capture, hunt, and the
+       next passage decodes
+   * - Soft levels halved (6 dB) from bit 500 of a telegram on
+     - Capture kept, CRC-valid telegrams
+   * - 24 random rounds with resets in mid-traffic, long holds, forced banks,
+       gaps of 2,558 to 6,562 cycles and fades inside telegrams
      - Model, cycle by cycle
    * - Three telegrams at 600 to 700 cycles per bit
      - Model
 
 Bits are spaced 10 to 30 cycles apart in most of the test to keep it short.
 The framer needs only 10, and the last section runs at the system's spacing.
-Both simulators pass (``SIM=verilator`` as well as the default). The last
-run of ``make unit-framer`` ended with ``10006168 passed, 0 failed``.
+The last run of ``make unit-framer`` in the default simulator ended with
+``11684159 passed, 0 failed``. In the random rounds 14 captures ended on a gap
+and 9 phases were dropped on a fade.
 
 Not done yet: block timing through the project's synthesis target, and a formal proof of
 the hold property.

@@ -18,6 +18,8 @@ constexpr int kBankWords = 16;
 constexpr uint32_t kSyncWord = 0xCF74284Fu;
 constexpr int kSyncMaxErrors = 2;
 constexpr uint32_t kCrcPolynomial = 0x04C11DB7u;
+constexpr int kFramerIdleCycles = 4 * 640;
+constexpr int kFramerFadeShift = 4;
 
 // CRC-32 over bits given first on air, MSB-first, init all ones, final inversion
 inline uint32_t crc32_bits(const uint8_t* bits, int count) {
@@ -48,6 +50,7 @@ struct FramerStatus {
   uint16_t crc_ok_count = 0;
   uint16_t crc_fail_count = 0;
   uint16_t repeat_count = 0;
+  uint16_t timeout_count = 0;
 };
 
 class FramerModel {
@@ -57,16 +60,19 @@ class FramerModel {
   // Control state returns to hunt; the banks keep their contents
   void reset() {
     index_ = 0;
+    filled_ = 0;
     previous_level_ = 0;
     history_.clear();
     status_ = FramerStatus{};
     capturing_ = false;
     position_ = 0;
     ignore_ = false;
+    rival_ = false;
     misses_ = 0;
     failed_once_ = false;
     ref_bank_ = 1;
     ref_valid_ = false;
+    fade_floor_ = 0;
   }
 
   // Take one soft bit with the hold mask seen at it; true when a telegram closes at this bit
@@ -81,11 +87,25 @@ class FramerModel {
     previous_level_ = level;
     history_.push_back(entry);
     if (history_.size() > kSyncBits) history_.pop_front();
-    uint64_t k = index_++;
+    ++index_;
+    uint64_t k = filled_++;
+
+    // A faded signal drops the capture and the phase before this bit is used
+    uint64_t window_sum = 0;
+    for (const Entry& e : history_) window_sum += e.magnitude;
+    if ((capturing_ || status_.state == kFrameConfirmed) && window_sum < fade_floor_) {
+      timeout();
+      ++fade_count_;
+      return false;
+    }
 
     position_ = (position_ + 1) % kTelegramBits;
+    bool full = k >= kSyncBits;
+    int errors = window_errors();
+    bool found = full && errors <= kSyncMaxErrors;
     bool closed = false;
     if (capturing_) {
+      if (found) rival_ = true;
       capture_bit(entry, hold);
       if (position_ == kPayloadBits + kCrcBits) {
         capturing_ = false;
@@ -94,9 +114,6 @@ class FramerModel {
       return closed;
     }
 
-    bool full = k >= kSyncBits;
-    int errors = window_errors();
-    bool found = full && errors <= kSyncMaxErrors;
     bool expected = position_ == 0;
     bool start = false;
     bool coast = false;
@@ -119,11 +136,29 @@ class FramerModel {
     return false;
   }
 
+  // No bit for more than kFramerIdleCycles, or a faded signal: drop the capture and the phase,
+  // restart the detector
+  bool timeout() {
+    bool dropped = capturing_;
+    if (dropped) saturate_increment(status_.timeout_count);
+    capturing_ = false;
+    status_.state = kFrameHunt;
+    position_ = 0;
+    ignore_ = false;
+    misses_ = 0;
+    failed_once_ = false;
+    previous_level_ = 0;
+    history_.clear();
+    filled_ = 0;
+    return dropped;
+  }
+
   const FramerStatus& status() const { return status_; }
   uint64_t bank_word(int bank, int word) const { return banks_[bank][word]; }
   uint64_t bits_seen() const { return index_; }
   uint64_t forced_count() const { return forced_count_; }
   uint64_t coast_count() const { return coast_count_; }
+  uint64_t fade_count() const { return fade_count_; }
 
  private:
   struct Entry {
@@ -146,6 +181,7 @@ class FramerModel {
     capturing_ = true;
     position_ = 0;
     ignore_ = false;
+    rival_ = false;
     if (status_.state == kFrameHunt) status_.state = kFrameUnconfirmed;
     if (coast) {
       ++misses_;
@@ -157,6 +193,7 @@ class FramerModel {
     sync_stamp_ = history_.front().stamp;
     quality_sum_ = 0;
     for (const Entry& e : history_) quality_sum_ += e.magnitude;
+    if (!coast) fade_floor_ = quality_sum_ >> kFramerFadeShift;
 
     int preferred = ref_bank_ ^ 1;
     bool forced = ((hold >> preferred) & 1u) && !((hold >> ref_bank_) & 1u);
@@ -208,7 +245,7 @@ class FramerModel {
       saturate_increment(status_.crc_fail_count);
       if (status_.state == kFrameUnconfirmed) {
         status_.state = kFrameHunt;
-        ignore_ = true;
+        ignore_ = rival_;
         misses_ = 0;
       } else if (failed_once_) {
         status_.state = kFrameHunt;
@@ -233,14 +270,18 @@ class FramerModel {
   }
 
   uint64_t index_ = 0;
+  uint64_t filled_ = 0;
   uint64_t forced_count_ = 0;
   uint64_t coast_count_ = 0;
+  uint64_t fade_count_ = 0;
+  uint64_t fade_floor_ = 0;
   int16_t previous_level_ = 0;
   std::deque<Entry> history_;
   FramerStatus status_;
   bool capturing_ = false;
   int position_ = 0;
   bool ignore_ = false;
+  bool rival_ = false;
   int misses_ = 0;
   bool failed_once_ = false;
   int ref_bank_ = 1;

@@ -8,6 +8,7 @@ module qf_framer #(
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  logic                            restart_i,
     input  bit_t                            bit_i,
     input  logic    [ qf_pkg::NumBanks-1:0] hold_i,
     input  read_t                           read_i,
@@ -26,6 +27,8 @@ module qf_framer #(
   localparam int unsigned RamWords = NumBanks * BankWords;
   localparam int unsigned RamAddrWidth = $clog2(RamWords);
   localparam logic [1:0] CoastErrors = 2'd3;
+  localparam int unsigned IdleWidth = $clog2(FramerIdleCycles + 1);
+  localparam int unsigned QuietCycles = 9;
 
   logic                                    det_valid;
   logic                                    det_hard;
@@ -39,6 +42,7 @@ module qf_framer #(
   logic                                    capture_q;
   logic            [    PositionWidth-1:0] position_q;
   logic                                    ignore_q;
+  logic                                    rival_q;
   logic            [                  1:0] miss_q;
   logic                                    fail_q;
   logic            [          CrcBits-1:0] crc_q;
@@ -65,6 +69,9 @@ module qf_framer #(
   logic            [       CountWidth-1:0] crc_fail_count_q;
   logic            [       CountWidth-1:0] repeat_count_q;
   logic                                    ev_crc_fail_q;
+  logic            [        IdleWidth-1:0] idle_cycles_q;
+  logic            [       CountWidth-1:0] timeout_count_q;
+  logic            [                 20:0] fade_floor_q;
 
   logic            [    PositionWidth-1:0] position_next;
   logic                                    sync_found;
@@ -83,6 +90,11 @@ module qf_framer #(
   logic            [     RamAddrWidth-1:0] ram_read_addr;
   logic            [        WordWidth-1:0] ram_read_data;
   logic                                    repeat_match;
+  logic                                    bit_timeout;
+  logic                                    restart_pending_q;
+  logic                                    restart_take;
+  logic                                    signal_fade;
+  logic                                    capture_drop;
 
   // Detector and correlator
   qf_framer_detect #(
@@ -90,6 +102,7 @@ module qf_framer #(
   ) u_detect (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .restart_i    (capture_drop),
       .bit_i        (bit_i),
       .bit_valid_o  (det_valid),
       .hard_o       (det_hard),
@@ -100,6 +113,36 @@ module qf_framer #(
       .first_stamp_o(det_first_stamp)
   );
 
+  // Time the gap since the last bit
+  // The counter stops one past the limit, so a silent input gives a single time-out.
+  assign bit_timeout = !bit_i.valid && (idle_cycles_q == IdleWidth'(FramerIdleCycles - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_cycles_q <= IdleWidth'(FramerIdleCycles);
+    end else if (bit_i.valid) begin
+      idle_cycles_q <= '0;
+    end else if (idle_cycles_q != IdleWidth'(FramerIdleCycles)) begin
+      idle_cycles_q <= idle_cycles_q + 1'b1;
+    end
+  end
+
+  // Drop the phase when the soft magnitude falls 12 dB below that of the last found sync
+  assign signal_fade = det_valid && (capture_q || state_q == FrameConfirmed) && (det_sum < fade_floor_q);
+  assign capture_drop = bit_timeout || signal_fade || restart_take;
+
+  // Hold a restart until the last bit has left the pipeline and its telegram has closed
+  assign restart_take = (restart_i || restart_pending_q) && !bit_i.valid &&
+      (idle_cycles_q >= IdleWidth'(QuietCycles));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_pending_q <= 1'b0;
+    end else begin
+      restart_pending_q <= (restart_i || restart_pending_q) && !restart_take;
+    end
+  end
+
   // Decide where a capture starts
   assign position_next = position_q + 1'b1;
   assign at_expected = (position_next == '0);
@@ -107,7 +150,8 @@ module qf_framer #(
   assign hunt_start = (state_q == FrameHunt) && sync_found && !(ignore_q && at_expected);
   assign expected_start = (state_q == FrameConfirmed) && at_expected && sync_found;
   assign coast_start = (state_q == FrameConfirmed) && at_expected && !sync_found && (miss_q < 2'd2);
-  assign capture_start = det_valid && !capture_q && (hunt_start || expected_start || coast_start);
+  assign capture_start = det_valid && !signal_fade && !capture_q &&
+      (hunt_start || expected_start || coast_start);
 
   // Write the bank that does not hold the last good telegram, unless the voter holds it
   assign preferred_bank = !ref_bank_q;
@@ -122,6 +166,7 @@ module qf_framer #(
       capture_q <= 1'b0;
       position_q <= '0;
       ignore_q <= 1'b0;
+      rival_q <= 1'b0;
       miss_q <= '0;
       fail_q <= 1'b0;
       write_q <= 1'b0;
@@ -139,15 +184,20 @@ module qf_framer #(
       crc_ok_count_q <= '0;
       crc_fail_count_q <= '0;
       repeat_count_q <= '0;
+      timeout_count_q <= '0;
+      fade_floor_q <= '0;
     end else begin
       write_q <= 1'b0;
       finish_q <= 1'b0;
       ref_inflight_q <= 1'b0;
 
       // Advance one bit
-      if (det_valid) begin
+      if (det_valid && !signal_fade) begin
         position_q <= position_next;
         if (capture_q) begin
+          if (sync_found) begin
+            rival_q <= 1'b1;
+          end
           if (position_next == PositionWidth'(LastCrc)) begin
             capture_q <= 1'b0;
             write_q <= 1'b1;
@@ -161,6 +211,7 @@ module qf_framer #(
           last_q <= 1'b0;
           word_index_q <= '0;
           ignore_q <= 1'b0;
+          rival_q <= 1'b0;
           if (state_q == FrameHunt) begin
             state_q <= FrameUnconfirmed;
           end
@@ -168,6 +219,7 @@ module qf_framer #(
             miss_q <= miss_q + 1'b1;
           end else begin
             miss_q <= '0;
+            fade_floor_q <= det_sum >> FramerFadeShift;
             sync_count_q <= sync_count_q + {15'd0, ~&sync_count_q};
           end
           bank_q   <= forced_bank ? ref_bank_q : preferred_bank;
@@ -222,7 +274,7 @@ module qf_framer #(
           crc_fail_count_q <= crc_fail_count_q + {15'd0, ~&crc_fail_count_q};
           if (state_q == FrameUnconfirmed) begin
             state_q  <= FrameHunt;
-            ignore_q <= 1'b1;
+            ignore_q <= rival_q;
             miss_q   <= '0;
           end else if (fail_q) begin
             state_q <= FrameHunt;
@@ -234,6 +286,21 @@ module qf_framer #(
         end
         if (repeat_match) begin
           repeat_count_q <= repeat_count_q + {15'd0, ~&repeat_count_q};
+        end
+      end
+
+      // Drop an open capture and the frame phase when the bits stop or fade
+      if (capture_drop) begin
+        state_q <= FrameHunt;
+        capture_q <= 1'b0;
+        position_q <= '0;
+        last_q <= 1'b0;
+        ignore_q <= 1'b0;
+        miss_q <= '0;
+        fail_q <= 1'b0;
+        ref_pending_q <= 1'b0;
+        if (capture_q) begin
+          timeout_count_q <= timeout_count_q + {15'd0, ~&timeout_count_q};
         end
       end
     end
@@ -322,6 +389,7 @@ module qf_framer #(
     status_o.crc_fail_count = crc_fail_count_q;
     status_o.repeat_count = repeat_count_q;
     status_o.ev_crc_fail = ev_crc_fail_q;
+    status_o.timeout_count = timeout_count_q;
   end
 
   // A held bank is never written
@@ -335,6 +403,11 @@ module qf_framer #(
   // Completion is a one-cycle pulse
   a_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o.valid |=> !done_o.valid);
+
+  // A time-out never meets a bit or a closing telegram
+  a_timeout_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bit_timeout || restart_take |-> !det_valid && !write_q && !finish_q && !done_q.valid);
 
   // Bits arrive after the previous telegram has closed
   a_bit_after_close :

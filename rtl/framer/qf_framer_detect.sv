@@ -5,6 +5,7 @@ module qf_framer_detect #(
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
+    input  logic                    restart_i,
     input  bit_t                    bit_i,
     output logic                    bit_valid_o,
     output logic                    hard_o,
@@ -77,6 +78,9 @@ module qf_framer_detect #(
     if (!rst_ni) begin
       previous_magnitude_q <= '0;
       previous_sign_q <= 1'b0;
+    end else if (restart_i) begin
+      previous_magnitude_q <= '0;
+      previous_sign_q <= 1'b0;
     end else if (stage_q[1]) begin
       previous_magnitude_q <= current_magnitude_q;
       previous_sign_q <= current_sign_q;
@@ -121,6 +125,9 @@ module qf_framer_detect #(
       bits_seen_q <= '0;
       window_q <= '0;
       window_full_q <= 1'b0;
+    end else if (restart_i) begin
+      bits_seen_q   <= '0;
+      window_full_q <= 1'b0;
     end else if (stage_q[3]) begin
       ring_index_q <= ring_index_q + 1'b1;
       if (!window_full_d) begin
@@ -141,6 +148,8 @@ module qf_framer_detect #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      window_sum_q <= '0;
+    end else if (restart_i) begin
       window_sum_q <= '0;
     end else if (stage_q[4]) begin
       window_sum_q <= window_sum_q + SumWidth'(delta_q);
@@ -191,6 +200,9 @@ module qf_framer_detect #(
   assign first_stamp_o = oldest_stamp_q;
 
   // Bits must leave the pipeline before the next one enters
+  a_restart_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_i |-> (stage_q == '0));
+
   a_bit_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bit_i.valid |-> (stage_q == '0));
 

@@ -101,12 +101,43 @@ class Bench {
 
   void send_preamble() { send_bits(std::vector<uint8_t>(kPreambleBits, 1)); }
 
+  // Bits with soft levels scaled down by a power of two, or noise of at most the given magnitude
+  void send_scaled(const std::vector<uint8_t>& bits, int shift) {
+    for (uint8_t b : bits) {
+      if (b) previous_sign_ = -previous_sign_;
+      int32_t magnitude = (1500 + static_cast<int32_t>(rng_() % 31268)) >> shift;
+      send_level(static_cast<int16_t>(previous_sign_ * magnitude));
+    }
+  }
+
+  void send_faded(int count, int magnitude) {
+    for (int i = 0; i < count; ++i) {
+      int32_t level = magnitude ? static_cast<int32_t>(rng_() % (2 * magnitude + 1)) - magnitude : 0;
+      send_level(static_cast<int16_t>(level));
+    }
+  }
+
   void set_spacing(int low, int high) {
     spacing_low_ = low;
     spacing_high_ = high;
   }
 
   void set_long_holds(bool enable) { long_holds_ = enable; }
+
+  // Make the next bit come this many cycles after the last one
+  void set_gap(int cycles) { next_gap_ = cycles; }
+
+  // Pulse the restart input some cycles after the last bit, then leave the pipeline quiet; a
+  // pulse within the last bit's pipeline time is taken once that bit has closed
+  void restart(int delay) {
+    for (int i = 0; i < delay; ++i) idle_tick();
+    dut_->restart_i = 1;
+    idle_tick();
+    dut_->restart_i = 0;
+    for (int i = delay + 1; i < 12; ++i) idle_tick();
+    if (model_.timeout()) ++restarted_captures_;
+    check_status();
+  }
 
   // Let the last telegram close
   void flush() {
@@ -118,9 +149,14 @@ class Bench {
   void clear_log() { log_.clear(); }
   uint64_t stamp_of_next_bit() const { return stamp_ + stamp_step_; }
   int state() const { return dut_->state_o; }
+  int timeouts() const { return dut_->timeout_count_o; }
+  uint64_t dropped_captures() const { return dropped_captures_; }
+  uint64_t restarted_captures() const { return restarted_captures_; }
+  int crc_failures() const { return dut_->crc_fail_count_o; }
 
  private:
   void idle_inputs() {
+    dut_->restart_i = 0;
     dut_->bit_valid_i = 0;
     dut_->read_enable_i = 0;
     dut_->hold_i = hold_;
@@ -128,7 +164,10 @@ class Bench {
 
   void send_level(int16_t level) {
     int spacing = spacing_low_ + static_cast<int>(rng_() % (spacing_high_ - spacing_low_ + 1));
+    if (next_gap_ > 0) spacing = next_gap_;
+    next_gap_ = 0;
     for (int i = 1; i < spacing; ++i) idle_tick();
+    if (spacing > qf::kFramerIdleCycles && model_.timeout()) ++dropped_captures_;
     check_status();
 
     // Update the voter stand-in's hold at the bit
@@ -232,11 +271,11 @@ class Bench {
     const qf::FramerStatus& s = model_.status();
     bool ok = dut_->state_o == s.state && dut_->sync_count_o == s.sync_count &&
               dut_->crc_ok_count_o == s.crc_ok_count && dut_->crc_fail_count_o == s.crc_fail_count &&
-              dut_->repeat_count_o == s.repeat_count;
-    checker_.check(ok, "bit %llu status state %d/%d sync %u/%u ok %u/%u fail %u/%u repeat %u/%u",
+              dut_->repeat_count_o == s.repeat_count && dut_->timeout_count_o == s.timeout_count;
+    checker_.check(ok, "bit %llu status state %d/%d sync %u/%u ok %u/%u fail %u/%u repeat %u/%u timeout %u/%u",
                    ull(model_.bits_seen()), dut_->state_o, s.state, dut_->sync_count_o, s.sync_count,
                    dut_->crc_ok_count_o, s.crc_ok_count, dut_->crc_fail_count_o, s.crc_fail_count,
-                   dut_->repeat_count_o, s.repeat_count);
+                   dut_->repeat_count_o, s.repeat_count, dut_->timeout_count_o, s.timeout_count);
   }
 
   static unsigned long long ull(uint64_t v) { return static_cast<unsigned long long>(v); }
@@ -253,6 +292,9 @@ class Bench {
   int spacing_low_ = kMinSpacing;
   int spacing_high_ = 30;
   bool long_holds_ = false;
+  int next_gap_ = 0;
+  uint64_t dropped_captures_ = 0;
+  uint64_t restarted_captures_ = 0;
   std::deque<Expected> expected_;
   std::vector<qf::FrameDone> log_;
   std::vector<qf::FrameDone> pending_hold_;
@@ -339,6 +381,24 @@ int main(int argc, char** argv) {
                   errors, log.size());
   }
 
+  // CRC failures at an unconfirmed phase with no other sync in sight: every copy is captured
+  checker.progress("crc failures before the phase is confirmed");
+  {
+    bench.reset(3);
+    bench.clear_log();
+    bench.send_noise(60);
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    for (int i = 0; i < 5; ++i) bench.send_bits(with_payload_error(t, 100 + 150 * i));
+    bench.send_bits(t.bits);
+    bench.send_bits(t.bits);
+    bench.flush();
+    const auto& log = bench.log();
+    bool ok = log.size() == 7 && log[5].crc_ok && log[6].repeat_match;
+    for (int i = 0; ok && i < 5; ++i) ok = !log[i].crc_ok;
+    checker.check(ok, "five failed copies then two good ones give seven completions (%zu)", log.size());
+  }
+
   // Coasting through two missing sync words, hunt after the third
   checker.progress("coasting");
   {
@@ -387,6 +447,144 @@ int main(int argc, char** argv) {
     checker.check(ok, "crc failure sequence (%zu dones)", log.size());
   }
 
+  // Bits stop in mid-telegram: the capture ends with no completion and no CRC failure
+  checker.progress("bits stop in mid-telegram");
+  for (int cut : {1, 40, 500, 991, 1000}) {
+    bench.reset(3);
+    bench.clear_log();
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.send_bits(t.bits);
+    bench.send_bits(std::vector<uint8_t>(t.bits.begin(), t.bits.begin() + cut));
+    bench.flush();
+    size_t before = bench.log().size();
+    int failures_before = bench.crc_failures();
+    bench.set_gap(qf::kFramerIdleCycles + 1 + static_cast<int>(rng() % 3000));
+    bench.send_noise(20);
+    bench.flush();
+    checker.check(bench.log().size() == before && bench.crc_failures() == failures_before,
+                  "cut after %d bits: no completion and no CRC failure at the time-out", cut);
+    checker.check(bench.timeouts() == (cut >= qf::kSyncBits ? 1 : 0) &&
+                      bench.state() == qf::kFrameHunt,
+                  "cut after %d bits: time-outs %d, state %d", cut, bench.timeouts(), bench.state());
+    bench.send_preamble();
+    bench.send_bits(t.bits);
+    bench.send_bits(t.bits);
+    bench.flush();
+    const auto& log = bench.log();
+    bool ok = log.size() == before + 2 && log[before].crc_ok && log[before + 1].crc_ok &&
+              log[before + 1].repeat_match;
+    checker.check(ok, "cut after %d bits: the next passage decodes (%zu dones)", cut, log.size() - before);
+    checker.progress("cut after %d bits: %d time-out, %d CRC failures", cut, bench.timeouts(),
+                     bench.crc_failures());
+  }
+
+  // The field drops in mid-telegram while bits keep coming: the capture ends on the fade
+  checker.progress("field drops in mid-telegram");
+  for (int faded : {0, 200, 1000}) {
+    bench.reset(3);
+    bench.clear_log();
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.send_bits(t.bits);
+    bench.send_bits(std::vector<uint8_t>(t.bits.begin(), t.bits.begin() + 400));
+    int failures_before = bench.crc_failures();
+    bench.send_faded(1200, faded);
+    bench.flush();
+    checker.check(bench.log().size() == 1 && bench.crc_failures() == failures_before,
+                  "noise of %d after the field: %zu completions, %d CRC failures", faded,
+                  bench.log().size(), bench.crc_failures());
+    checker.check(bench.timeouts() == 1 && bench.state() == qf::kFrameHunt,
+                  "noise of %d after the field: %d dropped captures, state %d", faded, bench.timeouts(),
+                  bench.state());
+    bench.send_preamble();
+    bench.send_bits(t.bits);
+    bench.send_bits(t.bits);
+    bench.flush();
+    const auto& log = bench.log();
+    checker.check(log.size() == 3 && log[1].crc_ok && log[2].repeat_match,
+                  "noise of %d after the field: the next passage decodes (%zu completions)", faded, log.size());
+    checker.progress("noise of at most %d after the field: %d dropped capture, %d CRC failures", faded,
+                     bench.timeouts(), bench.crc_failures());
+  }
+
+  // A 6 dB fade inside a telegram keeps the capture
+  checker.progress("6 dB fade in mid-telegram");
+  {
+    bench.reset(3);
+    bench.clear_log();
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.send_bits(t.bits);
+    bench.send_bits(std::vector<uint8_t>(t.bits.begin(), t.bits.begin() + 500));
+    bench.send_scaled(std::vector<uint8_t>(t.bits.begin() + 500, t.bits.end()), 1);
+    bench.send_scaled(t.bits, 1);
+    bench.flush();
+    const auto& log = bench.log();
+    checker.check(log.size() == 3 && log[1].crc_ok && log[2].crc_ok && log[2].repeat_match &&
+                      bench.timeouts() == 0,
+                  "a 6 dB fade keeps the phase (%zu completions, %d dropped)", log.size(), bench.timeouts());
+  }
+
+  // A restart pulse acts as a bit-gap time-out, after the last bit has closed
+  checker.progress("restart pulses");
+  for (int delay : {0, 3, 9, 20}) {
+    bench.reset(3);
+    bench.clear_log();
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.send_bits(t.bits);
+    bench.send_bits(std::vector<uint8_t>(t.bits.begin(), t.bits.begin() + 600));
+    int failures_before = bench.crc_failures();
+    bench.restart(delay);
+    bench.flush();
+    checker.check(bench.log().size() == 1 && bench.crc_failures() == failures_before &&
+                      bench.timeouts() == 1 && bench.state() == qf::kFrameHunt,
+                  "restart %d cycles after a bit: %zu completions, %d CRC failures, %d dropped, state %d",
+                  delay, bench.log().size(), bench.crc_failures(), bench.timeouts(), bench.state());
+    bench.send_bits(std::vector<uint8_t>(t.bits.begin() + 600, t.bits.end()));
+    bench.send_preamble();
+    bench.send_bits(t.bits);
+    bench.flush();
+    const auto& log = bench.log();
+    checker.check(log.size() == 2 && log[1].crc_ok && log[1].repeat_match,
+                  "restart %d cycles after a bit: the next telegram decodes (%zu completions)", delay,
+                  log.size());
+  }
+
+  // A restart right after the last CRC bit does not stop that telegram's completion
+  {
+    bench.reset(3);
+    bench.clear_log();
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.send_bits(t.bits);
+    bench.restart(0);
+    bench.flush();
+    checker.check(bench.log().size() == 1 && bench.log()[0].crc_ok && bench.timeouts() == 0 &&
+                      bench.state() == qf::kFrameHunt,
+                  "restart at the last CRC bit: %zu completions, %d dropped, state %d", bench.log().size(),
+                  bench.timeouts(), bench.state());
+  }
+
+  // A gap of exactly the limit is not a time-out
+  checker.progress("gap at the time-out limit");
+  {
+    bench.reset(3);
+    bench.clear_log();
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.send_bits(t.bits);
+    bench.send_bits(std::vector<uint8_t>(t.bits.begin(), t.bits.begin() + 300));
+    bench.set_gap(qf::kFramerIdleCycles);
+    bench.send_bits(std::vector<uint8_t>(t.bits.begin() + 300, t.bits.end()));
+    bench.flush();
+    const auto& log = bench.log();
+    checker.check(log.size() == 2 && log[1].crc_ok && log[1].repeat_match && bench.timeouts() == 0,
+                  "a %d-cycle gap keeps the capture (%zu dones, %d time-outs)", qf::kFramerIdleCycles,
+                  log.size(), bench.timeouts());
+  }
+
   // Random traffic against the model: telegram changes, errors, long holds, resets
   checker.progress("random traffic");
   bench.set_long_holds(true);
@@ -410,6 +608,24 @@ int main(int argc, char** argv) {
         for (int e = 0; e < 6; ++e) bits[rng() % bits.size()] ^= 1;
       }
       if (i == 0 && start > 0) bits.erase(bits.begin(), bits.begin() + std::min<size_t>(start, bits.size()));
+      if (rng() % 10 == 0) {
+        size_t cut = rng() % bits.size();
+        bench.send_bits(std::vector<uint8_t>(bits.begin(), bits.begin() + cut));
+        bench.restart(static_cast<int>(rng() % 15));
+        bits.erase(bits.begin(), bits.begin() + cut);
+      } else if (rng() % 12 == 0) {
+        size_t cut = rng() % bits.size();
+        bench.send_bits(std::vector<uint8_t>(bits.begin(), bits.begin() + cut));
+        bench.send_faded(40 + static_cast<int>(rng() % 100), static_cast<int>(rng() % 400));
+        bits.erase(bits.begin(), bits.begin() + cut);
+      } else if (rng() % 8 == 0) {
+        size_t cut = rng() % bits.size();
+        bench.send_bits(std::vector<uint8_t>(bits.begin(), bits.begin() + cut));
+        int gap = qf::kFramerIdleCycles - 2 + static_cast<int>(rng() % 5);
+        if (rng() % 2) gap += static_cast<int>(rng() % 4000);
+        bench.set_gap(gap);
+        bits.erase(bits.begin(), bits.begin() + cut);
+      }
       bench.send_bits(bits);
     }
   }
@@ -427,7 +643,13 @@ int main(int argc, char** argv) {
   // Make sure the random traffic reached the rarer paths
   checker.check(bench.model().forced_count() > 0, "a held preferred bank forced a capture into the other");
   checker.check(bench.model().coast_count() > 0, "random traffic coasted through a missing sync");
-  checker.progress("forced banks %llu, coasted captures %llu", (unsigned long long)bench.model().forced_count(),
-                   (unsigned long long)bench.model().coast_count());
+  checker.check(bench.dropped_captures() > 0, "random traffic ended a capture on a time-out");
+  checker.check(bench.model().fade_count() > 0, "random traffic dropped a phase on a fade");
+  checker.check(bench.restarted_captures() > 0, "random traffic dropped a capture on a restart");
+  checker.progress("forced banks %llu, coasted captures %llu, captures ended on a time-out %llu, phases "
+                   "dropped on a fade %llu, captures dropped on a restart %llu",
+                   (unsigned long long)bench.model().forced_count(), (unsigned long long)bench.model().coast_count(),
+                   (unsigned long long)bench.dropped_captures(), (unsigned long long)bench.model().fade_count(),
+                   (unsigned long long)bench.restarted_captures());
   return checker.finish();
 }

@@ -5,6 +5,7 @@ module tb_framer_top
 (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    input  logic                             restart_i,
     input  logic                             bit_valid_i,
     input  logic     [        SoftWidth-1:0] bit_level_i,
     input  qf_time_t                         bit_stamp_i,
@@ -25,7 +26,8 @@ module tb_framer_top
     output logic     [                 15:0] crc_ok_count_o,
     output logic     [                 15:0] crc_fail_count_o,
     output logic     [                 15:0] repeat_count_o,
-    output logic                             ev_crc_fail_o
+    output logic                             ev_crc_fail_o,
+    output logic     [                 15:0] timeout_count_o
 );
 
   qf_bit_t bit_in;
@@ -43,6 +45,7 @@ module tb_framer_top
   qf_framer u_dut (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .restart_i  (restart_i),
       .bit_i      (bit_in),
       .hold_i     (hold_i),
       .read_i     (read),
@@ -64,5 +67,6 @@ module tb_framer_top
   assign crc_fail_count_o = status.crc_fail_count;
   assign repeat_count_o = status.repeat_count;
   assign ev_crc_fail_o = status.ev_crc_fail;
+  assign timeout_count_o = status.timeout_count;
 
 endmodule
