@@ -20,11 +20,11 @@ Structure
      - Sample schedule, crossing detection and division, bit phase and loop, histogram,
        integrate-and-dump, bit output
    * - ``qf_st_phase``
-     - Carrier phase of the sample before the anchor, from the reference and the residual angle
-       of earlier samples, smoothed across bits
+     - Carrier phase of the sample before the anchor, from the window's mean reference and
+       residual angle, smoothed across bits with the mean reference step
    * - ``qf_st_refine``
-     - Delay and crossing-offset terms from the channel configuration, candidate choice and
-       stamp
+     - Delay and crossing-offset terms from the channel configuration, averaged boundary
+       phase, candidate choice and stamp
    * - ``qf_st_quality``
      - Quality windows, serial divider for the mean, lock, gear and lock-loss count
 
@@ -119,16 +119,77 @@ window that follows another bad window (or the histogram) restarts the histogram
 the frequency integrator, and so does a lock loss. A bad window that follows a good one only
 resets the count of good windows. At 10 dB about one window in eight reads bad although the
 phase is right (in ``unit-timing_chain_lock`` with ``+quality=1``, locked windows gave a
-median quality of 185 with 10% above 268, and noise alone 385), and restarting the histogram on such a window cost a whole acquisition. A lock loss also
-pulses ``ev_lock_loss`` and increments ``lock_loss_count`` (saturating).
+median quality of 185 with 10% above 268, and noise alone 385), and restarting the histogram
+on such a window cost a whole acquisition. A lock loss also pulses ``ev_lock_loss`` and
+increments ``lock_loss_count`` (saturating).
+
+Lock margin
+~~~~~~~~~~~
+
+The threshold and holds were checked against the double-precision loop model, which forms the
+quality windows as the RTL does (crossings within ±3 samples, mean \|e\| in 1/256 sample over
+16 bits) with the RTL's loop gains. ``make timing-lock-study`` runs 20 passages of three
+channels over 2,000 bits at each level, ±5 kHz at random, and keeps the windows from the
+twelfth on while the model holds lock. Noise alone is run with the histogram free to fire on
+noise crossings, as it does in the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Windows
+     - Median
+     - 90%
+     - 99%
+     - Reads bad (≥ 256)
+     - Four bad in a row
+   * - 12 dB
+     - 6,612
+     - 112
+     - 165
+     - 223
+     - 0.32%
+     - never
+   * - 10 dB
+     - 6,595
+     - 142
+     - 216
+     - 294
+     - 3.28%
+     - never
+   * - 6.2 dB
+     - 3,028
+     - 280
+     - 445
+     - 0xFFFF (no crossing)
+     - 59.3%
+     - 201 times
+   * - Noise alone
+     - 6,774
+     - 382
+     - 1% at 225, 10% at 298
+     -
+     - 97.0%
+     - two good in a row 3 times
+
+At 10 and 12 dB the threshold of 256 holds lock with margin. The ninety-ninth percentile at
+10 dB is 294, but four bad windows in a row never occurred. On noise alone two good windows in
+a row occur about once in 2,300 windows, so timing lock can be declared on noise between
+passages. Thresholds of 224, 288 and 320 gave 0, 30 and 159 false entries on the same noise
+windows against 314, 129 and 84 false exits at 6.2 dB, so 256 is kept. At 6.2 dB the metric
+does not separate a locked loop from noise, so lock is lost and regained within a passage and
+the requirement of no lock loss in the 6.2 dB loss run is not met.
+Note that the RTL reads higher than the model, with a median of 185 at 10 dB in
+``unit-timing_chain_lock``.
 
 Boundary stamp
 --------------
 
 The time base is sampled in the cycle in which ``ref_i.valid`` of the anchor is asserted
 (``T``). The stamp of the boundary that opens the bit is ``T + offset``, where the offset (in
-ticks, from -62 to +20) places the boundary relative to the group-delay centre of the anchor
-sample. ``LatBoundary`` is the time from that centre to ``ref_i.valid`` of the same sample:
+ticks, from -177 to +140 before the whole samples of ``crossing_offset``) places the boundary
+relative to the group-delay centre of the anchor sample. ``LatBoundary`` is the time from that
+centre to ``ref_i.valid`` of the same sample:
 
 ``LatBoundary = LatFrontEnd + LatCarrier + CyclesPerAdcSample · (FirTaps - 1) / 2``
 
@@ -158,14 +219,34 @@ The crossings give ``-p`` units from ``tc``, where ``p`` is the integer bit phas
 anchor (0 to 31), that is ``-p · 2^11`` phase units. The configured ``crossing_offset`` is
 added to that before the choice. It is converted to phase units as
 ``X = round(crossing_offset · 4096/5)`` by the same constant multiply as ``D`` and split into
-whole samples ``W = floor(X / 2^15)`` and a fraction ``F = X mod 2^15``. The coarse estimate
-is then ``c = F - p · 2^11``. The refinement takes ``d = (D - P - C0 - c) mod 2^15`` as a
-signed value in [-2^14, 2^14), which is the nearest candidate relative to the coarse estimate,
-and forms ``R = c + d`` and ``offset = floor((5R + 2^11) / 2^12) + 40·W`` ticks. Only ``F``
-steers the choice. The whole samples are added to the anchor time, 40 ticks each, in the cycle
-in which the refinement starts, so ``R`` keeps the range it has without the offset (the
-rounded part lies between -97 and +60 ticks) and no adder is chained. The delay correction and
-the crossing offset are both applied before the candidate is chosen.
+whole samples ``W = floor(X / 2^15)`` and a fraction ``F = X mod 2^15``. The crossing estimate
+is then ``c = F - p · 2^11``. The whole samples are added to the anchor time, 40 ticks each, in
+the cycle in which the refinement starts, so no adder is chained.
+
+The candidate is not chosen from ``c`` itself. At 12 dB the loop's bit phase wanders by about
+4.4 ticks RMS in tracking and more with the acquisition gains, and a single estimate reached
+20 to 27 ticks now and then, which picked a neighbouring candidate. The unit therefore averages
+the boundary phase over many bits. Because a bit is exactly 16 half periods of the transponder's
+carrier, the boundary keeps its place among those 16 half periods for the whole passage. The
+refinement places each estimate on that count as
+
+``v = (n + W - w) · 2^15 + c - G - 2^10  (mod 2^19)``
+
+where ``n`` is the index of the anchor sample modulo 16 (a free-running count of ``ref_i.valid``),
+``G = (D - P - C0) mod 2^15`` is the nearest grid position and ``w`` counts the wraps of ``G``
+modulo 16. A step of ``G`` by more than a quarter period between two bits is read as a wrap. The
+``2^10`` removes the half unit by which the truncated bit phase ``p`` overstates the estimate.
+The average ``a`` of ``v`` is a growing mean, ``a += (v - a) · 2^-k`` with ``k`` the largest
+power of two not above the number of bits since the restart, so it is the plain mean of the
+first bits and settles to a gain of 1/128 after 128 bits. It restarts when the histogram sets
+the phase and when ``analog_delay``, ``phase_delay`` or ``crossing_offset`` changes, because the
+grid then moves under it.
+
+The estimate is then moved onto the average, ``c' = c + (a - v)``, with the move limited to two
+samples (80 ticks). The refinement takes ``d = (G - c') mod 2^15`` as a signed value in
+[-2^14, 2^14), which is the candidate nearest the averaged boundary phase, and forms
+``R = c' + d`` and ``offset = floor((5R + 2^11) / 2^12) + 40·W`` ticks. The rounded part lies
+between -177 and +140 ticks. The refinement takes 13 cycles after the phase estimate.
 
 The configuration terms ``D``, ``F`` and ``40·W`` are formed continuously over six register
 stages and sampled when the refinement starts.
@@ -181,26 +262,30 @@ lie clear of both the reversal at the anchor and the one a bit earlier. It adds 
 * the mean reference phase of the window,
 * the mean residual angle ``Σ q·sgn(i) / Σ |i|``, scaled by 10430 (65536/2π) and formed by a
   12-step shift-subtract division, which is the carrier's own phase against the reference,
-* 6.5 samples of the reference's phase slope, taken from the samples four apart in the window,
-  which carries the estimate from the window centre to the sample before the anchor.
+* 13/32 of the mean reference step per bit (see below), which carries the estimate from the
+  window centre, 6.5 samples back, to the sample before the anchor.
 
 The residual is clamped to ±4095 units (22.5°). One sample is exactly π of carrier, so the
 grid modulo one sample is the same for every sample.
 
-Eight samples are too few at 12 dB. Their estimate scatters by about 3 ticks RMS, which on top
-of the crossing error picks a neighbouring candidate now and then. The estimate is therefore
-smoothed across bits. From one anchor to the next the smoothed phase follows the step of the
-reference phase of the sample before the anchor, which is quiet because the loop is narrow.
-Each new eight-sample estimate then pulls it a quarter of the way (``TrackShift`` = 2), which
-removes the reversal kick from the reference without its noise. The first estimate after
-reset is taken as it is. With an eighth, ``unit-timing_chain_noise`` gave 3.9 instead of
-4.5 ns RMS, but the smoothed phase followed the change of kick at the carrier loop's gear
-change too slowly, and ``unit-timing_chain_clean`` reached 1.05 ticks at +5 kHz. The estimate takes 23 cycles after the anchor sample and the
-refinement 7 more, well inside the bit.
+Eight samples are too few at 12 dB. Their estimate scatters by about 3 ticks RMS. The estimate
+is therefore smoothed across bits. From one anchor to the next the smoothed phase advances by
+the mean step of the window's reference phase, and each new eight-sample estimate then pulls it
+a quarter of the way (``TrackShift`` = 2). The mean step is a growing mean over up to 32 bits,
+restarted at each histogram so that the carrier loop's pull-in is forgotten by the time timing
+lock is declared. The first estimate after reset is taken as it is.
 
-The candidate is chosen correctly while the crossing estimate plus ``crossing_offset`` lies
-within ±20 ticks of ``antenna time + τg``. In a pure delay the envelope crosses zero at τg and
-the offset is 0. A winding tuned to the carrier responds to a reversal like a first-order
+Note that neither the prediction nor the carry to the anchor uses a single reference sample or
+the slope inside the window. At 12 dB the carrier loop's reference wanders against the carrier
+by 759 units RMS (4.2°) with steps of up to 288 units over two samples, and any single-sample
+term passed that wander into the stamp. A reference stepping by ±4,000 units every two samples
+at +5 kHz moved stamps by up to 7.6 ticks before this change. The residual removes the
+reference's error from each window as long as it stays within the clamp, so the bound on
+reference error is 22.5°, about 1.9 times the recorded worst.
+
+The candidate is chosen correctly while the averaged boundary phase plus ``crossing_offset``
+lies within ±20 ticks of ``antenna time + τg``. In a pure delay the envelope crosses zero at τg
+and the offset is 0. A winding tuned to the carrier responds to a reversal like a first-order
 low-pass with a time constant equal to τg, so its envelope crosses zero at τg·ln 2, about 31
 ticks early for τg = 102 ticks. Without the offset every stamp of such a path lands one
 candidate (40 ticks) early. You set ``crossing_offset = τg - τx`` for the path, where τx is the
@@ -250,8 +335,8 @@ Measured results
 ----------------
 
 The chain figures come from ``make unit-timing_chain_clean``, ``unit-timing_chain_noise``,
-``unit-timing_chain_lock`` and ``unit-timing_chain_winding`` (seed 1). They are the same with
-the default simulator and with ``SIM=verilator``. That testbench drives ADC samples from the
+``unit-timing_chain_lock``, ``unit-timing_chain_slip`` and ``unit-timing_chain_winding``
+(seed 1), run with the default simulator. That testbench drives ADC samples from the
 project's stimulus generator (analog path in continuous time, noise as the specification
 defines it, amplitude 700 codes) through ``qf_chan_frontend``, ``qf_carrier_recovery``,
 ``qf_symbol_timing`` and ``qf_event_comp`` with the reset configuration. The pure delay is 57
@@ -265,56 +350,68 @@ window when it is run with ``+quality=1``.
    * - Case
      - Target
      - Result
-   * - Noise-free, pure delay, 10 positions over one ADC sample, 0 Hz
+   * - Noise-free, pure delay, 10 positions over one ADC sample, 0 and ±5 kHz
      - within 1 tick
-     - worst 0.00 tick (1,556 stamps)
-   * - Same at +5 kHz and -5 kHz
-     - within 1 tick
-     - worst 0.85 and 0.76 tick
+     - worst 0.61 tick over 4,668 stamps
    * - 12 dB, ±5 kHz, 1,500 boundaries each, from bit 100
      - 25 ns RMS
-     - 4.54 and 4.63 ns RMS, worst 16 ns, no stamp beyond 20 ticks
-   * - 10 dB from field onset, 40 passages, ±5 kHz random
+     - 3.74 and 3.86 ns RMS, worst 12.9 ns, no stamp beyond 20 ticks
+   * - 12 dB, six passages of 4,000 bits (±273 Hz, ±5 kHz and two at random)
+     - no candidate error over at least 20,000 locked stamps
+     - none over 23,664 locked stamps. The averaged boundary phase lay 2.61 ticks RMS and
+       at worst 10.85 ticks from the boundary, against the 20-tick limit. The raw crossing
+       estimate was beyond 20 ticks twice. No lock loss and no dropped bit.
+   * - 10 dB from field onset, 100 passages, ±5 kHz at random
      - carrier lock, timing lock and sync within 96 bits in 95%
-     - 39 of 40, 95th percentile 88.8 bits
+     - 97 of 100, 95th percentile 88.8 bits (carrier lock 42.8, timing lock 74.8). In the three
+       misses timing lock was not declared within 110 bits, although the sync was correct.
    * - Tuned winding (τg = 102 ticks, τp = 0, ``crossing_offset`` = 30), noise-free, 0 and
        ±5 kHz, 4 positions
      - within 1 tick
-     - worst 0.88 tick (1,640 stamps), but no lock at 0 Hz position 0 and one timing lock
-       loss at +5 kHz position 3 (fails)
+     - worst 0.65 tick over 1,673 stamps, but no lock at 0 Hz position 0 (fails)
    * - Tuned winding, 12 dB, ±5 kHz, 700 boundaries each, from bit 100
-     - 25 ns RMS
-     - 121 and 69 ns RMS over 32 and 304 locked stamps (fails)
-   * - Same, timing lock
-     - held, no loss
-     - held for 32 and 304 of 700 boundaries, 1 and 3 losses (fails)
+     - 25 ns RMS, lock held
+     - no timing lock at +5 kHz. At -5 kHz lock from bit 265, 432 locked stamps at 15.1 ns RMS
+       with 6 beyond 20 ticks and one lock loss (fails)
 
-The 10 dB miss is passage 27, in which timing lock was never declared. Its windows after
-carrier lock read 232, 308 and 273. The 95th percentile of timing lock alone is 72.8 bits.
+In the winding case at 0 Hz and the first stimulus position the carrier recovery never locks.
+At 12 dB the winding slows every reversal to a time constant of 2.5 samples. The step across a
+true crossing is then about a third of the amplitude, close to the step threshold of half the
+running amplitude, and the slow slope lets noise move the crossing further. The quality
+windows read about 300, so lock comes late or not at all, and while locked at -5 kHz the
+crossing estimate lay 8.4 ticks RMS from the boundary. A ``step_shift`` of 2, tried with
+``+step_shift=2``, gave lock at both offsets, but the crossing estimate scattered by 21 and 26
+ticks RMS and the stamps by 55 and 68 ns RMS, so the reset value stays.
 
-The testbench computes ``crossing_offset`` from the poles and residues of the winding model as
-the zero crossing of the in-phase envelope after a reversal. It finds 72.0 ticks, so the
-offset is 30 ticks. In the winding case at 0 Hz and the first stimulus position the carrier
-recovery never locks, so that position gives no stamps at all.
+``make unit-timing_reset`` and ``unit-timing_reset_offset`` drive the unit alone and rotate
+the reference against the carrier. The recorded reference jitter comes from ``make
+timing-jitter-record``, which runs the chain at 12 dB and +5 kHz and at the same seed without
+noise, and writes the difference of the two reference phases from bit 300 for 8,192 samples
+to ``dv/tests/cases/timing_reference_jitter.txt``. Its RMS is 759 units and its worst 2,181
+units (65,536 per turn).
 
-With the winding at 12 dB the crossings are slowed by the winding's time constant (2.5 samples)
-and the quality windows read 200 to 350, against 385 for noise alone, so timing lock comes late
-(bits 498 and 265) and is lost again. The crossing estimate itself is the limit there. While
-locked, the estimate plus the offset lay -11.9 ticks from the true boundary on average with
-21.6 ticks RMS at -5 kHz, and 80 of 304 stamps went to a neighbouring candidate. At +5 kHz the
-loop settled 45 ticks late and every locked stamp was one candidate late. A configured offset
-removes the bias of the noise-free crossing but not this scatter.
+.. list-table::
+   :header-rows: 1
+
+   * - Reference error at 0 and +5 kHz
+     - Worst locked stamp, ticks
+   * - ±1,000, ±2,500 and ±4,000 units, stepping every two samples
+     - 0.30 and 0.75
+   * - Recorded 12 dB jitter
+     - 0.70 and 0.69
+   * - Recorded 12 dB jitter scaled by 1.8 (worst 3,926 units)
+     - 0.70 and 0.77
+   * - Reference walking by 180° over 64 samples at bit 200
+     - 0.30 and 0.75, and no stamp beyond 1 tick during the walk
 
 ``make unit-timing`` drives the unit alone with the carrier loop stand-in of
-``dv/model/timing_model.cpp``. All of its noise-free cases pass (worst 0.94 tick at ±5 kHz).
-They include envelopes delayed apart from the group delay with a matching ``crossing_offset``
-(71 against 102 ticks, 185 against 330, 113 against 40), the same winding without the offset,
-whose stamps move exactly one candidate early, and offsets of 32,767 and -32,768 ticks, which
-move the stamps by 32,760 and -32,760 ticks. At 10 dB 19 of 20 passages acquire within 96 bits at 10 dB, which passes its check. Its 12 dB case
-gives 9.1 and 10.1 ns RMS with a worst stamp of 117.5 ns, so a few stamps there are one
-candidate off. The stand-in's loop is wider (Kp = 1/16)
-than the carrier recovery's tracking gear, so its reference is noisier, and the model itself
-shows 6.9 ns.
+``dv/model/timing_model.cpp``. All of its noise-free cases pass (worst 0.61 tick at ±5 kHz,
+0.38 tick over the sub-sample sweep). They include envelopes delayed apart from the group
+delay with a matching ``crossing_offset`` (71 against 102 ticks, 185 against 330, 113 against
+40), the same winding without the offset, whose stamps move exactly one candidate early, and
+offsets of 32,767 and -32,768 ticks, which move the stamps by 32,760 and -32,760 ticks. At
+10 dB 19 of 20 passages acquire within 96 bits. Its 12 dB case gives 3.92 and 4.06 ns RMS with
+a worst stamp of 14.6 ns, against 6.9 ns in the model.
 
 Envelope crossing and group delay
 ---------------------------------

@@ -9,6 +9,7 @@ module qf_st_phase
     input  logic signed [IqWidth-1:0] sample_i_i,
     input  logic signed [IqWidth-1:0] sample_q_i,
     input  logic        [       14:0] sample_phase_i,
+    input  logic                      restart_i,
     input  logic                      start_i,
     output logic                      done_o,
     output logic        [       14:0] phase_o
@@ -27,22 +28,21 @@ module qf_st_phase
   localparam int unsigned DivStepWidth = $clog2(DivideSteps + 1);
   localparam logic [QuotientWidth-1:0] QuotientMax = '1;
   localparam int unsigned TrackShift = 2;
+  localparam int unsigned StepCountMax = 32;
 
   logic signed [PartWidth-1:0] quad_q[Depth];
   logic [PartWidth-1:0] magnitude_q[Depth];
   logic [GridWidth-1:0] phase_q[Depth];
 
-  logic [4:0] stage_q;
+  logic [5:0] stage_q;
   logic signed [SumWidth-1:0] quad_pair_q[Window/2];
   logic [SumWidth-1:0] magnitude_pair_q[Window/2];
   logic signed [GridWidth+2:0] spread_pair_q[Window/2];
-  logic signed [GridWidth-1:0] far_q;
   logic [GridWidth-1:0] base_q;
 
   logic signed [SumWidth-1:0] quad_sum_q;
   logic [SumWidth-1:0] magnitude_sum_q;
   logic signed [GridWidth+2:0] spread_q;
-  logic [GridWidth-1:0] far_extra_q;
 
   logic negative_q;
   logic [ScaledWidth-1:0] scaled_high_q;
@@ -61,9 +61,12 @@ module qf_st_phase
   logic done_out_q;
   logic [GridWidth-1:0] result_q;
 
-  logic [GridWidth-1:0] newest_ref_q;
-  logic [GridWidth-1:0] newest_ref_prev_q;
+  logic [GridWidth-1:0] centre_prev_q;
   logic [GridWidth-1:0] ref_step_q;
+  logic [5:0] step_count_q;
+  logic [2:0] step_shift;
+  logic signed [GridWidth-1:0] step_error;
+  logic [GridWidth-1:0] step_mean_q;
   logic track_valid_q;
   logic [2:0] track_stage_q;
   logic [GridWidth-1:0] predicted_q;
@@ -92,7 +95,7 @@ module qf_st_phase
     if (!rst_ni) begin
       stage_q <= '0;
     end else begin
-      stage_q <= {stage_q[3:0], start_i};
+      stage_q <= {stage_q[4:0], start_i};
     end
   end
 
@@ -108,10 +111,7 @@ module qf_st_phase
             phase_q[First+2*pair+1] - phase_q[First]
         ));
       end
-      far_q <= $signed(phase_q[First+4] - phase_q[First]);
       base_q <= phase_q[First];
-      newest_ref_q <= phase_q[1];
-      newest_ref_prev_q <= newest_ref_q;
     end
   end
 
@@ -121,9 +121,6 @@ module qf_st_phase
       quad_sum_q <= (quad_pair_q[0] + quad_pair_q[1]) + (quad_pair_q[2] + quad_pair_q[3]);
       magnitude_sum_q <= (magnitude_pair_q[0] + magnitude_pair_q[1]) + (magnitude_pair_q[2] + magnitude_pair_q[3]);
       spread_q <= (spread_pair_q[0] + spread_pair_q[1]) + (spread_pair_q[2] + spread_pair_q[3]);
-      // Keep the low bits only, because the phase wraps at half a period
-      far_extra_q <= GridWidth'((GridWidth + 3)'(far_q) + ((GridWidth + 3)'(far_q) >>> 1)
-          + ((GridWidth + 3)'(far_q) >>> 3));
     end
   end
 
@@ -138,7 +135,6 @@ module qf_st_phase
       scaled_high_q <= (ScaledWidth'(quad_abs) << 13) + (ScaledWidth'(quad_abs) << 11);
       scaled_low_q <= (ScaledWidth'(quad_abs) << 7) + (ScaledWidth'(quad_abs) << 6) - (ScaledWidth'(quad_abs) << 1);
       centre_q <= base_q + GridWidth'(spread_q >>> 3);
-      extension_q <= far_extra_q;
     end
   end
 
@@ -173,7 +169,6 @@ module qf_st_phase
       divisor_q <= magnitude_sum_q;
       quotient_q <= '0;
       negative_hold_q <= negative_q;
-      extrapolated_q <= centre_q - extension_q;
     end else if (divide_busy_q) begin
       if (divide_step_q == DivStepWidth'(DivideSteps)) begin
         if (divisor_q == '0 || remainder_q >= divisor_shifted) begin
@@ -188,8 +183,53 @@ module qf_st_phase
 
   // Step the reference from the previous anchor
   always_ff @(posedge clk_i) begin
-    if (stage_q[0]) begin
-      ref_step_q <= newest_ref_q - newest_ref_prev_q;
+    if (stage_q[2]) begin
+      ref_step_q <= centre_q - centre_prev_q;
+      centre_prev_q <= centre_q;
+    end
+  end
+
+  // Average the reference step over bits
+  // The carrier loop's reference wanders by a few degrees at 12 dB, and a single step or the
+  // slope inside the window would carry that into the estimate. The mean grows to 32 steps and
+  // starts again at each histogram, so the carrier loop's pull-in is forgotten by timing lock.
+  // The first step after reset has no previous anchor and is skipped.
+  assign step_error = $signed(ref_step_q - step_mean_q);
+
+  always_comb begin
+    if (step_count_q >= 6'(StepCountMax)) step_shift = 3'd5;
+    else if (step_count_q >= 6'd16) step_shift = 3'd4;
+    else if (step_count_q >= 6'd8) step_shift = 3'd3;
+    else if (step_count_q >= 6'd4) step_shift = 3'd2;
+    else if (step_count_q >= 6'd2) step_shift = 3'd1;
+    else step_shift = 3'd0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_count_q <= '0;
+      step_mean_q  <= '0;
+    end else if (restart_i && step_count_q != '0) begin
+      step_count_q <= 6'd1;
+    end else if (stage_q[3]) begin
+      if (step_count_q != 6'(StepCountMax)) begin
+        step_count_q <= step_count_q + 1'b1;
+      end
+      if (step_count_q != '0) begin
+        step_mean_q <= step_mean_q + GridWidth'(step_error >>> step_shift);
+      end
+    end
+  end
+
+  // Carry the window centre to the sample before the anchor
+  // The centre lies 6.5 samples back, which is 13/32 of a mean step of 16 samples.
+  always_ff @(posedge clk_i) begin
+    if (stage_q[4]) begin
+      extension_q <= GridWidth'(($signed(step_mean_q) >>> 2) + ($signed(step_mean_q) >>> 3) +
+                                ($signed(step_mean_q) >>> 5));
+    end
+    if (stage_q[5]) begin
+      extrapolated_q <= centre_q + extension_q;
     end
   end
 
@@ -210,9 +250,9 @@ module qf_st_phase
   end
 
   // Smooth the estimate across bits
-  // The prediction follows the loop reference from one anchor to the next, and each new estimate
-  // pulls it a quarter of the way. Eight samples alone are too noisy at 12 dB to pick the
-  // candidate, and the reference alone carries the reversal kicks.
+  // The prediction moves by the mean reference step from one anchor to the next, and each new
+  // estimate pulls it a quarter of the way. Eight samples alone are too noisy at 12 dB, and the
+  // reference alone carries the reversal kicks.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       track_stage_q <= '0;
@@ -227,7 +267,7 @@ module qf_st_phase
 
   always_ff @(posedge clk_i) begin
     if (done_out_q) begin
-      predicted_q <= track_q + ref_step_q;
+      predicted_q <= track_q + step_mean_q;
     end
     if (track_stage_q[0]) begin
       innovation_q <= $signed(result_q - predicted_q);

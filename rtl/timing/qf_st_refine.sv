@@ -10,8 +10,10 @@ module qf_st_refine
     input  logic     [           15:0] analog_delay_i,
     input  logic     [           15:0] phase_delay_i,
     input  logic     [           15:0] crossing_offset_i,
+    input  logic                       restart_i,
     input  logic                       start_i,
     input  logic     [           14:0] carrier_phase_i,
+    input  logic     [            3:0] sample_index_i,
     input  logic     [CoarseWidth-1:0] coarse_i,
     input  qf_time_t                   anchor_time_i,
     output logic                       done_o,
@@ -33,7 +35,7 @@ module qf_st_refine
   localparam int unsigned TickFrac = 12;
   localparam int unsigned ProductWidth = RefinedWidth + 3;
   localparam int unsigned OffsetWidth = ProductWidth - TickFrac;
-  localparam int unsigned Stages = 7;
+  localparam int unsigned Stages = 13;
 
   // The crossing offset spans 2^15 ticks either way, which is 2^10 samples and a fraction
   localparam int unsigned CrossingWidth = GridWidth + 11;
@@ -41,6 +43,14 @@ module qf_st_refine
   localparam int unsigned TicksPerSample = TicksPerCarrierPeriod / 2;
   localparam int unsigned WholeTicksWidth = WholeWidth + $unsigned($clog2(TicksPerSample));
   localparam int unsigned PositionWidth = GridWidth + 2;
+
+  // Boundary position in samples modulo one bit, which is exactly 16 half carrier periods
+  localparam int unsigned SlotWidth = 4;
+  localparam int unsigned BitPhaseWidth = GridWidth + SlotWidth;
+  localparam int unsigned AverageShift = 7;
+  localparam int unsigned AverageCountWidth = 8;
+  localparam logic [PositionWidth+1:0] HalfUnit = (PositionWidth + 2)'(1 << (UnitShift - 1));
+  localparam logic signed [BitPhaseWidth-1:0] AdjustLimit = BitPhaseWidth'(1 << (GridWidth + 1)) - 1'b1;
 
   logic signed [DelayWidth-1:0] delay_diff_q;
   logic signed [TripleWidth-1:0] delay_triple_q;
@@ -63,11 +73,32 @@ module qf_st_refine
   logic [GridWidth-1:0] crossing_frac_q;
   logic signed [PositionWidth-1:0] coarse_pos_q;
   qf_time_t anchor_time_q;
+  // The distance from the raw crossing estimate to its nearest candidate is kept for the
+  // testbenches, which report how often that estimate alone would have chosen wrongly.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [GridWidth-1:0] delta_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [RefinedWidth-1:0] refined_q;
   logic signed [ProductWidth-1:0] scaled_q;
   logic signed [OffsetWidth-1:0] offset_q;
   qf_time_t stamp_q;
+
+  logic [SlotWidth-1:0] index_q;
+  logic [GridWidth-1:0] grid_prev_q;
+  logic [SlotWidth-1:0] grid_wraps_q;
+  logic signed [PositionWidth+1:0] coarse_grid_q;
+  logic [BitPhaseWidth-1:0] bit_phase_q;
+  logic signed [BitPhaseWidth-1:0] innovation_q;
+  logic [BitPhaseWidth-1:0] average_q;
+  logic [AverageCountWidth-1:0] average_count_q;
+  logic [2:0] average_shift;
+  logic [AverageCountWidth-1:0] average_next;
+  logic [GridWidth-1:0] delay_phase_prev_q;
+  logic signed [CrossingWidth-1:0] crossing_phase_prev_q;
+  logic config_change_q;
+  logic signed [BitPhaseWidth-1:0] adjust_q;
+  logic signed [RefinedWidth-1:0] shifted_pos_q;
+  logic signed [GridWidth-1:0] choice_q;
 
   // Convert the group minus phase delay to carrier phase units
   // The factor 4096/5 is 768 * 16/15, and 16/15 is built from three shifted adds.
@@ -130,6 +161,7 @@ module qf_st_refine
     if (start_i) begin
       grid_q <= delay_phase_q - carrier_phase_i;
       coarse_q <= coarse_i;
+      index_q <= sample_index_i + SlotWidth'(crossing_whole);
       crossing_frac_q <= crossing_phase_q[GridWidth-1:0];
       anchor_time_q <= anchor_time_i + {{(TimeWidth - WholeTicksWidth) {crossing_ticks_q[WholeTicksWidth-1]}},
                                         crossing_ticks_q};
@@ -146,39 +178,140 @@ module qf_st_refine
     end
   end
 
-  // Pick the candidate nearest the shifted estimate
+  // Compare the estimate with its nearest candidate
   always_ff @(posedge clk_i) begin
     if (stage_q[1]) begin
       delta_q <= $signed(grid_q - coarse_pos_q[GridWidth-1:0]);
     end
+  end
+
+  // Count the wraps of the candidate grid
+  // The grid moves slowly with the carrier phase, so a step of more than half a grid spacing
+  // between two bits is read as a wrap.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grid_prev_q  <= '0;
+      grid_wraps_q <= '0;
+    end else if (stage_q[1]) begin
+      grid_prev_q <= grid_q;
+      if (grid_q < grid_prev_q && grid_prev_q - grid_q > GridWidth'(1 << (GridWidth - 1))) begin
+        grid_wraps_q <= grid_wraps_q + 1'b1;
+      end else if (grid_q > grid_prev_q && grid_q - grid_prev_q > GridWidth'(1 << (GridWidth - 1))) begin
+        grid_wraps_q <= grid_wraps_q - 1'b1;
+      end
+    end
+  end
+
+  // Place the estimate on the carrier's own count of half periods
+  // The integer bit phase is truncated, so half a unit is taken off to centre it.
+  always_ff @(posedge clk_i) begin
+    if (stage_q[1]) begin
+      coarse_grid_q <= (PositionWidth + 2)'(coarse_pos_q) - (PositionWidth + 2)'({1'b0, grid_q}) - HalfUnit;
+    end
     if (stage_q[2]) begin
-      refined_q <= RefinedWidth'(delta_q) + RefinedWidth'(coarse_pos_q);
+      bit_phase_q <= {index_q - grid_wraps_q, GridWidth'(0)} + BitPhaseWidth'(coarse_grid_q);
+    end
+  end
+
+  // Average the boundary phase over many bits
+  // The boundary keeps its place among the 16 half periods of a bit, so the average can be as
+  // long as the noise needs. It grows from each restart with a gain of 1/2^k, 2^k being the
+  // largest power of two not above the bits taken so far.
+  assign average_next = average_count_q + 1'b1;
+
+  always_comb begin
+    average_shift = 3'd0;
+    for (int bit_index = 1; bit_index <= AverageShift; bit_index++) begin
+      if (average_next >= AverageCountWidth'(1 << bit_index)) average_shift = 3'(bit_index);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_q[3]) begin
+      innovation_q <= $signed(bit_phase_q - average_q);
+    end
+  end
+
+  // Restart the average when the delays change, because the grid moves under it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_phase_prev_q <= '0;
+      crossing_phase_prev_q <= '0;
+      config_change_q <= 1'b0;
+    end else begin
+      delay_phase_prev_q <= delay_phase_q;
+      crossing_phase_prev_q <= crossing_phase_q;
+      config_change_q <= delay_phase_q != delay_phase_prev_q || crossing_phase_q != crossing_phase_prev_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      average_q <= '0;
+      average_count_q <= '0;
+    end else if (restart_i || config_change_q) begin
+      average_count_q <= '0;
+    end else if (stage_q[4]) begin
+      if (average_count_q == '0) begin
+        average_q <= bit_phase_q;
+      end else begin
+        average_q <= average_q + BitPhaseWidth'(innovation_q >>> average_shift);
+      end
+      if (average_count_q < AverageCountWidth'(1 << AverageShift)) begin
+        average_count_q <= average_next;
+      end
+    end
+  end
+
+  // Move the estimate onto the average, at most two samples
+  always_ff @(posedge clk_i) begin
+    if (stage_q[5]) begin
+      adjust_q <= $signed(average_q - bit_phase_q);
+    end
+    if (stage_q[6]) begin
+      if (adjust_q > AdjustLimit) begin
+        shifted_pos_q <= RefinedWidth'(coarse_pos_q) + RefinedWidth'(AdjustLimit);
+      end else if (adjust_q < -AdjustLimit) begin
+        shifted_pos_q <= RefinedWidth'(coarse_pos_q) - RefinedWidth'(AdjustLimit);
+      end else begin
+        shifted_pos_q <= RefinedWidth'(coarse_pos_q) + RefinedWidth'(adjust_q);
+      end
+    end
+  end
+
+  // Pick the candidate nearest the averaged estimate
+  always_ff @(posedge clk_i) begin
+    if (stage_q[7]) begin
+      choice_q <= $signed(grid_q - shifted_pos_q[GridWidth-1:0]);
+    end
+    if (stage_q[8]) begin
+      refined_q <= RefinedWidth'(choice_q) + shifted_pos_q;
     end
   end
 
   // Scale phase units to ticks and round
   always_ff @(posedge clk_i) begin
-    if (stage_q[3]) begin
+    if (stage_q[9]) begin
       scaled_q <= ProductWidth'(refined_q) + (ProductWidth'(refined_q) <<< 2);
     end
-    if (stage_q[4]) begin
+    if (stage_q[10]) begin
       offset_q <= OffsetWidth'((scaled_q + ProductWidth'(1 << (TickFrac - 1))) >>> TickFrac);
     end
-    if (stage_q[5]) begin
+    if (stage_q[11]) begin
       stamp_q <= anchor_time_q + {{(TimeWidth - OffsetWidth) {offset_q[OffsetWidth-1]}}, offset_q};
     end
   end
 
-  assign done_o  = stage_q[6];
+  assign done_o  = stage_q[12];
   assign stamp_o = stamp_q;
 
-  // Refined offset stays within half a sample of the shifted coarse range
-  localparam int MinOffset = -((1 << CoarseWidth) * 5 / 2 + 20);
-  localparam int MaxOffset = int'(TicksPerSample) + 20;
+  // Refined offset stays within half a sample of the coarse range moved by up to two samples
+  localparam int MinOffset = -((1 << CoarseWidth) * 5 / 2 + 20 + 2 * int'(TicksPerSample));
+  localparam int MaxOffset = 3 * int'(TicksPerSample) + 20;
 
   a_offset_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      stage_q[5] |-> (int'(offset_q) >= MinOffset && int'(offset_q) <= MaxOffset));
+      stage_q[11] |-> (int'(offset_q) >= MinOffset && int'(offset_q) <= MaxOffset));
 
   // The grid constant assumes the boundary stamp reference of LatBoundary
   a_lat_boundary :
@@ -188,5 +321,9 @@ module qf_st_refine
 
   a_single_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> stage_q == '0);
+
+  a_average_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      average_count_q <= AverageCountWidth'(1 << AverageShift));
 
 endmodule

@@ -128,6 +128,8 @@ module qf_symbol_timing #(
   logic phase_done;
   logic [14:0] phase_estimate;
   logic [CoarseWidth-1:0] coarse_hold_q;
+  logic [3:0] sample_count_q;
+  logic [3:0] index_hold_q;
   qf_time_t anchor_hold_q;
   logic refine_busy_q;
   logic refine_cancel_q;
@@ -434,14 +436,25 @@ module qf_symbol_timing #(
       .sample_i_i    (ref_i.i),
       .sample_q_i    (ref_i.q),
       .sample_phase_i(ref_i.phase[14:0]),
+      .restart_i     (quality_clear),
       .start_i       (refine_start),
       .done_o        (phase_done),
       .phase_o       (phase_estimate)
   );
 
+  // Count samples modulo one nominal bit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_count_q <= '0;
+    end else if (ref_i.valid) begin
+      sample_count_q <= sample_count_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (refine_start) begin
       coarse_hold_q <= phase_q[PhaseFrac+:CoarseWidth];
+      index_hold_q  <= sample_count_q;
       anchor_hold_q <= sample_time_q;
     end
   end
@@ -454,8 +467,10 @@ module qf_symbol_timing #(
       .analog_delay_i   (chan_cfg_i.analog_delay),
       .phase_delay_i    (chan_cfg_i.phase_delay),
       .crossing_offset_i(chan_cfg_i.crossing_offset),
+      .restart_i        (quality_clear),
       .start_i          (phase_done),
       .carrier_phase_i  (phase_estimate),
+      .sample_index_i   (index_hold_q),
       .coarse_i         (coarse_hold_q),
       .anchor_time_i    (anchor_hold_q),
       .done_o           (refine_done),

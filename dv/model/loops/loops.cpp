@@ -87,7 +87,7 @@ void ChannelLoops::timing(double real) {
   double phase = std::fmod(position, kSamplesPerBit);
   if (!st_acquired_) {
     // Collect crossings only once the carrier is locked, so the histogram sees the real boundaries
-    if (!cr_locked_) return;
+    if (config_.st_wait_for_carrier && !cr_locked_) return;
     first_crossings_.push_back(phase);
     if (static_cast<int>(first_crossings_.size()) < config_.st_hist_crossings) return;
 
@@ -112,6 +112,10 @@ void ChannelLoops::timing(double real) {
 
   // Steer the boundary with crossings inside the window
   double error = wrap_half(phase - st_phase_, kSamplesPerBit);
+  if (std::abs(error) <= config_.st_quality_span_samples) {
+    window_sum_ += std::abs(error);
+    ++window_count_;
+  }
   if (std::abs(error) > config_.st_window_samples) return;
   int kp = st_tracking_ ? config_.st_kp_trk_shift : config_.st_kp_acq_shift;
   int ki = st_tracking_ ? config_.st_ki_trk_shift : config_.st_ki_acq_shift;
@@ -149,6 +153,15 @@ void ChannelLoops::bit_end() {
 
   // Timing drift and quality over a sliding window of bits
   if (!st_acquired_) return;
+  if (++window_bits_ == config_.st_quality_bits) {
+    QualityWindow window;
+    window.value = window_count_ == 0 ? 65535 : std::min(65535, static_cast<int>(256.0 * window_sum_ / window_count_));
+    window.locked = st_locked_;
+    quality_windows_.push_back(window);
+    window_sum_ = 0.0;
+    window_count_ = 0;
+    window_bits_ = 0;
+  }
   st_phase_ = std::fmod(st_phase_ + st_freq_ + kSamplesPerBit, kSamplesPerBit);
   if (st_error_count_ > 0) st_bit_errors_.push_back(st_error_sum_ / st_error_count_);
   st_error_sum_ = 0.0;

@@ -39,6 +39,16 @@ struct LoopConfig {
   int st_lock_hold = 4;
   int st_gear_hold = 8;
   double st_step_fraction = 0.25;
+
+  // Quality windows as the RTL forms them: mean |error| of the crossings within the quality
+  // span, in 1/256 sample, over windows of 16 bits
+  double st_quality_span_samples = 3.0;
+  bool st_wait_for_carrier = true;
+};
+
+struct QualityWindow {
+  int value = 0;      // 1/256 sample, 65535 for a window without a crossing
+  bool locked = false;  // model timing lock at the end of the window
 };
 
 // One channel from ADC codes to lock decisions, evaluated once per bit for the detectors
@@ -54,6 +64,7 @@ class ChannelLoops {
   int64_t iq_samples() const { return iq_count_; }
   double frequency_hz() const;            // carrier offset estimate
   double boundary_phase() const { return st_phase_; }  // samples into the bit, 0 to 16
+  const std::vector<QualityWindow>& quality_windows() const { return quality_windows_; }
 
  private:
   void iq(std::complex<double> z);
@@ -92,6 +103,11 @@ class ChannelLoops {
   int st_error_count_ = 0;
   std::deque<double> st_bit_errors_;
   int sample_in_bit_ = 0;
+
+  double window_sum_ = 0.0;
+  int window_count_ = 0;
+  int window_bits_ = 0;
+  std::vector<QualityWindow> quality_windows_;
 };
 
 }  // namespace qf::loops

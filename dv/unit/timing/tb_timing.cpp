@@ -215,7 +215,8 @@ class Bench {
       if (record.lock && record.boundary >= from_bit) {
         ++checked;
         worst = std::max(worst, std::fabs(record.error));
-        if (std::fabs(record.error) > tolerance) ++stamp_faults;
+        if (std::fabs(record.error) > tolerance && ++stamp_faults <= 4)
+          checker_->progress("%s: boundary %ld stamped %+.2f ticks off", name, record.boundary, record.error);
         if (std::fabs(record.level) < 0.5 * amplitude) ++level_faults;
         if (previous != nullptr && previous->boundary + 1 == record.boundary) {
           bool reversal = (record.level < 0) != (previous->level < 0);

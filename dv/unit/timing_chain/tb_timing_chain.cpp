@@ -8,6 +8,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vtb_timing_chain_top.h"
@@ -39,6 +40,7 @@ struct Passage {
   int analog_delay = 57;
   int phase_delay = 57;
   int crossing_offset = 0;
+  int step_shift = 1;
   double delay_ns = 57 * kTickNs;
   double bits = 200.0;
   uint64_t seed = 1;
@@ -49,6 +51,7 @@ struct Stamp {
   long boundary = 0;
   double error_ticks = 0.0;
   double coarse_ticks = 0.0;  // shifted crossing estimate minus the true boundary
+  double average_ticks = 0.0;  // averaged boundary phase minus the true boundary
   int16_t level = 0;
   int sent = 0;  // bit sent at this boundary
   bool st_lock = false;
@@ -129,6 +132,9 @@ double percentile(std::vector<double> values, double fraction) {
   return values[std::min(index, values.size() - 1)];
 }
 
+// Crossing step threshold for the winding, set from the command line
+int winding_step_shift = 1;
+
 class Chain {
  public:
   explicit Chain(VerilatedContext* context) : dut_(new Vtb_timing_chain_top(context)) {
@@ -144,6 +150,7 @@ class Chain {
   int lat_boundary() const { return lat_boundary_; }
   void set_trace(bool trace) { trace_ = trace; }
   void set_quality_trace(bool trace) { quality_trace_ = trace; }
+  void set_phase_record(std::vector<std::pair<double, uint16_t>>* record) { phase_record_ = record; }
 
   // Run one passage from reset and score every compensated stamp
   Outcome run(const Passage& passage) {
@@ -169,6 +176,7 @@ class Chain {
     dut_->analog_delay_i = passage.analog_delay;
     dut_->phase_delay_i = passage.phase_delay;
     dut_->crossing_offset_i = static_cast<uint16_t>(passage.crossing_offset);
+    dut_->step_shift_i = passage.step_shift;
     cycle_ = 0;
     dut_->rst_ni = 0;
     for (int i = 0; i < 7; ++i) tick(0, 0);
@@ -184,12 +192,14 @@ class Chain {
     long last_boundary = -1000;
     unsigned last_quality = 0xFFFF;
     double coarse_minus_candidate = 0.0;
+    double average_minus_candidate = 0.0;
     while (cycle_ < end) {
       uint64_t cycle = cycle_;
       bool strobe = cycle % kCyclesPerStrobe == 3;
       int code = strobe ? generator.sample(cycle)[0] : 0;
       tick(strobe, code);
       double bit_now = (static_cast<double>(cycle) * kTickNs - onset_ns) / period_ns;
+      if (phase_record_ != nullptr && dut_->ref_valid_o) phase_record_->emplace_back(bit_now, dut_->ref_phase_o);
 
       if (dut_->cr_lock_o && outcome.cr_lock_bit < 0.0) outcome.cr_lock_bit = bit_now;
       if (dut_->st_lock_o && !was_locked) {
@@ -210,6 +220,11 @@ class Chain {
         if (delta >= 0x4000) delta -= 0x8000;
         coarse_minus_candidate = -delta * 40.0 / 32768.0;
       }
+      if (dut_->average_valid_o) {
+        int choice = static_cast<int>(dut_->average_error_o & 0x7FFF);
+        if (choice >= 0x4000) choice -= 0x8000;
+        average_minus_candidate = -choice * 40.0 / 32768.0;
+      }
 
       if (!dut_->comp_valid_o) continue;
       double antenna_ns = static_cast<double>(dut_->comp_stamp_o - kTimeOffset) * kTickNs;
@@ -218,6 +233,7 @@ class Chain {
       stamp.boundary = std::lround((antenna_ns - setup.start_ns) / period_ns);
       stamp.error_ticks = (antenna_ns - generator.boundary_ns(stamp.boundary)) / kTickNs;
       stamp.coarse_ticks = coarse_minus_candidate + stamp.error_ticks;
+      stamp.average_ticks = average_minus_candidate + stamp.error_ticks;
       stamp.level = static_cast<int16_t>(dut_->comp_level_o);
       stamp.st_lock = dut_->st_lock_o;
       stamp.sent = generator.bit_value(stamp.boundary);
@@ -263,6 +279,7 @@ class Chain {
     passage->analog_delay = static_cast<int>(std::lround(group_ns / kTickNs));
     passage->phase_delay = 0;
     passage->crossing_offset = static_cast<int>(std::lround((group_ns - envelope_crossing_ns(path)) / kTickNs));
+    passage->step_shift = winding_step_shift;
   }
 
  private:
@@ -283,6 +300,7 @@ class Chain {
   uint64_t cycle_ = 0;
   bool trace_ = false;
   bool quality_trace_ = false;
+  std::vector<std::pair<double, uint16_t>>* phase_record_ = nullptr;
 };
 
 // Stamps while timing lock is asserted, from the given boundary on
@@ -419,6 +437,13 @@ void test_slip(qf::Checker& checker, Chain& chain, long bits, int runs, uint64_t
   int total_slips = 0;
   long total_errors = 0;
   long total_decided = 0;
+  long total_locked = 0;
+  long total_far = 0;
+  long coarse_far = 0;
+  std::vector<double> averaged;
+  double worst_average = 0.0;
+  double worst_average_bit = 0.0;
+  int worst_average_run = 0;
   for (int index = 0; index < runs; ++index) {
     Passage passage;
     double offsets[] = {273.0, -273.0, 5000.0, -5000.0};
@@ -438,9 +463,20 @@ void test_slip(qf::Checker& checker, Chain& chain, long bits, int runs, uint64_t
     const Stamp* previous = nullptr;
     for (const Stamp& stamp : outcome.stamps) {
       if (outcome.st_lock_bit < 0.0 || stamp.cycle_bit < outcome.st_lock_bit) continue;
+      if (stamp.st_lock) {
+        ++total_locked;
+        averaged.push_back(stamp.average_ticks);
+        if (std::fabs(stamp.average_ticks) > std::fabs(worst_average)) {
+          worst_average = stamp.average_ticks;
+          worst_average_bit = stamp.cycle_bit;
+          worst_average_run = index;
+        }
+        coarse_far += std::fabs(stamp.coarse_ticks) > 20.0;
+      }
       if (stamp.st_lock && std::fabs(stamp.error_ticks) > 20.0 && ++far <= 8)
-        checker.progress("run %d: boundary %ld at bit %.1f stamped %+.1f ticks off, crossing estimate %+.1f", index, stamp.boundary,
-                         stamp.cycle_bit, stamp.error_ticks, stamp.coarse_ticks);
+        checker.progress("run %d: boundary %ld at bit %.1f stamped %+.1f ticks off, crossing estimate %+.1f, "
+                         "averaged %+.1f", index, stamp.boundary, stamp.cycle_bit, stamp.error_ticks,
+                         stamp.coarse_ticks, stamp.average_ticks);
       if (previous != nullptr) {
         long step = stamp.boundary - previous->boundary;
         if (step != 1) {
@@ -463,12 +499,69 @@ void test_slip(qf::Checker& checker, Chain& chain, long bits, int runs, uint64_t
     checker.check(slips == 0, "run %d: %d dropped or repeated bits after lock", index, slips);
     checker.check(far == 0, "run %d: %d locked stamps beyond 20 ticks", index, far);
     total_falls += outcome.st_lock_falls;
+    total_far += far;
     total_slips += slips;
     total_errors += errors;
     total_decided += decided;
   }
   checker.progress("12 dB over %d runs of %ld bits: %d lock losses, %d slips, bit error rate %.2e", runs, bits,
                    total_falls, total_slips, total_decided ? double(total_errors) / total_decided : 0.0);
+  checker.progress("12 dB candidate choice over %ld locked stamps: %ld off by a candidate; averaged boundary phase "
+                   "rms %.2f, worst %.2f ticks against the 20-tick limit; single crossing estimate beyond 20 ticks "
+                   "%ld times",
+                   total_locked, total_far, rms(averaged), max_abs(averaged), coarse_far);
+  checker.progress("12 dB worst averaged boundary phase %+.2f ticks in run %d at bit %.1f", worst_average,
+                   worst_average_run, worst_average_bit);
+  checker.check(total_locked >= 20000, "only %ld locked stamps, at least 20,000 needed", total_locked);
+}
+
+// Reference phase of the carrier loop at 12 dB against the same passage without noise
+// The difference is the jitter that noise puts on the reference in tracking. It is written as
+// one signed value per sample (65536 per turn) for the jitter cases of the reset testbench.
+void record_jitter(qf::Checker& checker, Chain& chain, const std::string& file, long samples) {
+  Passage passage;
+  passage.offset_hz = 5000.0;
+  passage.start_ns = 20000.0 + 7.3;
+  passage.bits = 320.0 + samples / 16.0;
+  passage.seed = 71;
+  std::vector<std::pair<double, uint16_t>> clean;
+  std::vector<std::pair<double, uint16_t>> noisy;
+  chain.set_phase_record(&clean);
+  Outcome clean_outcome = chain.run(passage);
+  passage.noise = true;
+  passage.ebn0_db = 12.0;
+  chain.set_phase_record(&noisy);
+  Outcome noisy_outcome = chain.run(passage);
+  chain.set_phase_record(nullptr);
+  checker.check(clean.size() == noisy.size(), "reference samples differ in number: %zu and %zu", clean.size(),
+                noisy.size());
+  checker.check(clean_outcome.st_lock_falls == 0 && noisy_outcome.st_lock_falls == 0, "timing lock lost");
+
+  // Keep the samples from bit 300 on, when both carrier loops are in tracking
+  std::vector<int> jitter;
+  for (size_t n = 0; n < std::min(clean.size(), noisy.size()) && static_cast<long>(jitter.size()) < samples; ++n) {
+    if (clean[n].first < 300.0) continue;
+    // Compare modulo half a turn, because either loop may settle on the other half
+    int difference = (noisy[n].second - clean[n].second) & 0x7FFF;
+    jitter.push_back(difference >= 0x4000 ? difference - 0x8000 : difference);
+  }
+  std::vector<double> values(jitter.begin(), jitter.end());
+  std::vector<double> steps;
+  for (size_t n = 2; n < jitter.size(); ++n) steps.push_back(jitter[n] - jitter[n - 2]);
+  checker.progress("12 dB +5000 Hz reference jitter over %zu samples: rms %.0f, mean %+.0f, worst %.0f units; "
+                   "step over two samples rms %.0f, worst %.0f units (65536 per turn)",
+                   jitter.size(), rms(values), mean(values), max_abs(values), rms(steps), max_abs(steps));
+  checker.check(static_cast<long>(jitter.size()) == samples, "only %zu jitter samples", jitter.size());
+
+  FILE* out = std::fopen(file.c_str(), "w");
+  checker.check(out != nullptr, "cannot write %s", file.c_str());
+  if (out == nullptr) return;
+  std::fprintf(out, "# Generated by make timing-jitter-record from the timing chain testbench. Do not edit.\n");
+  std::fprintf(out, "# Carrier loop reference phase at 12 dB, +5 kHz, minus the same passage without noise,\n");
+  std::fprintf(out, "# one sample per line from bit 300, 65536 units per turn.\n");
+  for (int value : jitter) std::fprintf(out, "%d\n", value);
+  std::fclose(out);
+  checker.progress("wrote %s", file.c_str());
 }
 
 }  // namespace
@@ -495,6 +588,8 @@ int main(int argc, char** argv) {
     test_slip(checker, chain, qf::plusarg(argc, argv, "bits", 4000), static_cast<int>(qf::plusarg(argc, argv, "runs", 4)),
               static_cast<uint64_t>(qf::plusarg(argc, argv, "seed", 2000)));
   } else if (test == "winding") {
+    winding_step_shift = static_cast<int>(qf::plusarg(argc, argv, "step_shift", 1));
+    checker.progress("winding: step_shift %d", winding_step_shift);
     qf::stim::AnalogPath path = Chain::winding_path();
     Passage winding;
     Chain::set_winding(&winding);
@@ -506,6 +601,9 @@ int main(int argc, char** argv) {
                      crossing_ns / path.group_delay_ns(qf::stim::kCarrierHz), winding.crossing_offset);
     test_clean(checker, chain, static_cast<int>(qf::plusarg(argc, argv, "positions", 4)), true);
     test_noise(checker, chain, qf::plusarg(argc, argv, "bits", 800), true);
+  } else if (test == "jitter") {
+    record_jitter(checker, chain, qf::plusarg_string(argc, argv, "jitter_file", "reference_jitter.txt"),
+                  qf::plusarg(argc, argv, "samples", 8192));
   } else {
     checker.check(false, "unknown test %s", test.c_str());
   }

@@ -11,6 +11,7 @@ module tb_timing_chain_top
     input  logic        [         15:0] analog_delay_i,
     input  logic        [         15:0] phase_delay_i,
     input  logic        [         15:0] crossing_offset_i,
+    input  logic        [          3:0] step_shift_i,
     output logic                        bit_valid_o,
     output logic        [SoftWidth-1:0] bit_level_o,
     output qf_time_t                    bit_stamp_o,
@@ -20,12 +21,17 @@ module tb_timing_chain_top
     output logic                        st_lock_o,
     output logic        [         15:0] st_quality_o,
     output logic                        cr_lock_o,
+    output logic                        ref_valid_o,
+    output logic        [         15:0] ref_phase_o,
     output logic                        coarse_valid_o,
     output logic signed [         14:0] coarse_error_o,
+    output logic                        average_valid_o,
+    output logic signed [         14:0] average_error_o,
     output logic        [         31:0] lat_boundary_o
 );
 
   qf_chan_cfg_t chan_cfg;
+  qf_st_cfg_t st_cfg;
   qf_iq_t fe_iq;
   qf_ref_iq_t cr_ref;
   qf_bit_t st_bit;
@@ -41,6 +47,11 @@ module tb_timing_chain_top
           crossing_offset: crossing_offset_i
       };
 
+  always_comb begin
+    st_cfg = CfgReset.st;
+    st_cfg.step_shift = step_shift_i;
+  end
+
   qf_chan_frontend u_frontend (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -53,18 +64,20 @@ module tb_timing_chain_top
   );
 
   qf_carrier_recovery u_carrier (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .cfg_i   (CfgReset.cr),
-      .iq_i    (fe_iq),
-      .ref_o   (cr_ref),
-      .status_o(cr_status)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (CfgReset.cr),
+      .iq_i        (fe_iq),
+      .bit_strobe_i(st_bit.valid),
+      .bit_lock_i  (st_status.lock),
+      .ref_o       (cr_ref),
+      .status_o    (cr_status)
   );
 
   qf_symbol_timing u_timing (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .cfg_i     (CfgReset.st),
+      .cfg_i     (st_cfg),
       .chan_cfg_i(chan_cfg),
       .time_i    (time_i),
       .ref_i     (cr_ref),
@@ -95,10 +108,16 @@ module tb_timing_chain_top
   assign st_lock_o = st_status.lock;
   assign st_quality_o = st_status.quality;
   assign cr_lock_o = cr_status.lock;
+  assign ref_valid_o = cr_ref.valid;
+  assign ref_phase_o = cr_ref.phase;
   assign lat_boundary_o = LatBoundary;
 
   // Expose the distance between the shifted crossing estimate and the chosen candidate
   assign coarse_valid_o = u_timing.u_refine.stage_q[3];
   assign coarse_error_o = u_timing.u_refine.delta_q;
+
+  // Expose the same distance for the averaged boundary phase that chooses the candidate
+  assign average_valid_o = u_timing.u_refine.stage_q[9];
+  assign average_error_o = u_timing.u_refine.choice_q;
 
 endmodule

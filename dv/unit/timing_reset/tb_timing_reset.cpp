@@ -3,6 +3,9 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <string>
 #include <memory>
 #include <vector>
 
@@ -114,6 +117,55 @@ qf::TimingStimulusConfig clean_stimulus(double position, double offset_hz, long 
 
 int no_jitter(long) { return 0; }
 
+// Read the recorded reference jitter, one value per line after comment lines
+std::vector<int> read_jitter(const std::string& file) {
+  std::vector<int> values;
+  FILE* in = std::fopen(file.c_str(), "r");
+  if (in == nullptr) return values;
+  char line[128];
+  while (std::fgets(line, sizeof line, in) != nullptr)
+    if (line[0] != '#') values.push_back(std::atoi(line));
+  std::fclose(in);
+  return values;
+}
+
+// Run one jitter case from reset and score the locked stamps from the sync word on
+template <typename Jitter>
+void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double offset_hz, uint64_t seed,
+                  Jitter jitter, long skip_from = -1, long skip_to = -1) {
+  auto stimulus = bench->start(clean_stimulus(2.3, offset_hz, 400, seed));
+  Stamp stamp;
+  bench->set_reset(true);
+  for (int i = 0; i < 20; ++i) bench->step(nullptr, jitter, &stamp);
+  bench->set_reset(false);
+  uint64_t end = bench->cycle() + static_cast<uint64_t>(400 * stimulus->bit_period());
+  int checked = 0;
+  int misplaced = 0;
+  int skipped = 0;
+  int skipped_off = 0;
+  double worst = 0.0;
+  while (bench->cycle() < end) {
+    if (!bench->step(stimulus.get(), jitter, &stamp) || !stamp.lock) continue;
+    long boundary = stimulus->nearest_boundary(stamp.antenna);
+    if (boundary < kSyncFirstBit) continue;
+    double error = stamp.antenna - stimulus->boundary_time(boundary);
+    if (boundary >= skip_from && boundary < skip_to) {
+      ++skipped;
+      skipped_off += std::fabs(error) > 1.0;
+      continue;
+    }
+    worst = std::max(worst, std::fabs(error));
+    ++checked;
+    if (std::fabs(error) > 1.0) ++misplaced;
+  }
+  checker->progress("%s at %+.0f Hz: %d locked bits, worst stamp error %.2f ticks", name, offset_hz, checked, worst);
+  if (skip_from >= 0)
+    checker->progress("%s at %+.0f Hz: %d of %d locked stamps from boundary %ld to %ld off by more than 1 tick", name,
+                      offset_hz, skipped_off, skipped, skip_from, skip_to - 1);
+  checker->check(checked > 200, "%s at %+.0f Hz: only %d locked bits", name, offset_hz, checked);
+  checker->check(misplaced == 0, "%s at %+.0f Hz: %d stamps off by more than 1 tick", name, offset_hz, misplaced);
+}
+
 // Hold reset over some bits of traffic, then check the bits that follow it
 // A bit can only start at a boundary that the unit saw, so its stamp must lie after the capture
 // time of the first sample taken after reset, less one bit for the partial bit in progress.
@@ -143,7 +195,9 @@ void check_after_reset(qf::Checker* checker, Bench* bench, qf::TimingStimulus* s
     if (stamp.antenna > bench->now()) ++late;
     if (stamp.lock) {
       long boundary = stimulus->nearest_boundary(stamp.antenna);
-      if (std::fabs(stamp.antenna - stimulus->boundary_time(boundary)) > 1.0) ++misplaced;
+      double error = stamp.antenna - stimulus->boundary_time(boundary);
+      if (std::fabs(error) > 1.0 && ++misplaced <= 4)
+        checker->progress("%s: boundary %ld stamped %+.2f ticks off", name, boundary, error);
     }
   }
   checker->progress("%s: %d bits, first stamp %.1f ticks after the first sample", name, reported,
@@ -188,32 +242,40 @@ int main(int argc, char** argv) {
   // The samples are rotated against the added offset, so the carrier is unchanged and the stamps
   // must stay on their boundaries. Samples in the window differ by up to 44 degrees.
   for (int amplitude : {1000, 2500, 4000}) {
-    {
-      auto stimulus = bench.start(clean_stimulus(2.3, offset_hz, 400, seed + 10 + amplitude));
-      auto jitter = [amplitude](long sample) { return (sample / 2 % 2 == 0) ? amplitude : -amplitude; };
-      Stamp stamp;
-      bench.set_reset(true);
-      for (int i = 0; i < 20; ++i) bench.step(nullptr, jitter, &stamp);
-      bench.set_reset(false);
-      uint64_t end = bench.cycle() + static_cast<uint64_t>(400 * stimulus->bit_period());
-      int checked = 0;
-      int misplaced = 0;
-      double worst = 0.0;
-      while (bench.cycle() < end) {
-        if (!bench.step(stimulus.get(), jitter, &stamp) || !stamp.lock) continue;
-        long boundary = stimulus->nearest_boundary(stamp.antenna);
-        if (boundary < kSyncFirstBit) continue;
-        double error = stamp.antenna - stimulus->boundary_time(boundary);
-        worst = std::max(worst, std::fabs(error));
-        ++checked;
-        if (std::fabs(error) > 1.0) ++misplaced;
-      }
-      checker.progress("jitter +-%d at %+.0f Hz: %d locked bits, worst stamp error %.2f ticks", amplitude,
-                       offset_hz, checked, worst);
-      checker.check(checked > 200, "jitter +-%d at %+.0f Hz: only %d locked bits", amplitude, offset_hz, checked);
-      checker.check(misplaced == 0, "jitter +-%d at %+.0f Hz: %d stamps off by more than 1 tick", amplitude,
-                    offset_hz, misplaced);
+    auto jitter = [amplitude](long sample) { return (sample / 2 % 2 == 0) ? amplitude : -amplitude; };
+    std::string name = "jitter +-" + std::to_string(amplitude);
+    check_jitter(&checker, &bench, name.c_str(), offset_hz, seed + 10 + amplitude, jitter);
+  }
+
+  // Replay the carrier loop's own jitter at 12 dB, as recorded and 1.8 times larger
+  // The residual angle is clamped at 4095 units (22.5 degrees), so the larger case takes the
+  // recorded worst of about 2200 units close to that limit.
+  std::string file = qf::plusarg_string(argc, argv, "jitter_file", "dv/tests/cases/timing_reference_jitter.txt");
+  std::vector<int> recorded = read_jitter(file);
+  checker.check(recorded.size() >= 4096, "%s: %zu jitter samples", file.c_str(), recorded.size());
+  if (!recorded.empty()) {
+    int largest = 0;
+    for (int value : recorded) largest = std::max(largest, std::abs(value));
+    checker.progress("recorded jitter: %zu samples, worst %d units", recorded.size(), largest);
+    for (double scale : {1.0, 1.8}) {
+      auto jitter = [&recorded, scale](long sample) {
+        return static_cast<int>(std::lround(scale * recorded[sample % recorded.size()]));
+      };
+      char name[64];
+      std::snprintf(name, sizeof name, "recorded 12 dB jitter x%.1f", scale);
+      check_jitter(&checker, &bench, name, offset_hz, seed + 21, jitter);
     }
+  }
+
+  // Walk the reference by half a period against an unchanged carrier, as a cycle slip of the
+  // carrier loop does. The stamps must come back to their boundaries once the slip is over.
+  {
+    auto slip = [](long sample) {
+      long from = 200 * 16;
+      if (sample < from) return 0;
+      return static_cast<int>(std::min<long>(sample - from, 64) * 512);
+    };
+    check_jitter(&checker, &bench, "reference slip of 180 degrees", offset_hz, seed + 30, slip, 195, 250);
   }
 
   return checker.finish();
