@@ -22,7 +22,7 @@ Structure
      - Median of three or mean of two stamps, two cycles
    * - ``qf_voter_compare``
      - First pass pipeline: bitwise majority, pairwise equality,
-       disagreement popcount
+       disagreement popcount, equality with the expected telegram
 
 Vote sequence
 -------------
@@ -69,6 +69,20 @@ word sum, and the accumulator. For a missing member the lowest member's word
 stands in, so the majority of two copies follows the lower channel. That only
 matters for rejected groups, which leave no record.
 
+The expected telegram is read in the same lockstep. ``expect_read_o`` carries
+the members' word number in every cycle of ``VoteRead``, and the compare
+pipeline registers ``expect_data_i`` beside the members' words and keeps one
+running equality flag per channel, cleared and set like the pairwise ones.
+Each channel's own word is compared, not the stand-in of a missing member, and
+``expect_match`` is masked with the members that have ``crc_ok`` in the
+decision. ``result_o`` is registered from the decision cycle, so it comes with
+``ev_reject`` for a rejected group and before the first record word for an
+accepted one. The channels eligible at the open of the group are kept in a
+register of their own, because ``chan_healthy_i`` may change while the group
+collects. The self-test state is latched in the same cycle and decides the
+outside flag, so a self-test aborted while its last copy is voted does not
+turn that copy into an outside one.
+
 The second pass keeps one word in the output register and fetches the next
 one behind it, so a record moves at about one word every two cycles while
 ``rec_ready_i`` is high. Payload words are read from the framer only when the
@@ -110,6 +124,8 @@ Assertions
    * - ``a_vote_duration``
      - A vote takes fewer than 4,500 cycles, leaving out cycles in which a
        record word waits for ready
+   * - ``a_result_per_decision``
+     - ``result_o.valid`` is high exactly in the cycle after each decision
 
 Verification
 ------------
@@ -143,21 +159,33 @@ predicts every record word, the rejections and the status.
        completion
      - Not joined
    * - Self-test header with and without an active self-test
-     - Record type, flag and event
+     - Record type, flag and event, ``expect_match`` of all three channels
+   * - Expected telegram that differs in one bit of word 15
+     - ``expect_match`` clear for every channel
+   * - Matching copies in a rejected group and from an outlier
+     - Reported for the rejected group's member, never for the outlier
+   * - Channel 2 turns unhealthy in the cycle in which channel 1 joins
+     - Group closes on two channels, ``eligible`` still shows all three
+   * - Self-test state flips five cycles after the group opens
+     - Outside flag and event follow the state at the open
    * - Reset during the record under backpressure
      - Holds and output cleared, next vote accepted
    * - A second telegram completes on all three channels while ready is held
        low for 3,000 cycles, and a repeated completion in the collect phase
      - First record intact, ``lost_count`` up by 3 and by 1
    * - 300 random groups with random backpressure and stamps across the wrap
-     - Model, word by word
+     - Model, word by word, and the result of every group against the model
    * - All three channels complete on every cycle for 22,000 cycles behind a
        held record
      - ``lost_count`` saturates at 65,535
 
-Both simulators pass. The last run of ``make unit-voter`` ended with
-``1117895 passed, 0 failed``, and the longest vote took 73 cycles without
-the stalled cycles.
+Every group is also checked for exactly one ``result_o`` and 16 reads of the
+expected telegram in step with the members' reads.
 
-Not done yet: block timing through the project's synthesis target, and a formal proof of
-the record invariant.
+Both simulators pass. The last run of ``make unit-voter`` ended with
+``1178272 passed, 0 failed``, and the longest vote took 73 cycles without the
+stalled cycles.
+
+Synthesis of the voter alone (``make synth-unit UNIT=voter``) gives 11,386 cells and a setup
+slack of +143 ps at the slow corner with ideal clocks. Not done yet: a formal proof of the
+record invariant.

@@ -41,9 +41,13 @@ struct VoteGroup {
 
 struct VoteOutcome {
   bool accepted = false;
+  bool selftest = false;
+  unsigned joined = 0;
   unsigned member = 0;
   unsigned outlier = 0;
+  unsigned crc_ok = 0;
   unsigned agree = 0;
+  unsigned expect_match = 0;
   bool selftest_outside = false;
   std::vector<uint64_t> record;
 };
@@ -128,9 +132,11 @@ class VoterModel {
     }
   }
 
+  // With expected words given, members with crc_ok whose 16 words all equal them form expect_match
   VoteOutcome vote(const VoteGroup& group, uint16_t tolerance, bool selftest_active, uint32_t odo_count,
-                   uint64_t odo_stamp) {
+                   uint64_t odo_stamp, const std::array<uint64_t, kVoteBankWords>* expected = nullptr) {
     VoteOutcome out;
+    out.joined = group.joined;
     std::array<uint64_t, kChannels> stamps{};
     for (int c = 0; c < kChannels; ++c) stamps[c] = group.completion[c].stamp;
 
@@ -145,6 +151,14 @@ class VoterModel {
       } else {
         out.outlier |= 1u << c;
         if (status_.outlier_count != 0xFFFF) ++status_.outlier_count;
+      }
+    }
+
+    for (int c = 0; c < kChannels; ++c) {
+      if (((group.joined >> c) & 1u) && group.completion[c].crc_ok) out.crc_ok |= 1u << c;
+      if (expected && ((out.member >> c) & 1u) && group.completion[c].crc_ok &&
+          group.completion[c].words == *expected) {
+        out.expect_match |= 1u << c;
       }
     }
 
@@ -188,6 +202,7 @@ class VoterModel {
 
     const auto& words = group.completion[source].words;
     bool selftest = ((words[0] >> 60) & 0xF) == 0xF;
+    out.selftest = selftest;
     out.selftest_outside = selftest && !selftest_active;
     if (status_.accepted_count != 0xFFFF) ++status_.accepted_count;
     if (selftest && status_.selftest_count != 0xFFFF) ++status_.selftest_count;

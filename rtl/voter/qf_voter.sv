@@ -6,6 +6,8 @@ module qf_voter #(
     parameter type done_t = qf_pkg::qf_frame_done_t,
     parameter type read_t = qf_pkg::qf_bank_read_t,
     parameter type rec_t = qf_pkg::qf_rec_word_t,
+    parameter type expect_read_t = qf_pkg::qf_expect_read_t,
+    parameter type result_t = qf_pkg::qf_vote_result_t,
     parameter type status_t = qf_pkg::qf_vote_status_t
 ) (
     input logic clk_i,
@@ -19,8 +21,11 @@ module qf_voter #(
     output logic [qf_pkg::NumChannels-1:0][qf_pkg::NumBanks-1:0] hold_o,
     output read_t [qf_pkg::NumChannels-1:0] read_o,
     input logic [qf_pkg::NumChannels-1:0][qf_pkg::WordWidth-1:0] read_data_i,
+    output expect_read_t expect_read_o,
+    input logic [qf_pkg::WordWidth-1:0] expect_data_i,
     output rec_t rec_o,
     input logic rec_ready_i,
+    output result_t result_o,
     output status_t status_o
 );
 
@@ -61,6 +66,8 @@ module qf_voter #(
   vote_state_e                                               state_q;
   logic           [                 15:0]                    elapsed_q;
   qf_chan_mask_t                                             joined_q;
+  qf_chan_mask_t                                             eligible_q;
+  logic                                                      active_at_open_q;
   qf_chan_mask_t                                             member_q;
   qf_chan_mask_t                                             outlier_q;
   qf_chan_mask_t                                             agree_q;
@@ -100,6 +107,7 @@ module qf_voter #(
   logic           [       CountWidth-1:0]                    lost_count_q;
   logic                                                      ev_reject_q;
   logic                                                      ev_outside_q;
+  result_t                                                   result_q;
 
   qf_chan_mask_t                                             eligible;
   qf_chan_mask_t                                             arrivals;
@@ -114,6 +122,8 @@ module qf_voter #(
   logic                                                      compare_clear;
   logic                                                      compare_busy;
   logic           [                  2:0]                    equal;
+  qf_chan_mask_t                                             expect_equal;
+  result_t                                                   decision;
   logic           [      NumChannels-1:0][DisagreeWidth-1:0] disagree;
   qf_chan_mask_t                                             valid_member;
   logic                                                      pair01;
@@ -179,15 +189,17 @@ module qf_voter #(
   assign compare_clear = (state_q == VoteTrim);
 
   qf_voter_compare u_compare (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .clear_i   (compare_clear),
-      .valid_i   (read_issue_q),
-      .member_i  (member_q),
-      .data_i    (read_data_i),
-      .busy_o    (compare_busy),
-      .equal_o   (equal),
-      .disagree_o(disagree)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (compare_clear),
+      .valid_i       (read_issue_q),
+      .member_i      (member_q),
+      .data_i        (read_data_i),
+      .expect_i      (expect_data_i),
+      .busy_o        (compare_busy),
+      .equal_o       (equal),
+      .expect_equal_o(expect_equal),
+      .disagree_o    (disagree)
   );
 
   // Accept only two CRC-valid identical copies
@@ -278,6 +290,29 @@ module qf_voter #(
     end
   end
 
+  // Outcome of the group in its decision cycle
+  always_comb begin
+    decision = '0;
+    if (state_q == VoteDecide) begin
+      decision.valid = 1'b1;
+      decision.accepted = accept;
+      decision.selftest = accept && selftest;
+      decision.eligible = eligible_q;
+      decision.joined = joined_q;
+      decision.member = member_q;
+      decision.crc_ok = crc_ok_q & joined_q;
+      decision.agree = accept ? agree : '0;
+      decision.expect_match = member_q & crc_ok_q & expect_equal;
+    end
+  end
+
+  // Read the expected telegram in lockstep with the members
+  always_comb begin
+    expect_read_o = '0;
+    expect_read_o.enable = (state_q == VoteRead);
+    expect_read_o.word = read_word_q;
+  end
+
   // Vote sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -303,12 +338,16 @@ module qf_voter #(
       lost_count_q <= '0;
       ev_reject_q <= 1'b0;
       ev_outside_q <= 1'b0;
+      eligible_q <= '0;
+      active_at_open_q <= 1'b0;
+      result_q <= '0;
     end else begin
       centre_start_q <= 1'b0;
       read_issue_q <= 1'b0;
       ev_reject_q <= 1'b0;
       ev_outside_q <= 1'b0;
       lost_count_q <= saturate_add(lost_count_q, lost_step);
+      result_q <= decision;
 
       // Hold the bank of each joining channel
       for (int c = 0; c < NumChannels; c++) begin
@@ -320,7 +359,9 @@ module qf_voter #(
       unique case (state_q)
         VoteIdle: begin
           if (|arrivals) begin
-            joined_q  <= arrivals;
+            joined_q <= arrivals;
+            eligible_q <= eligible;
+            active_at_open_q <= selftest_active_i;
             elapsed_q <= 16'd1;
             if ((eligible & ~arrivals) == '0 || window_closed) begin
               state_q <= VoteCentre;
@@ -380,7 +421,7 @@ module qf_voter #(
             accepted_count_q <= saturate_add(accepted_count_q, 2'd1);
             if (selftest) begin
               selftest_count_q <= saturate_add(selftest_count_q, 2'd1);
-              ev_outside_q <= !selftest_active_i;
+              ev_outside_q <= !active_at_open_q;
             end
             for (int c = 0; c < NumChannels; c++) begin
               if (member_q[c] && !agree[c]) begin
@@ -505,7 +546,7 @@ module qf_voter #(
     if (state_q == VoteDecide) begin
       source_q   <= source;
       rec_type_q <= selftest ? RecSelfTest : RecTelegram;
-      outside_q  <= selftest && !selftest_active_i;
+      outside_q  <= selftest && !active_at_open_q;
     end
     if (state_q == VoteFuse && centre_valid) begin
       fused_q <= centre;
@@ -513,7 +554,8 @@ module qf_voter #(
   end
 
   assign hold_o = hold_q;
-  assign rec_o  = out_q;
+  assign rec_o = out_q;
+  assign result_o = result_q;
 
   always_comb begin
     status_o = '0;
@@ -579,6 +621,12 @@ module qf_voter #(
         state_q == VoteTrim && joined_q[c] |-> above_q[c] == stamp_q[c] - centre_q &&
         below_q[c] == centre_q - stamp_q[c]);
   end
+
+  // One result per decided group
+  a_result_per_decision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_o.valid == $past(
+      state_q == VoteDecide
+  ));
 
   // A vote ends near_centre its cycle budget
   a_vote_duration :

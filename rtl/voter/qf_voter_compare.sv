@@ -7,8 +7,10 @@ module qf_voter_compare (
     input  logic                                                                   valid_i,
     input  qf_pkg::qf_chan_mask_t                                                  member_i,
     input  logic                  [qf_pkg::NumChannels-1:0][qf_pkg::WordWidth-1:0] data_i,
+    input  logic                  [  qf_pkg::WordWidth-1:0]                        expect_i,
     output logic                                                                   busy_o,
     output logic                  [                    2:0]                        equal_o,
+    output qf_pkg::qf_chan_mask_t                                                  expect_equal_o,
     output logic                  [qf_pkg::NumChannels-1:0][                 10:0] disagree_o
 );
 
@@ -23,19 +25,23 @@ module qf_voter_compare (
   localparam int unsigned Pair02 = 1;
   localparam int unsigned Pair12 = 2;
 
-  logic [     Stages-1:0]                      stage_q;
-  logic [NumChannels-1:0][ WordWidth-1:0]      lane_q;
-  logic [NumChannels-1:0][ WordWidth-1:0]      lane_d;
-  logic [  WordWidth-1:0]                      majority_q;
-  logic [NumChannels-1:0][ WordWidth-1:0]      held_q;
-  logic [            2:0]                      word_equal_q;
-  logic [NumChannels-1:0][ WordWidth-1:0]      flip_q;
-  logic [NumChannels-1:0][    Groups-1:0][3:0] partial_q;
-  logic [NumChannels-1:0][           6:0]      word_count_q;
-  logic [            2:0]                      equal_q;
-  logic [NumChannels-1:0][CountWidth-1:0]      count_q;
+  logic          [     Stages-1:0]                      stage_q;
+  logic          [NumChannels-1:0][ WordWidth-1:0]      lane_q;
+  logic          [NumChannels-1:0][ WordWidth-1:0]      lane_d;
+  logic          [NumChannels-1:0][ WordWidth-1:0]      raw_q;
+  logic          [  WordWidth-1:0]                      expect_q;
+  qf_chan_mask_t                                        word_expect_q;
+  qf_chan_mask_t                                        expect_equal_q;
+  logic          [  WordWidth-1:0]                      majority_q;
+  logic          [NumChannels-1:0][ WordWidth-1:0]      held_q;
+  logic          [            2:0]                      word_equal_q;
+  logic          [NumChannels-1:0][ WordWidth-1:0]      flip_q;
+  logic          [NumChannels-1:0][    Groups-1:0][3:0] partial_q;
+  logic          [NumChannels-1:0][           6:0]      word_count_q;
+  logic          [            2:0]                      equal_q;
+  logic          [NumChannels-1:0][CountWidth-1:0]      count_q;
 
-  logic [  WordWidth-1:0]                      fill;
+  logic          [  WordWidth-1:0]                      fill;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -55,7 +61,28 @@ module qf_voter_compare (
 
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      lane_q <= lane_d;
+      lane_q   <= lane_d;
+      raw_q    <= data_i;
+      expect_q <= expect_i;
+    end
+  end
+
+  // Compare every channel's own word with the expected word
+  always_ff @(posedge clk_i) begin
+    if (stage_q[0]) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        word_expect_q[c] <= (raw_q[c] == expect_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_equal_q <= '0;
+    end else if (clear_i) begin
+      expect_equal_q <= '1;
+    end else if (stage_q[1]) begin
+      expect_equal_q <= expect_equal_q & word_expect_q;
     end
   end
 
@@ -123,6 +150,7 @@ module qf_voter_compare (
 
   assign busy_o = valid_i || (|stage_q);
   assign equal_o = equal_q;
+  assign expect_equal_o = expect_equal_q;
   assign disagree_o = count_q;
 
 endmodule

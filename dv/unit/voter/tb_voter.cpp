@@ -52,6 +52,10 @@ struct Plan {
   uint64_t stall_cycles = 0;  // ready held low from the group start
   uint16_t window = kWindow;
   uint16_t tolerance = kTolerance;
+  Words expected{};              // words on the expected-telegram port
+  unsigned healthy_later = 7;    // health from healthy_change cycles after the group start
+  uint64_t healthy_change = ~0ull;
+  uint64_t active_change = ~0ull;  // self-test active flips this many cycles after the group start
 };
 
 class Bench {
@@ -103,10 +107,16 @@ class Bench {
     dut_->chan_healthy_i = plan.healthy;
     dut_->selftest_active_i = plan.selftest_active;
     ready_percent_ = plan.ready_percent;
+    expected_ = plan.expected;
 
     // Let the stand-in framers write their banks, never a held one
     uint64_t start = cycle_ + 2;
     stall_until_ = start + plan.stall_cycles;
+    health_change_at_ = (plan.healthy_change == ~0ull) ? ~0ull : start + plan.healthy_change;
+    healthy_later_ = plan.healthy_later;
+    active_change_at_ = (plan.active_change == ~0ull) ? ~0ull : start + plan.active_change;
+    active_later_ = !plan.selftest_active;
+    unsigned eligible = plan.enable & (plan.healthy_change == ~0ull ? plan.healthy : plan.healthy_later);
     for (auto& a : plan.arrivals) {
       a.cycle += start;
       checker_.check(!((dut_->hold_o >> (2 * a.channel + a.completion.bank)) & 1u),
@@ -116,8 +126,10 @@ class Bench {
     std::stable_sort(plan.arrivals.begin(), plan.arrivals.end(),
                      [](const qf::VoteArrival& x, const qf::VoteArrival& y) { return x.cycle < y.cycle; });
 
-    qf::VoteGroup group = qf::VoterModel::form_group(plan.arrivals, plan.enable & plan.healthy, plan.window);
+    qf::VoteGroup group = qf::VoterModel::form_group(plan.arrivals, eligible, plan.window);
     ended_ = false;
+    results_.clear();
+    expect_reads_ = 0;
     if (group.joined == 0) {
       // Completions from ineligible channels leave no trace
       size_t next = 0;
@@ -129,12 +141,13 @@ class Bench {
                        ull(cycle_));
       }
       dut_->done_valid_i = 0;
+      checker_.check(results_.empty() && expect_reads_ == 0, "no result and no expected-word read without a group");
       check_status();
       return qf::VoteOutcome{};
     }
     uint64_t vote_start = group.close_cycle + 1;
     qf::VoteOutcome expected = model_.vote(group, plan.tolerance, plan.selftest_active, odo_count(vote_start),
-                                           odo_stamp(vote_start));
+                                           odo_stamp(vote_start), &plan.expected);
 
     received_.clear();
     ended_ = false;
@@ -184,8 +197,9 @@ class Bench {
     checker_.check(outside_events_ == (expected.selftest_outside ? 1 : 0), "self-test outside event count %d",
                    outside_events_);
     outside_events_ = 0;
-    model_.count_lost(driven, group, plan.enable & plan.healthy);
+    model_.count_lost(driven, group, eligible);
     check_status();
+    check_result(expected, plan.enable & plan.healthy);
 
     // Leave a gap before the next group
     for (int i = 0; i < 20; ++i) tick();
@@ -193,6 +207,8 @@ class Bench {
   }
 
   uint64_t cycle() const { return cycle_; }
+  uint64_t results_checked() const { return results_checked_; }
+  unsigned expect_matches() const { return expect_matches_; }
   uint64_t longest_vote() const { return longest_vote_; }
   uint16_t lost_count() const { return dut_->lost_count_o; }
 
@@ -220,7 +236,29 @@ class Bench {
     field = value ? (field | (1u << index)) : (field & ~(1u << index));
   }
 
+  // One result per group, in the cycle of the decision, with the model's masks
+  void check_result(const qf::VoteOutcome& e, unsigned eligible) {
+    checker_.check(results_.size() == 1, "%zu results for one group", results_.size());
+    checker_.check(expect_reads_ == qf::kVoteBankWords, "%d expected-word reads, expected 16", expect_reads_);
+    if (results_.empty()) return;
+    const Result& r = results_.front();
+    bool ok = r.accepted == e.accepted && r.selftest == (e.accepted && e.selftest) && r.eligible == eligible &&
+              r.joined == e.joined && r.member == e.member && r.crc_ok == e.crc_ok &&
+              r.agree == (e.accepted ? e.agree : 0u) && r.expect_match == e.expect_match;
+    checker_.check(ok,
+                   "result accepted %d/%d selftest %d/%d eligible %x/%x joined %x/%x member %x/%x crc_ok %x/%x "
+                   "agree %x/%x expect_match %x/%x",
+                   r.accepted, e.accepted, r.selftest, e.accepted && e.selftest, r.eligible, eligible, r.joined,
+                   e.joined, r.member, e.member, r.crc_ok, e.crc_ok, r.agree, e.accepted ? e.agree : 0u,
+                   r.expect_match, e.expect_match);
+    checker_.check(e.accepted || r.with_reject, "rejected group's result outside the ev_reject cycle");
+    ++results_checked_;
+    expect_matches_ += __builtin_popcount(r.expect_match);
+  }
+
   void tick() {
+    if (cycle_ == health_change_at_) dut_->chan_healthy_i = healthy_later_;
+    if (cycle_ == active_change_at_) dut_->selftest_active_i = active_later_;
     bool ready = static_cast<int>(rng_() % 100) < ready_percent_;
     dut_->rec_ready_i = (ready && cycle_ >= stall_until_) ? 1 : 0;
     dut_->odo_count_i = odo_count(cycle_);
@@ -237,6 +275,18 @@ class Bench {
       responses[c] = banks_[c][bank][word];
       if ((enables >> c) & 1u) {
         checker_.check((dut_->hold_o >> (2 * c + bank)) & 1u, "cycle %llu read of an unheld bank", ull(cycle_));
+      }
+    }
+    // The expected word is read in lockstep with every member read
+    bool expect_enable = dut_->expect_enable_o;
+    int expect_word = dut_->expect_word_o;
+    if (expect_enable) {
+      ++expect_reads_;
+      for (int c = 0; c < qf::kChannels; ++c) {
+        if ((enables >> c) & 1u) {
+          checker_.check(((dut_->read_word_o >> (4 * c)) & 0xF) == static_cast<unsigned>(expect_word),
+                         "cycle %llu expected word %d out of step with channel %d", ull(cycle_), expect_word, c);
+        }
       }
     }
     bool valid = dut_->rec_valid_o;
@@ -279,6 +329,25 @@ class Bench {
     dut_->clk_i = 0;
     dut_->eval();
 
+    if (expect_enable) {
+      dut_->expect_data_i = expected_[expect_word];
+    } else if (rng_() % 3 == 0) {
+      dut_->expect_data_i = rng_();
+    }
+    if (dut_->result_valid_o) {
+      Result r;
+      r.accepted = dut_->result_accepted_o;
+      r.selftest = dut_->result_selftest_o;
+      r.eligible = dut_->result_eligible_o;
+      r.joined = dut_->result_joined_o;
+      r.member = dut_->result_member_o;
+      r.crc_ok = dut_->result_crc_ok_o;
+      r.agree = dut_->result_agree_o;
+      r.expect_match = dut_->result_expect_match_o;
+      r.with_reject = dut_->ev_reject_o;
+      results_.push_back(r);
+    }
+
     if (dut_->ev_reject_o) {
       rejected_ = true;
       ended_ = true;
@@ -302,6 +371,18 @@ class Bench {
                    dut_->lost_count_o, s.lost_count, ull(dut_->disagree_count_o));
   }
 
+  struct Result {
+    bool accepted = false;
+    bool selftest = false;
+    unsigned eligible = 0;
+    unsigned joined = 0;
+    unsigned member = 0;
+    unsigned crc_ok = 0;
+    unsigned agree = 0;
+    unsigned expect_match = 0;
+    bool with_reject = false;
+  };
+
   VerilatedContext context_;
   Vtb_voter_top* dut_ = nullptr;
   qf::Checker checker_;
@@ -322,6 +403,15 @@ class Bench {
   bool stall_last_ = false;
   int outside_events_ = 0;
   uint64_t longest_vote_ = 0;
+  Words expected_{};
+  uint64_t health_change_at_ = ~0ull;
+  uint64_t active_change_at_ = ~0ull;
+  bool active_later_ = false;
+  unsigned healthy_later_ = 7;
+  std::vector<Result> results_;
+  int expect_reads_ = 0;
+  uint64_t results_checked_ = 0;
+  unsigned expect_matches_ = 0;
 };
 
 }  // namespace
@@ -349,11 +439,13 @@ int main(int argc, char** argv) {
   {
     Plan p;
     Words t = make_telegram(rng, false);
+    p.expected = t;
     p.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 40, corrupt(rng, t, 5), false, base + 40),
                   bench.arrival(2, 80, t, true, base + 80)};
     qf::VoteOutcome o = bench.run(p);
     checker.check(o.accepted && o.agree == 5 && o.record.size() == 25 && ((o.record[7] >> 16) & 0xFFFF) == 5,
                   "two of three agree, five bits counted against channel 1");
+    checker.check(o.expect_match == 5 && o.crc_ok == 5, "expected words match channels 0 and 2 only");
   }
 
   // A CRC-valid copy of another telegram disagrees
@@ -372,10 +464,12 @@ int main(int argc, char** argv) {
   {
     Plan p;
     Words t = make_telegram(rng, false);
+    p.expected = t;
     p.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 5, corrupt(rng, t, 2), false, base + 5),
                   bench.arrival(2, 9, corrupt(rng, t, 3), false, base + 9)};
     qf::VoteOutcome o = bench.run(p);
     checker.check(!o.accepted, "one valid copy is rejected");
+    checker.check(o.expect_match == 1, "a rejected group still reports the matching channel");
   }
 
   // Identical CRC-invalid copies form the majority, even with a correct CRC in them
@@ -418,10 +512,12 @@ int main(int argc, char** argv) {
   {
     Words t = make_telegram(rng, false);
     Plan p;
+    p.expected = t;
     p.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 2, t, true, base + 10),
                   bench.arrival(2, 30, t, true, base + 10 + kTolerance + 1)};
     qf::VoteOutcome o = bench.run(p);
     checker.check(o.accepted && o.member == 3 && o.outlier == 4, "a stamp one tick beyond tolerance is dropped");
+    checker.check(o.joined == 7 && o.expect_match == 3, "an outlier's matching copy is not reported");
 
     Plan q;
     q.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 2, t, true, base + 10),
@@ -452,6 +548,15 @@ int main(int argc, char** argv) {
                   bench.arrival(1, 20, make_telegram(rng, false), true, base), bench.arrival(2, 30, t, true, base)};
     o = bench.run(q);
     checker.check(o.accepted && o.member == 6, "unhealthy channel and a second completion are ignored");
+
+    // Channel 2 turns unhealthy as channel 1 joins, so the group closes without waiting for it
+    Plan r;
+    r.healthy_change = 10;
+    r.healthy_later = 3;
+    r.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 10, t, true, base + 10),
+                  bench.arrival(2, 30, t, true, base + 30)};
+    o = bench.run(r);
+    checker.check(o.accepted && o.joined == 3 && o.member == 3, "health drop mid-group closes it on two channels");
   }
 
   // Self-test classification by content
@@ -460,12 +565,31 @@ int main(int argc, char** argv) {
     Words t = make_telegram(rng, true);
     Plan p;
     p.selftest_active = active;
+    p.expected = t;
     p.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 1, t, true, base),
                   bench.arrival(2, 2, t, true, base)};
     qf::VoteOutcome o = bench.run(p);
     checker.check(o.accepted && (o.record[0] >> 60) == qf::kRecSelfTest &&
                       (((o.record[0] >> 32) & 1) == static_cast<uint64_t>(!active)),
                   "self-test record, outside flag %d", !active);
+    checker.check(o.selftest && o.expect_match == 7, "every channel matches the injected telegram");
+
+    // One bit of the last word differs from the expected telegram
+    Plan q = p;
+    q.expected[qf::kVoteBankWords - 1] ^= 1;
+    q.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 1, t, true, base),
+                  bench.arrival(2, 2, t, true, base)};
+    o = bench.run(q);
+    checker.check(o.selftest && o.expect_match == 0, "one differing bit in word 15 clears every match");
+
+    // The self-test state flips after the group opens, and the group keeps the state of its open
+    Plan r = p;
+    r.active_change = 5;
+    r.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 1, t, true, base),
+                  bench.arrival(2, 2, t, true, base)};
+    o = bench.run(r);
+    checker.check(o.selftest && (((o.record[0] >> 32) & 1) == static_cast<uint64_t>(!active)),
+                  "outside flag %d follows the self-test state at the open", !active);
   }
 
   // Reset in mid-vote under backpressure, then a clean vote
@@ -537,6 +661,8 @@ int main(int argc, char** argv) {
       uint64_t jitter = rng() % 200;
       p.arrivals.push_back(bench.arrival(c, skew, w, ok, stamp + skew + jitter));
     }
+    int pick = static_cast<int>(rng() % 3);
+    p.expected = pick == 0 ? t : (pick == 1 ? make_telegram(rng, true) : corrupt(rng, t, 1));
     if (p.arrivals.empty()) continue;
     bench.run(p);
     if (round % 50 == 0) checker.progress("round %d, cycle %llu", round, ull(bench.cycle()));
@@ -566,5 +692,8 @@ int main(int argc, char** argv) {
   }
 
   checker.progress("longest vote %llu cycles, stalls left out", ull(bench.longest_vote()));
+  checker.progress("%llu results checked, %u expected-word matches", ull(bench.results_checked()),
+                   bench.expect_matches());
+  checker.check(bench.expect_matches() > 100, "random groups exercised expect_match");
   return checker.finish();
 }

@@ -28,10 +28,22 @@ module tb_voter_top
     input  logic          [                    WordWidth-1:0] read_data0_i,
     input  logic          [                    WordWidth-1:0] read_data1_i,
     input  logic          [                    WordWidth-1:0] read_data2_i,
+    output logic                                              expect_enable_o,
+    output logic          [            BankWordAddrWidth-1:0] expect_word_o,
+    input  logic          [                    WordWidth-1:0] expect_data_i,
     output logic                                              rec_valid_o,
     output logic                                              rec_last_o,
     output logic          [                    WordWidth-1:0] rec_data_o,
     input  logic                                              rec_ready_i,
+    output logic                                              result_valid_o,
+    output logic                                              result_accepted_o,
+    output logic                                              result_selftest_o,
+    output qf_chan_mask_t                                     result_eligible_o,
+    output qf_chan_mask_t                                     result_joined_o,
+    output qf_chan_mask_t                                     result_member_o,
+    output qf_chan_mask_t                                     result_crc_ok_o,
+    output qf_chan_mask_t                                     result_agree_o,
+    output qf_chan_mask_t                                     result_expect_match_o,
     output logic          [                             15:0] accepted_count_o,
     output logic          [                             15:0] rejected_count_o,
     output logic          [                             15:0] selftest_count_o,
@@ -49,6 +61,8 @@ module tb_voter_top
   logic [NumChannels-1:0][WordWidth-1:0] read_data;
   logic [NumChannels-1:0][NumBanks-1:0] hold;
   qf_rec_word_t rec;
+  qf_expect_read_t expect_read;
+  qf_vote_result_t result;
   qf_vote_status_t status;
   qf_time_t [NumChannels-1:0] stamps;
 
@@ -86,11 +100,25 @@ module tb_voter_top
       .hold_o           (hold),
       .read_o           (read),
       .read_data_i      (read_data),
+      .expect_read_o    (expect_read),
+      .expect_data_i    (expect_data_i),
       .rec_o            (rec),
       .rec_ready_i      (rec_ready_i),
+      .result_o         (result),
       .status_o         (status)
   );
 
+  assign expect_enable_o = expect_read.enable;
+  assign expect_word_o = expect_read.word;
+  assign result_valid_o = result.valid;
+  assign result_accepted_o = result.accepted;
+  assign result_selftest_o = result.selftest;
+  assign result_eligible_o = result.eligible;
+  assign result_joined_o = result.joined;
+  assign result_member_o = result.member;
+  assign result_crc_ok_o = result.crc_ok;
+  assign result_agree_o = result.agree;
+  assign result_expect_match_o = result.expect_match;
   assign rec_valid_o = rec.valid;
   assign rec_last_o = rec.last;
   assign rec_data_o = rec.data;
