@@ -12,7 +12,7 @@ cover: depth 24
 smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions qf_pkg.sv qf_ram_2p.sv fakeregfile_128x64.sv qf_apb_regs.sv qf_record_builder.sv qf_record_buffer.sv qf_axis_egress.sv qf_host_if.sv
+read_slang --ignore-assertions qf_pkg.sv qf_ram_2p.sv fakeregfile_128x64.sv qf_reg_config.sv qf_reg_status.sv qf_apb_regs.sv qf_record_builder.sv qf_record_buffer.sv qf_axis_egress.sv qf_host_if.sv
 read_slang -D FORMAL qf_pkg.sv qf_fv_record_stream.sv --top qf_fv_record_stream
 hierarchy -top qf_fv_record_stream
 # Cut the RAM macro model because these properties never depend on stored data
@@ -23,6 +23,8 @@ prep -top qf_fv_record_stream
 ../rtl/pkg/qf_pkg.sv
 ../rtl/common/qf_ram_2p.sv
 ../rtl/common/sim/fakeregfile_128x64.sv
+../rtl/host/qf_reg_config.sv
+../rtl/host/qf_reg_status.sv
 ../rtl/host/qf_apb_regs.sv
 ../rtl/host/qf_record_builder.sv
 ../rtl/host/qf_record_buffer.sv

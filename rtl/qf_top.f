@@ -7,4 +7,6 @@
 -f rtl/passage/passage.f
 -f rtl/timebase/timebase.f
 -f rtl/host/host.f
+-f rtl/selftest/selftest.f
+-f rtl/monitor/monitor.f
 rtl/top/qf_top.sv

@@ -60,6 +60,16 @@ module qf_top
   logic [NumChannels-1:0] pass_valid;
   qf_time_t [NumChannels-1:0] pass_stamp;
 
+  qf_env_level_t [NumChannels-1:0] env_level;
+  qf_expect_read_t expect_read;
+  logic [WordWidth-1:0] expect_data;
+  qf_vote_result_t vote_result;
+  qf_host_ctrl_t host_ctrl;
+  logic record_drop;
+  logic selftest_active;
+  qf_chan_mask_t chan_healthy;
+  logic framer_restart;
+
   qf_rec_word_t vote_rec;
   logic vote_rec_ready;
   qf_rec_word_t pass_rec;
@@ -98,12 +108,14 @@ module qf_top
     );
 
     qf_carrier_recovery u_carrier (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_n),
-        .cfg_i   (cfg.cr),
-        .iq_i    (fe_iq[c]),
-        .ref_o   (cr_ref[c]),
-        .status_o(status.cr[c])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_n),
+        .cfg_i       (cfg.cr),
+        .iq_i        (fe_iq[c]),
+        .bit_strobe_i(st_bit[c].valid),
+        .bit_lock_i  (status.st[c].lock),
+        .ref_o       (cr_ref[c]),
+        .status_o    (status.cr[c])
     );
 
     qf_symbol_timing u_timing (
@@ -120,6 +132,7 @@ module qf_top
     qf_framer u_framer (
         .clk_i      (clk_i),
         .rst_ni     (rst_n),
+        .restart_i  (framer_restart),
         .bit_i      (st_bit[c]),
         .hold_i     (bank_hold[c]),
         .read_i     (bank_read[c]),
@@ -151,13 +164,15 @@ module qf_top
     end
 
     qf_passage_chan u_passage_chan (
-        .clk_i  (clk_i),
-        .rst_ni (rst_n),
-        .cfg_i  (cfg.pass),
-        .time_i (time_now),
-        .iq_i   (fe_iq[c]),
-        .open_o (chan_open[c]),
-        .event_o(pass_event_raw[c])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_n),
+        .cfg_i     (cfg.pass),
+        .time_i    (time_now),
+        .iq_i      (fe_iq[c]),
+        .selftest_i(dac_en_o),
+        .open_o    (chan_open[c]),
+        .level_o   (env_level[c]),
+        .event_o   (pass_event_raw[c])
     );
 
     qf_event_comp #(
@@ -188,15 +203,18 @@ module qf_top
       .rst_ni           (rst_n),
       .cfg_i            (cfg.vote),
       .chan_enable_i    (cfg.chan_enable),
-      .chan_healthy_i   ({NumChannels{1'b1}}),
-      .selftest_active_i(1'b0),
+      .chan_healthy_i   (chan_healthy),
+      .selftest_active_i(selftest_active),
       .odo_i            (odo),
       .done_i           (fr_done),
       .hold_o           (bank_hold),
       .read_o           (bank_read),
       .read_data_i      (bank_read_data),
+      .expect_read_o    (expect_read),
+      .expect_data_i    (expect_data),
       .rec_o            (vote_rec),
       .rec_ready_i      (vote_rec_ready),
+      .result_o         (vote_result),
       .status_o         (status.vote)
   );
 
@@ -230,7 +248,7 @@ module qf_top
       .prdata_o         (prdata_o),
       .pslverr_o        (pslverr_o),
       .passage_active_i (passage_active),
-      .selftest_active_i(1'b0),
+      .selftest_active_i(selftest_active),
       .time_i           (time_now),
       .status_i         (status),
       .vote_rec_i       (vote_rec),
@@ -242,12 +260,55 @@ module qf_top
       .tdata_o          (tdata_o),
       .tlast_o          (tlast_o),
       .irq_o            (irq_o),
-      .cfg_o            (cfg)
+      .cfg_o            (cfg),
+      .ctrl_o           (host_ctrl),
+      .ev_drop_o        (record_drop)
   );
 
-  // Self-test injector and safety monitor are not built yet
-  assign dac_en_o = 1'b0;
-  assign dac_unit_o = '0;
-  assign safe_state_o = 1'b0;
+  // Restart every framer when a self-test ends, so that a real transponder is framed afresh
+  assign framer_restart = status.inj.ev_abort || status.inj.ev_done;
+
+  // Self-test injector
+  qf_selftest_injector u_injector (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg.inj),
+      .chan_enable_i(cfg.chan_enable),
+      .request_i    (host_ctrl.selftest_request),
+      .level_i      (env_level),
+      .expect_read_i(expect_read),
+      .expect_data_o(expect_data),
+      .result_i     (vote_result),
+      .active_o     (selftest_active),
+      .dac_en_o     (dac_en_o),
+      .dac_unit_o   (dac_unit_o),
+      .status_o     (status.inj)
+  );
+
+  // Safety monitor
+  qf_safety_monitor u_monitor (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg.mon),
+      .chan_enable_i     (cfg.chan_enable),
+      .fe_status_i       (status.fe),
+      .cr_status_i       (status.cr),
+      .st_status_i       (status.st),
+      .chan_open_i       (chan_open),
+      .passage_active_i  (passage_active),
+      .pass_event_i      (pass_event),
+      .result_i          (vote_result),
+      .selftest_outside_i(status.vote.ev_selftest_outside),
+      .inj_status_i      (status.inj),
+      .ev_drop_i         (record_drop),
+      .tvalid_i          (tvalid_o),
+      .tready_i          (tready_i),
+      .tlast_i           (tlast_o),
+      .tdata_i           (tdata_o),
+      .fault_clear_i     (host_ctrl.fault_clear),
+      .healthy_o         (chan_healthy),
+      .safe_state_o      (safe_state_o),
+      .status_o          (status.mon)
+  );
 
 endmodule
