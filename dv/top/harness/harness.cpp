@@ -3,6 +3,7 @@
 #include "harness/harness.h"
 
 #include <algorithm>
+#include <cmath>
 #include <map>
 
 #include "Vqf_top.h"
@@ -18,6 +19,76 @@ std::array<uint64_t, 15> Record::payload() const {
   std::array<uint64_t, 15> payload{};
   for (int j = 0; j < 15; ++j) payload[j] = words.at(10 + j);
   return payload;
+}
+
+// Loop coupler
+
+void Coupler::configure(const CouplerSetup& setup) {
+  setup_ = setup;
+  std::mt19937_64 gain_rng(setup.seed * 6151 + 3);
+  for (double& gain : gain_) gain = 1.0 + setup.mismatch_rms * normal_(gain_rng);
+  noise_rng_.seed(setup.seed * 92821 + 7);
+
+  // Butterworth low-pass as second-order sections, bilinear with the cutoff prewarped
+  sections_.clear();
+  const int pairs = std::max(1, setup.order / 2);
+  const double k = std::tan(M_PI * setup.cutoff_hz / 320.0e6);
+  for (int p = 0; p < pairs; ++p) {
+    const double theta = M_PI * (2 * p + 1) / (4.0 * pairs);
+    const double q = 1.0 / (2.0 * std::cos(theta));
+    const double norm = 1.0 / (1.0 + k / q + k * k);
+    Section section;
+    section.b0 = k * k * norm;
+    section.b1 = 2.0 * section.b0;
+    section.b2 = section.b0;
+    section.a1 = 2.0 * (k * k - 1.0) * norm;
+    section.a2 = (1.0 - k / q + k * k) * norm;
+    sections_.push_back(section);
+  }
+  output_ = 0.0;
+}
+
+void Coupler::clock(bool enable, uint32_t units, uint64_t cycle) {
+  units &= (1u << kDacUnits) - 1;
+
+  // Check the port rules on every cycle
+  const int sum = __builtin_popcount(units);
+  if (enable) {
+    ++stats_.enabled_cycles;
+    if (!last_enable_ || !started_) ++stats_.enable_rises;
+    stats_.first_enabled = std::min(stats_.first_enabled, cycle);
+    stats_.last_enabled = cycle;
+    if (stats_.capture) stats_.sums.push_back(static_cast<uint8_t>(sum));
+  } else {
+    if (units != 0) ++stats_.idle_active;
+    if (started_ && !last_enable_ && units != last_units_) ++stats_.idle_toggles;
+  }
+  last_enable_ = enable;
+  last_units_ = units;
+  started_ = true;
+  if (!setup_.enable) return;
+
+  // Steer each element's current to one side of the winding, or nothing while disabled
+  double drive = 0.0;
+  if (enable)
+    for (int u = 0; u < kDacUnits; ++u) drive += gain_[u] * (((units >> u) & 1u) ? 0.5 : -0.5);
+  for (Section& section : sections_) drive = section.run(drive);
+  output_ = drive;
+}
+
+std::array<int, kChannels> Coupler::apply(const std::array<int, kChannels>& codes) {
+  std::array<int, kChannels> out = codes;
+  if (!setup_.enable) return out;
+  for (int c = 0; c < kChannels; ++c) {
+    const double noise = setup_.noise_rms[c] * normal_(noise_rng_);
+    if (setup_.frozen[c]) {
+      out[c] = setup_.frozen_code;
+      continue;
+    }
+    const long code = std::lround(double(codes[c]) + setup_.coupling[c] * output_ + noise);
+    out[c] = static_cast<int>(std::clamp<long>(code, -2048, 2047));
+  }
+  return out;
 }
 
 Harness::Harness(const TestArgs& args)
@@ -59,10 +130,14 @@ void Harness::reset(int low_cycles) {
   dut_->eval();
   for (int i = 0; i < low_cycles; ++i) edge();
   checker_.check(!dut_->pready_o && !dut_->tvalid_o && !dut_->irq_o, "outputs active while the pin is in reset");
+  checker_.check(dut_->safe_state_o, "safe state low while the pin is in reset");
+  checker_.check(!dut_->dac_en_o && dut_->dac_unit_o == 0, "self-test DAC driven while the pin is in reset");
   dut_->rst_ni = 1;
   for (int i = 0; i < 2; ++i) {
     edge();
-    checker_.check(!dut_->tvalid_o && !dut_->irq_o && !dut_->safe_state_o, "outputs active in the release cycles");
+    checker_.check(!dut_->tvalid_o && !dut_->irq_o, "outputs active in the release cycles");
+    checker_.check(dut_->safe_state_o, "safe state low in the release cycles");
+    checker_.check(!dut_->dac_en_o && dut_->dac_unit_o == 0, "self-test DAC driven in the release cycles");
   }
 
   // Forget the stream state; a record cut by reset is dropped
@@ -76,8 +151,10 @@ void Harness::drive_inputs() {
   bool strobe = false;
   if (adc_enable_) strobe = strobe_schedule_ ? strobe_schedule_(cycle_) : (cycle_ % kCyclesPerStrobe) == static_cast<uint64_t>(strobe_phase_);
   dut_->adc_strobe_i = strobe;
-  if (strobe && adc_source_) {
-    auto codes = adc_source_(cycle_);
+  if (strobe && (adc_source_ || coupler_.setup().enable)) {
+    std::array<int, kChannels> codes{};
+    if (adc_source_) codes = adc_source_(cycle_);
+    codes = coupler_.apply(codes);
     uint64_t packed = 0;
     for (int c = 0; c < kChannels; ++c) packed |= static_cast<uint64_t>(codes[c] & 0xFFF) << (12 * c);
     dut_->adc_data_i = packed;
@@ -129,6 +206,9 @@ void Harness::sample_outputs() {
   hold_valid_ = valid && !ready_;
   hold_data_ = data;
   hold_last_ = last;
+
+  // Self-test DAC into the loop coupler
+  coupler_.clock(dut_->dac_en_o, dut_->dac_unit_o, cycle_);
 }
 
 void Harness::edge() {

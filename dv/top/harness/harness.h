@@ -94,6 +94,69 @@ struct WatchdogExpired : std::runtime_error {
 // ADC samples of all three channels for the strobe at the given cycle
 using AdcSource = std::function<std::array<int, kChannels>(uint64_t cycle)>;
 
+constexpr int kDacUnits = 15;
+
+// Loop coupler from the self-test DAC to the three antenna channels
+struct CouplerSetup {
+  bool enable = false;
+  double mismatch_rms = 0.01;   // relative gain error of each unit element
+  int order = 4;                // Butterworth reconstruction low-pass, even order
+  double cutoff_hz = 10.0e6;
+  std::array<double, kChannels> coupling{100.0, 100.0, 100.0};  // ADC codes per unit element
+  std::array<double, kChannels> noise_rms{1.0, 1.0, 1.0};       // ADC codes, added to every sample
+  std::array<bool, kChannels> frozen{};                         // hold the channel's ADC word
+  int frozen_code = 37;
+  uint64_t seed = 1;
+};
+
+// What the coupler saw of the DAC port since the last reset of its counters
+struct CouplerStats {
+  uint64_t enabled_cycles = 0;
+  uint64_t first_enabled = UINT64_MAX;  // testbench cycles
+  uint64_t last_enabled = 0;
+  uint64_t enable_rises = 0;
+  uint64_t idle_active = 0;     // cycles with an element on while the DAC is disabled
+  uint64_t idle_toggles = 0;    // element changes while the DAC is disabled
+  bool capture = false;
+  std::vector<uint8_t> sums;    // element count of every enabled cycle, when capturing
+};
+
+class Coupler {
+ public:
+  void configure(const CouplerSetup& setup);
+  const CouplerSetup& setup() const { return setup_; }
+
+  // One 320 MHz cycle of the DAC port
+  void clock(bool enable, uint32_t units, uint64_t cycle);
+  // Add the coupled field and the noise to the ADC codes of one strobe
+  std::array<int, kChannels> apply(const std::array<int, kChannels>& codes);
+
+  CouplerStats& stats() { return stats_; }
+
+ private:
+  struct Section {
+    double b0 = 0, b1 = 0, b2 = 0, a1 = 0, a2 = 0;
+    double z1 = 0, z2 = 0;
+    double run(double x) {
+      const double y = b0 * x + z1;
+      z1 = b1 * x - a1 * y + z2;
+      z2 = b2 * x - a2 * y;
+      return y;
+    }
+  };
+
+  CouplerSetup setup_;
+  std::array<double, kDacUnits> gain_{};
+  std::vector<Section> sections_;
+  std::mt19937_64 noise_rng_;
+  std::normal_distribution<double> normal_{0.0, 1.0};
+  double output_ = 0.0;
+  bool last_enable_ = false;
+  uint32_t last_units_ = 0;
+  bool started_ = false;
+  CouplerStats stats_;
+};
+
 class Harness {
  public:
   explicit Harness(const TestArgs& args);
@@ -125,6 +188,10 @@ class Harness {
   void set_strobe_schedule(std::function<bool(uint64_t cycle)> schedule) {
     strobe_schedule_ = std::move(schedule);
   }
+
+  // Self-test DAC through the loop coupler into the ADC inputs, off unless configured
+  void set_coupler(const CouplerSetup& setup) { coupler_.configure(setup); }
+  Coupler& coupler() { return coupler_; }
 
   // 1PPS and odometer: a rising edge at the given cycle, high for `width` cycles
   void pps_at(uint64_t cycle, int width = 8);
@@ -164,6 +231,8 @@ class Harness {
   std::function<bool(uint64_t)> strobe_schedule_;
   int strobe_phase_ = 0;
   bool adc_enable_ = true;
+
+  Coupler coupler_;
 
   std::vector<std::pair<uint64_t, int>> pps_pulses_;
   std::vector<std::pair<uint64_t, int>> odometer_pulses_;
