@@ -26,7 +26,8 @@ module qf_mon_timer #(
   // Expire on a whole bit period once the limit is reached
   // The limit compare is taken on the next count and registered, so that the limit does not sit
   // in front of the count's own increment. The greater-or-equal test lets a limit lowered below
-  // the elapsed time expire at the next bit period instead of never.
+  // the elapsed time expire at the next bit period instead of never. A zero limit clears the
+  // compare, so that a limit switched on starts from a restart and not from a stale match.
   assign expire_o = run_i && !hold_i && (limit_i != '0) && (phase_q == '0) && reached_q &&
       !restart_i;
 
@@ -37,7 +38,7 @@ module qf_mon_timer #(
       phase_d = '0;
       bits_d  = '0;
     end else if (restart_i || expire_o) begin
-      phase_d = PhaseWidth'(1);
+      phase_d = hold_i ? '0 : PhaseWidth'(1);
       bits_d  = '0;
     end else if (hold_i) begin
       phase_d = phase_q;
@@ -57,7 +58,7 @@ module qf_mon_timer #(
     end else begin
       phase_q   <= phase_d;
       bits_q    <= bits_d;
-      reached_q <= (bits_d >= limit_i);
+      reached_q <= (limit_i != '0) && (bits_d >= limit_i);
     end
   end
 
