@@ -1,0 +1,1200 @@
+// Safety monitor testbench
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_monitor_top.h"
+#include "tb_check.h"
+#include "tlm/qf_tlm_monitor.h"
+#include "verilated.h"
+
+namespace {
+
+using qf::tlm::MonitorConfig;
+using qf::tlm::MonitorInputs;
+using qf::tlm::MonitorModel;
+using qf::tlm::MonitorOutputs;
+namespace mon = qf::tlm::mon;
+
+constexpr uint64_t kBit = mon::kCyclesPerBit;
+constexpr uint64_t kCycleLimit = 20'000'000;
+
+unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
+
+std::string describe(const MonitorOutputs& out) {
+  char text[256];
+  std::snprintf(text, sizeof text, "fault %08X healthy %u safe %d ev %d levels %u/%u/%u/%u %u/%u/%u/%u %u/%u/%u/%u",
+                out.fault, out.healthy, out.safe_state, out.ev_fault, out.level[0][0], out.level[0][1], out.level[0][2],
+                out.level[0][3], out.level[1][0], out.level[1][1], out.level[1][2], out.level[1][3], out.level[2][0],
+                out.level[2][1], out.level[2][2], out.level[2][3]);
+  return text;
+}
+
+class Bench {
+ public:
+  Bench(int argc, char** argv) : checker_("monitor") {
+    context_.commandArgs(argc, argv);
+    dut_ = new Vtb_monitor_top(&context_);
+    dut_->clk_i = 0;
+    dut_->rst_ni = 1;
+    drive(MonitorInputs{});
+    dut_->eval();
+    dut_->rst_ni = 0;
+    dut_->eval();
+  }
+  ~Bench() {
+    dut_->final();
+    delete dut_;
+  }
+
+  qf::Checker& checker() { return checker_; }
+  MonitorInputs& in() { return in_; }
+  const MonitorOutputs& expected() const { return model_.outputs(); }
+  uint64_t cycle() const { return model_.cycle(); }
+  uint64_t mismatches() const { return mismatches_; }
+  uint32_t fired() const { return fired_; }
+  uint64_t total() const { return total_; }
+  void forget_fired() { fired_ = 0; }
+
+  // A new window fault on the given channels, taken in turn from frozen, clip and stuck bits so
+  // that events in consecutive cycles each show a rising edge
+  void adc_event(uint8_t mask) {
+    const unsigned turn = adc_turn_++;
+    for (int c = 0; c < mon::kChannels; ++c) {
+      if (!(mask >> c & 1u)) continue;
+      if (turn % 3 == 0)
+        in_.frozen |= uint8_t(1u << c);
+      else if (turn % 3 == 1)
+        in_.clip_fault |= uint8_t(1u << c);
+      else
+        in_.stuck_mask[c] |= uint16_t(1u << (turn % 12));
+    }
+  }
+
+  // Hold reset for some cycles, checking the outputs that reset fixes
+  void reset(int cycles) {
+    dut_->rst_ni = 0;
+    for (int i = 0; i < cycles; ++i) {
+      drive(in_);
+      dut_->eval();
+      const MonitorOutputs got = read();
+      checker_.check(got.safe_state && got.fault == 0 && !got.ev_fault,
+                     "in reset: safe %d fault %08X ev %d, expected safe high and no fault", got.safe_state, got.fault,
+                     got.ev_fault);
+      edge();
+    }
+    dut_->rst_ni = 1;
+    model_.reset();
+  }
+
+  // Assert reset between two edges, as an asynchronous reset may come
+  void reset_between_edges(int cycles) {
+    dut_->rst_ni = 0;
+    dut_->eval();
+    const MonitorOutputs got = read();
+    checker_.check(got.safe_state && got.fault == 0, "at the reset edge: safe %d fault %08X", got.safe_state,
+                   got.fault);
+    reset(cycles);
+  }
+
+  // One cycle: drive, compare with the model, clock both
+  MonitorOutputs step() {
+    drive(in_);
+    dut_->eval();
+    const MonitorOutputs got = read();
+    const MonitorOutputs& want = model_.outputs();
+    if (got != want) {
+      ++mismatches_;
+      checker_.check(false, "cycle %llu: got %s", ull(model_.cycle()), describe(got).c_str());
+      if (mismatches_ <= 40) checker_.progress("cycle %llu: expected %s", ull(model_.cycle()), describe(want).c_str());
+    } else {
+      checker_.check(true, "cycle match");
+    }
+    edge();
+    model_.clock(in_);
+    fired_ |= model_.last_fire();
+    clear_pulses();
+    if (++total_ > kCycleLimit) throw std::runtime_error("cycle limit reached");
+    return got;
+  }
+
+  void run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; ++i) step();
+  }
+
+  // Drop the one-cycle inputs after each cycle
+  void clear_pulses() {
+    in_.cr_ev_lock_loss = 0;
+    in_.st_ev_lock_loss = 0;
+    for (auto& event : in_.pass_event) event.valid = false;
+    if (window_pulses_) {
+      in_.frozen = 0;
+      in_.clip_fault = 0;
+      in_.stuck_mask.fill(0);
+    }
+    front_end_event_ = 0;
+    in_.result = qf::tlm::MonitorResult{};
+    in_.selftest_outside = false;
+    in_.inj_ev_done = false;
+    in_.inj_ev_abort = false;
+    in_.ev_drop = false;
+    in_.fault_clear = 0;
+  }
+
+  MonitorOutputs read() const {
+    MonitorOutputs out;
+    out.fault = dut_->fault_o;
+    out.healthy = dut_->healthy_o & 7u;
+    out.safe_state = dut_->safe_state_o;
+    out.ev_fault = dut_->status_ev_fault_o;
+    for (int c = 0; c < mon::kChannels; ++c) {
+      const uint32_t level = dut_->level_o[c];
+      out.level[c][mon::kCountAdc] = level >> 24 & 0xFF;
+      out.level[c][mon::kCountLock] = level >> 16 & 0xFF;
+      out.level[c][mon::kCountCrc] = level >> 8 & 0xFF;
+      out.level[c][mon::kCountMissing] = level & 0xFF;
+    }
+    // The status copies must equal the outputs in every cycle
+    checker_.check((dut_->status_healthy_o & 7u) == out.healthy && dut_->status_safe_state_o == out.safe_state,
+                   "status healthy %u safe %d differ from the outputs %u %d", dut_->status_healthy_o,
+                   dut_->status_safe_state_o, out.healthy, out.safe_state);
+    return out;
+  }
+
+ private:
+  void edge() {
+    dut_->clk_i = 1;
+    dut_->eval();
+    dut_->clk_i = 0;
+    dut_->eval();
+  }
+
+  void drive(const MonitorInputs& in) {
+    const MonitorConfig& cfg = in.cfg;
+    dut_->adc_limit_i = cfg.adc_limit;
+    dut_->lock_limit_i = cfg.lock_limit;
+    dut_->crc_limit_i = cfg.crc_limit;
+    dut_->missing_limit_i = cfg.missing_limit;
+    dut_->leak_period_i = cfg.leak_period;
+    dut_->watchdog_time_i = cfg.watchdog_time;
+    dut_->spread_limit_i = cfg.spread_limit;
+    dut_->overdue_time_i = cfg.overdue_time;
+    dut_->safe_mask_i = cfg.safe_mask;
+    dut_->chan_enable_i = in.chan_enable;
+    dut_->fe_ev_fault_i = front_end_event_;
+    dut_->fe_frozen_i = in.frozen;
+    dut_->fe_clip_fault_i = in.clip_fault;
+    uint64_t stuck = 0;
+    uint64_t early = 0;
+    for (int c = 0; c < mon::kChannels; ++c) {
+      stuck |= uint64_t(in.stuck_mask[c] & mon::kStuckMask) << (12 * c);
+      early |= uint64_t(in.strobe_early_count[c]) << (16 * c);
+    }
+    dut_->fe_stuck_mask_i = stuck;
+    dut_->fe_strobe_early_i = early;
+    dut_->cr_lock_i = background_ >> 6 & 7u;
+    dut_->cr_ev_lock_loss_i = in.cr_ev_lock_loss;
+    dut_->cr_ev_slip_i = background_ >> 9 & 7u;
+    dut_->st_lock_i = background_ >> 12 & 7u;
+    dut_->st_ev_lock_loss_i = in.st_ev_lock_loss;
+    dut_->chan_open_i = in.chan_open;
+    dut_->passage_active_i = in.passage_active;
+    uint8_t valid = 0;
+    uint8_t kind = 0;
+    for (int c = 0; c < mon::kChannels; ++c) {
+      valid |= uint8_t(in.pass_event[c].valid) << c;
+      kind |= uint8_t(in.pass_event[c].kind & 3u) << (2 * c);
+    }
+    dut_->pass_valid_i = valid;
+    dut_->pass_kind_i = kind;
+    dut_->pass_centre_valid_i = background_ >> 15 & 7u;
+    dut_->pass_stamp0_i = in.pass_event[0].stamp;
+    dut_->pass_stamp1_i = in.pass_event[1].stamp;
+    dut_->pass_stamp2_i = in.pass_event[2].stamp;
+    const qf::tlm::MonitorResult& r = in.result;
+    dut_->result_valid_i = r.valid;
+    dut_->result_accepted_i = r.accepted;
+    dut_->result_selftest_i = r.selftest;
+    dut_->result_eligible_i = r.eligible;
+    dut_->result_joined_i = r.joined;
+    dut_->result_member_i = r.member;
+    dut_->result_crc_ok_i = r.crc_ok;
+    dut_->result_agree_i = r.agree;
+    dut_->result_expect_match_i = r.expect_match;
+    dut_->selftest_outside_i = in.selftest_outside;
+    dut_->inj_active_i = background_ >> 18 & 1u;
+    dut_->inj_ev_done_i = in.inj_ev_done;
+    dut_->inj_ev_abort_i = in.inj_ev_abort;
+    dut_->inj_last_aborted_i = in.inj_ev_abort;
+    dut_->inj_last_pass_i = in.inj_last_pass;
+    dut_->inj_last_fail_i = in.inj_last_fail;
+    dut_->ev_drop_i = in.ev_drop;
+    dut_->tvalid_i = in.tvalid;
+    dut_->tready_i = in.tready;
+    dut_->tlast_i = in.tlast;
+    dut_->tdata_i = in.tdata;
+    dut_->fault_clear_i = in.fault_clear;
+  }
+
+ public:
+  // Fields the monitor must ignore, changed by the random phases
+  uint32_t background_ = 0;
+  // Front-end ev_fault, which the monitor must ignore
+  uint8_t front_end_event_ = 0;
+  // Window results drop back after each cycle in the directed tests
+  bool window_pulses_ = true;
+
+ private:
+  VerilatedContext context_;
+  Vtb_monitor_top* dut_ = nullptr;
+  mutable qf::Checker checker_;
+  MonitorModel model_;
+  MonitorInputs in_;
+  uint64_t mismatches_ = 0;
+  uint64_t total_ = 0;
+  uint32_t fired_ = 0;
+  unsigned adc_turn_ = 0;
+};
+
+// Step until the model's fault word has all of the given bits, returning the cycle it first reads so
+bool run_until_fault(Bench& bench, uint32_t bits, uint64_t max_cycles, uint64_t* at = nullptr) {
+  for (uint64_t i = 0; i < max_cycles; ++i) {
+    if ((bench.expected().fault & bits) == bits) {
+      if (at) *at = bench.cycle();
+      return true;
+    }
+    bench.step();
+  }
+  return false;
+}
+
+// Cycles from an input event to the cycle in which its fault bit first reads 1
+uint64_t latency_to_fault(Bench& bench, const std::function<void(Bench&)>& event, uint32_t bit) {
+  event(bench);
+  const uint64_t start = bench.cycle();
+  bench.step();
+  uint64_t at = 0;
+  if (!run_until_fault(bench, bit, 100, &at)) return ~0ull;
+  return at - start;
+}
+
+MonitorInputs quiet_inputs() {
+  MonitorInputs in;
+  in.cfg.safe_mask = 0;
+  in.cfg.leak_period = 0;
+  in.cfg.watchdog_time = 0;
+  return in;
+}
+
+// Reset, then the safe state in and after reset
+void test_reset(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("reset and the first cycles");
+  bench.in() = quiet_inputs();
+  bench.reset(4);
+  MonitorOutputs first = bench.step();
+  checker.check(first.safe_state, "safe state low in the first cycle after reset");
+  MonitorOutputs second = bench.step();
+  checker.check(!second.safe_state && second.fault == 0 && second.healthy == 7,
+                "second cycle after reset: safe %d fault %08X healthy %u", second.safe_state, second.fault,
+                second.healthy);
+
+  // Two channels enabled keep the safe state low, one raises it
+  bench.in().chan_enable = 3;
+  bench.run(3);
+  checker.check(!bench.step().safe_state, "safe state with two enabled healthy channels");
+  bench.in().chan_enable = 4;
+  bench.step();
+  checker.check(bench.step().safe_state, "no safe state one cycle after only one channel is enabled");
+  bench.in().chan_enable = 7;
+  bench.run(4);
+
+  // An event in the first cycle after reset counts
+  bench.reset(2);
+  bench.adc_event(2);
+  bench.step();
+  bench.run(2);
+  checker.check(bench.expected().fault == mon::chan_bit(1, mon::kAdc), "first-cycle ADC event not latched");
+  bench.run(5);
+}
+
+// Per-channel rules: latency, health and the safe state
+void test_channel_rules(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("channel rules and latencies");
+  bench.in() = quiet_inputs();
+  bench.in().cfg.adc_limit = 1;
+  bench.reset(3);
+  bench.run(5);
+
+  // ADC fault at once with limit 1: bit and health after two cycles, safe state only when masked
+  uint64_t latency = latency_to_fault(
+      bench, [](Bench& b) { b.adc_event(1); }, mon::chan_bit(0, mon::kAdc));
+  checker.check(latency == 2, "ADC fault reads 1 after %llu cycles, expected 2", ull(latency));
+  checker.check(bench.expected().healthy == 6, "channel 0 still healthy after its ADC fault");
+  bench.run(4);
+  checker.check(!bench.expected().safe_state, "safe state from an unmasked fault with two healthy channels");
+  bench.in().cfg.safe_mask = mon::chan_bit(0, mon::kAdc);
+  bench.step();
+  checker.check(bench.step().safe_state, "safe state one cycle after the mask selects the fault");
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.step();
+  bench.step();
+  checker.check(bench.step().safe_state == false, "safe state still high two cycles after the clear");
+  checker.check(bench.expected().healthy == 7, "channel 0 not healthy after the clear");
+
+  // Event to safe state in three cycles
+  bench.adc_event(1);
+  bench.step();
+  bench.step();
+  bench.step();
+  checker.check(bench.step().safe_state, "safe state not high three cycles after the event");
+  bench.in().cfg.safe_mask = 0;
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(4);
+
+  // Lock loss counts only while the channel's own passage is open
+  bench.in().cfg.lock_limit = 3;
+  for (int i = 0; i < 10; ++i) {
+    bench.in().cr_ev_lock_loss = 2;
+    bench.in().st_ev_lock_loss = 2;
+    bench.in().chan_open = 5;
+    bench.run(3);
+  }
+  checker.check(bench.expected().level[1][mon::kCountLock] == 0 && bench.expected().fault == 0,
+                "lock loss outside the channel's open state was counted");
+  bench.in().chan_open = 2;
+  for (int i = 0; i < 3; ++i) {
+    checker.check(bench.expected().fault == 0, "lock fault before the third counted loss");
+    bench.in().st_ev_lock_loss = 2;
+    bench.run(3);
+  }
+  checker.check(bench.expected().fault == mon::chan_bit(1, mon::kLock) && bench.expected().healthy == 5,
+                "third lock loss in the open state: fault %08X", bench.expected().fault);
+
+  // CRC failure needs another CRC-valid channel and the open state
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.in().chan_open = 7;
+  bench.in().cfg.crc_limit = 2;
+  bench.in().cfg.missing_limit = 0;
+  auto vote = [&](bool accepted, uint8_t joined, uint8_t crc_ok, uint8_t agree) {
+    qf::tlm::MonitorResult& r = bench.in().result;
+    r.valid = true;
+    r.accepted = accepted;
+    r.eligible = 7;
+    r.joined = joined;
+    r.member = joined;
+    r.crc_ok = crc_ok;
+    r.agree = agree;
+    bench.run(3);
+  };
+  vote(false, 5, 0, 0);
+  vote(false, 4, 0, 0);
+  checker.check(bench.expected().level[2][mon::kCountCrc] == 0, "CRC failure counted with no valid copy elsewhere");
+  vote(false, 5, 1, 0);
+  checker.check(bench.expected().level[2][mon::kCountCrc] == 1, "rejected group's CRC failure not counted");
+  bench.in().chan_open = 3;
+  vote(true, 7, 3, 3);
+  checker.check(bench.expected().level[2][mon::kCountCrc] == 1, "CRC failure counted with the channel closed");
+  bench.in().chan_open = 7;
+  vote(true, 7, 3, 3);
+  checker.check(bench.expected().fault == mon::chan_bit(2, mon::kCrc), "second CRC failure: fault %08X",
+                bench.expected().fault);
+
+  // Missing copies of accepted telegrams. The copy missed above, with the rule off, survives the
+  // clear of the whole word because its bit was never set.
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.in().cfg.missing_limit = 3;
+  bench.step();
+  checker.check(bench.expected().level[2][mon::kCountMissing] == 1, "missing level %u after a clear of the word",
+                bench.expected().level[2][mon::kCountMissing]);
+  vote(true, 3, 3, 3);
+  vote(false, 3, 1, 0);
+  checker.check(bench.expected().level[2][mon::kCountMissing] == 2, "missing level %u after one more accepted telegram",
+                bench.expected().level[2][mon::kCountMissing]);
+  vote(true, 7, 3, 3);
+  checker.check((bench.expected().fault & mon::chan_bit(2, mon::kMissing)) != 0, "second missing copy: fault %08X",
+                bench.expected().fault);
+
+  // A CRC-valid copy that differs from the accepted one is a fault at once
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.step();
+  vote(true, 7, 7, 3);
+  checker.check(bench.expected().fault == mon::chan_bit(2, mon::kContent), "content fault %08X",
+                bench.expected().fault);
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+
+  // Two unhealthy channels give the safe state whatever the mask
+  bench.adc_event(3);
+  bench.run(3);
+  checker.check(bench.step().safe_state, "two unhealthy channels and no safe state");
+  bench.in().fault_clear = mon::chan_bit(0, mon::kAdc);
+  bench.step();
+  bench.step();
+  checker.check(!bench.step().safe_state, "safe state after clearing one of two unhealthy channels");
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+}
+
+// Levels: saturation, the leak schedule and one count per cycle
+void test_levels(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("levels and leak");
+  bench.in() = quiet_inputs();
+  bench.in().cfg.adc_limit = 0;
+  bench.reset(2);
+  for (int i = 0; i < 300; ++i) {
+    bench.adc_event(1);
+    bench.step();
+  }
+  bench.run(3);
+  checker.check(bench.expected().level[0][mon::kCountAdc] == 255 && bench.expected().fault == 0,
+                "ADC level %u fault %08X after 300 events with the rule off", bench.expected().level[0][mon::kCountAdc],
+                bench.expected().fault);
+
+  // Leak every two bit periods: leak cycles 1279, 2559, ...
+  bench.in().cfg.leak_period = 2;
+  bench.reset(2);
+  bench.run(5);
+  for (int i = 0; i < 3; ++i) {
+    bench.adc_event(4);
+    bench.step();
+  }
+  bench.run(2 * kBit - 1 - bench.cycle());
+  checker.check(bench.expected().level[2][mon::kCountAdc] == 3, "level %u before the first leak",
+                bench.expected().level[2][mon::kCountAdc]);
+  bench.step();
+  checker.check(bench.expected().level[2][mon::kCountAdc] == 2, "level %u in the cycle after the first leak",
+                bench.expected().level[2][mon::kCountAdc]);
+  bench.run(4 * kBit - bench.cycle());
+  checker.check(bench.expected().level[2][mon::kCountAdc] == 1, "level %u after the second leak",
+                bench.expected().level[2][mon::kCountAdc]);
+
+  // Carrier and timing lock loss in one cycle count once
+  bench.in().chan_open = 2;
+  bench.in().cr_ev_lock_loss = 2;
+  bench.in().st_ev_lock_loss = 2;
+  bench.run(3);
+  checker.check(bench.expected().level[1][mon::kCountLock] == 1, "lock level %u after one cycle with both losses",
+                bench.expected().level[1][mon::kCountLock]);
+  bench.in().chan_open = 0;
+  bench.run(3);
+}
+
+// Self-test results: two failures in a row, aborts in between
+void test_selftest(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("self-test runs");
+  bench.in() = quiet_inputs();
+  bench.reset(3);
+  bench.run(3);
+  auto finish = [&](uint8_t pass, uint8_t fail, bool abort = false) {
+    bench.in().inj_ev_done = !abort;
+    bench.in().inj_ev_abort = abort;
+    bench.in().inj_last_pass = pass;
+    bench.in().inj_last_fail = fail;
+    bench.run(4);
+  };
+  const uint32_t bit1 = mon::chan_bit(1, mon::kSelfTest);
+  finish(5, 2);
+  checker.check(bench.expected().fault == 0, "one failure latched a fault");
+  finish(5, 2, true);
+  finish(7, 0, true);
+  checker.check(bench.expected().fault == 0, "an abort latched a fault");
+  finish(5, 2);
+  checker.check(bench.expected().fault == bit1, "two failures with aborts between: fault %08X", bench.expected().fault);
+  bench.in().fault_clear = bit1;
+  bench.run(3);
+  finish(5, 2);
+  checker.check(bench.expected().fault == 0, "one failure after the clear latched a fault");
+  finish(7, 0);
+  finish(5, 2);
+  checker.check(bench.expected().fault == 0, "a failure after a pass latched a fault");
+  finish(0, 0);
+  finish(5, 2);
+  checker.check(bench.expected().fault == bit1, "a finished test without channel 1 broke the run");
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+
+  // Overdue: a passed self-test restarts the timer
+  bench.in().cfg.overdue_time = 2;
+  bench.reset(2);
+  bench.run(2 * kBit - 200);
+  const uint64_t passed = bench.cycle();
+  finish(7, 0);
+  uint64_t at = 0;
+  checker.check(!run_until_fault(bench, 1u << mon::kOverdue, 2 * kBit - 100), "overdue before its time");
+  checker.check(run_until_fault(bench, 1u << mon::kOverdue, 3 * kBit, &at), "overdue never fired");
+  checker.check(at == passed + 2 * kBit + 2, "overdue fault read in cycle %llu, passed self-test in %llu", ull(at),
+                ull(passed));
+
+  // From reset the timer starts in the first cycle
+  bench.in().cfg.overdue_time = 1;
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.reset(2);
+  checker.check(run_until_fault(bench, 1u << mon::kOverdue, 2 * kBit, &at), "overdue never fired after reset");
+  checker.check(at == kBit + 1, "overdue fault after reset read in cycle %llu, expected %llu", ull(at), ull(kBit + 1));
+  bench.in().cfg.overdue_time = 0;
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+}
+
+// Watchdog: the exact expiry and a record that ends just in time
+void test_watchdog(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("watchdog");
+  bench.in() = quiet_inputs();
+  bench.in().cfg.watchdog_time = 1;
+  bench.reset(3);
+  bench.run(10);
+  bench.in().passage_active = true;
+  bench.in().chan_open = 7;
+  const uint64_t start = bench.cycle();
+  uint64_t at = 0;
+  checker.check(run_until_fault(bench, 1u << mon::kWatchdog, 2 * kBit, &at), "watchdog never fired");
+  checker.check(at == start + kBit + 2, "watchdog fault read in cycle %llu, passage start %llu", ull(at), ull(start));
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.step();
+
+  // A telegram record ending exactly at the expiry keeps it quiet
+  const uint64_t restart = start + kBit;
+  const uint64_t end = restart + kBit;
+  bench.run(end - 2 - bench.cycle());
+  const std::array<uint64_t, 3> words = {uint64_t(mon::kRecTelegram) << 60, 5, 6};
+  for (size_t i = 0; i < words.size(); ++i) {
+    bench.in().tvalid = true;
+    bench.in().tready = true;
+    bench.in().tdata = words[i];
+    bench.in().tlast = i + 1 == words.size();
+    bench.step();
+  }
+  bench.in().tvalid = false;
+  bench.in().tlast = false;
+  bench.run(kBit - 10);
+  checker.check(bench.expected().fault == 0, "record ending at the expiry cycle tripped the watchdog");
+
+  // A passage record does not feed it
+  bench.run(5);
+  bench.in().tvalid = true;
+  bench.in().tready = true;
+  bench.in().tdata = uint64_t(3) << 60;
+  bench.in().tlast = true;
+  bench.step();
+  bench.in().tvalid = false;
+  bench.in().tlast = false;
+  checker.check(run_until_fault(bench, 1u << mon::kWatchdog, 100), "passage record fed the watchdog");
+  bench.in().passage_active = false;
+  bench.in().chan_open = 0;
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(200);
+}
+
+// Passage comparison: a channel that never opened, and stamps spread apart
+void test_passage(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("passage checks");
+  bench.in() = quiet_inputs();
+  bench.in().cfg.spread_limit = 1000;
+  bench.reset(3);
+  bench.run(10);
+  auto passage = [&](const std::array<int64_t, 3>& entry, const std::array<int64_t, 3>& exit, uint8_t opens) {
+    const uint64_t base = 5'000'000 + bench.cycle() * 3;
+    for (int c = 0; c < 3; ++c) {
+      if (!(opens >> c & 1u)) continue;
+      bench.in().pass_event[c] = {true, mon::kPassEntry, base + uint64_t(entry[c])};
+    }
+    bench.in().chan_open = opens;
+    bench.in().passage_active = true;
+    bench.run(300);
+    for (int c = 0; c < 3; ++c) {
+      if (!(opens >> c & 1u)) continue;
+      bench.in().pass_event[c] = {true, mon::kPassExit, base + 50'000 + uint64_t(exit[c])};
+    }
+    bench.in().chan_open = 0;
+    bench.in().passage_active = false;
+    bench.run(80);
+  };
+  passage({0, 10, 900}, {0, 5, 20}, 7);
+  checker.check(bench.expected().fault == 0, "agreeing passage gave fault %08X", bench.expected().fault);
+  passage({0, 10, 20}, {0, 5, 2000}, 7);
+  checker.check(bench.expected().fault == mon::chan_bit(2, mon::kPassage), "late exit: fault %08X",
+                bench.expected().fault);
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.step();
+  passage({0, 800, 1600}, {0, 0, 0}, 7);
+  checker.check(bench.expected().fault == (mon::chan_bit(0, mon::kPassage) | mon::chan_bit(2, mon::kPassage)),
+                "entries spread in a row: fault %08X", bench.expected().fault);
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.step();
+  passage({0, 0, 0}, {0, 0, 0}, 3);
+  checker.check(bench.expected().fault == mon::chan_bit(2, mon::kPassage), "channel that never opened: fault %08X",
+                bench.expected().fault);
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.step();
+  bench.in().chan_enable = 3;
+  passage({0, 0, 0}, {0, 0, 0}, 3);
+  checker.check(bench.expected().fault == 0, "disabled channel judged: fault %08X", bench.expected().fault);
+  bench.in().chan_enable = 7;
+  bench.run(10);
+}
+
+// A clear pulse swept across the update cycle of a firing rule
+void test_clear_meets_set(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("clear meeting a set");
+  const uint32_t bit = mon::chan_bit(0, mon::kAdc);
+  for (int offset = -2; offset <= 2; ++offset) {
+    bench.in() = quiet_inputs();
+    bench.reset(2);
+    bench.run(5);
+    bench.adc_event(1);
+    bench.step();
+    bench.run(3);
+    checker.check(bench.expected().fault == bit, "offset %d: first event did not latch", offset);
+
+    // Second event in cycle t, its update cycle is t + 1
+    bench.run(4);
+    const uint64_t t = bench.cycle() + 3;
+    const uint64_t clear_at = t + 1 + offset;
+    for (uint64_t cycle = bench.cycle(); cycle <= t + 6; ++cycle) {
+      if (cycle == t) bench.adc_event(1);
+      if (cycle == clear_at) bench.in().fault_clear = bit;
+      const MonitorOutputs out = bench.step();
+      if (cycle == t + 2)
+        checker.check(out.ev_fault == (offset <= 0), "offset %d: ev_fault %d in the cycle after the update", offset,
+                      out.ev_fault);
+    }
+    const bool set = bench.expected().fault & bit;
+    checker.check(set == (offset <= 0), "offset %d: bit %s after the clear", offset, set ? "set" : "clear");
+    if (offset == 0)
+      checker.check(bench.expected().level[0][mon::kCountAdc] == 1, "level %u after a clear met an event, expected 1",
+                    bench.expected().level[0][mon::kCountAdc]);
+  }
+}
+
+// Dropped strobes: a block fault that never touches a channel's ADC level
+void test_strobe(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("dropped strobes and window faults");
+  bench.in() = quiet_inputs();
+  bench.in().cfg.adc_limit = 0;
+  bench.reset(2);
+  bench.run(10);
+  const uint32_t strobe = 1u << mon::kStrobe;
+  auto no_levels = [&bench]() {
+    for (int c = 0; c < mon::kChannels; ++c)
+      if (bench.expected().level[c][mon::kCountAdc] != 0) return false;
+    return true;
+  };
+
+  // Step channel 1's count, with the front end's ev_fault pulse one cycle later
+  bench.in().strobe_early_count[1] = 1;
+  const uint64_t stepped = bench.cycle();
+  bench.step();
+  bench.front_end_event_ = 2;
+  uint64_t at = 0;
+  checker.check(run_until_fault(bench, strobe, 100, &at) && at == stepped + 2,
+                "FaultStrobe read in cycle %llu, count stepped in %llu", ull(at), ull(stepped));
+  bench.run(20);
+  checker.check(bench.expected().fault == strobe && bench.expected().healthy == 7 && no_levels(),
+                "after a dropped strobe: fault %08X healthy %u ADC levels %u %u %u", bench.expected().fault,
+                bench.expected().healthy, bench.expected().level[0][mon::kCountAdc],
+                bench.expected().level[1][mon::kCountAdc], bench.expected().level[2][mon::kCountAdc]);
+
+  // A count that holds its value, saturated or not, fires nothing
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(2000);
+  checker.check(bench.expected().fault == 0, "FaultStrobe again from a count that held: fault %08X",
+                bench.expected().fault);
+  bench.in().strobe_early_count[2] = 0xFFFF;
+  bench.run(5);
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3000);
+  checker.check(bench.expected().fault == 0, "saturated count fired: fault %08X", bench.expected().fault);
+
+  // Safe state three cycles after the step when the mask selects the bit
+  bench.in().cfg.safe_mask = strobe;
+  bench.run(3);
+  bench.in().strobe_early_count[0] = 7;
+  bench.step();
+  bench.step();
+  bench.step();
+  checker.check(bench.step().safe_state, "no safe state three cycles after a dropped strobe");
+  bench.in().cfg.safe_mask = 0;
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+
+  // The front end's ev_fault alone counts nothing
+  for (int i = 0; i < 50; ++i) {
+    bench.front_end_event_ = 7;
+    bench.run(2);
+  }
+  checker.check(no_levels() && bench.expected().fault == 0, "front-end ev_fault pulses were counted");
+
+  // A window fault held high counts once, a newly stuck bit beside it counts again
+  bench.window_pulses_ = false;
+  bench.in().frozen = 4;
+  bench.run(1000);
+  checker.check(bench.expected().level[2][mon::kCountAdc] == 1, "ADC level %u with frozen held high, expected 1",
+                bench.expected().level[2][mon::kCountAdc]);
+  bench.in().stuck_mask[2] = 0x010;
+  bench.run(10);
+  bench.in().stuck_mask[2] = 0x011;
+  bench.run(10);
+  bench.in().stuck_mask[2] = 0x001;
+  bench.run(10);
+  checker.check(bench.expected().level[2][mon::kCountAdc] == 3, "ADC level %u after two new stuck bits, expected 3",
+                bench.expected().level[2][mon::kCountAdc]);
+  bench.in().frozen = 0;
+  bench.in().stuck_mask.fill(0);
+  bench.window_pulses_ = true;
+  bench.run(3);
+}
+
+// Watchdog after the passage: a passage that delivered no telegram record still fires, once
+void test_watchdog_tail(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("watchdog after a passage");
+  bench.in() = quiet_inputs();
+  bench.in().cfg.watchdog_time = 1;
+  bench.reset(3);
+  bench.run(10);
+  const uint32_t bit = 1u << mon::kWatchdog;
+  auto passage = [&bench](uint64_t cycles) {
+    bench.in().passage_active = true;
+    bench.in().chan_open = 7;
+    bench.run(cycles);
+    bench.in().passage_active = false;
+    bench.in().chan_open = 0;
+  };
+  auto record = [&bench](unsigned type) {
+    const std::array<uint64_t, 2> words = {uint64_t(type) << 60, 9};
+    for (size_t i = 0; i < words.size(); ++i) {
+      bench.in().tvalid = true;
+      bench.in().tready = true;
+      bench.in().tdata = words[i];
+      bench.in().tlast = i + 1 == words.size();
+      bench.step();
+    }
+    bench.in().tvalid = false;
+    bench.in().tlast = false;
+  };
+
+  // A short passage with no record
+  uint64_t start = bench.cycle();
+  uint64_t at = 0;
+  passage(300);
+  checker.check(run_until_fault(bench, bit, 2 * kBit, &at), "watchdog never fired after a passage with no record");
+  checker.check(at == start + kBit + 2, "watchdog fault read in cycle %llu, passage opened in %llu", ull(at),
+                ull(start));
+  bench.in().fault_clear = bit;
+  bench.step();
+  checker.check(!run_until_fault(bench, bit, 4 * kBit), "watchdog fired twice for one passage");
+
+  // A non-telegram record after the passage does not stop it
+  start = bench.cycle();
+  passage(200);
+  bench.run(100);
+  record(3);
+  checker.check(run_until_fault(bench, bit, 2 * kBit, &at) && at == start + kBit + 2,
+                "passage record stopped the watchdog: fault read in cycle %llu, passage opened in %llu", ull(at),
+                ull(start));
+  bench.in().fault_clear = bit;
+  bench.run(2 * kBit);
+
+  // A late telegram record stops it, and so does one during the passage
+  passage(200);
+  bench.run(100);
+  record(mon::kRecTelegram);
+  checker.check(!run_until_fault(bench, bit, 3 * kBit), "watchdog fired after a late telegram record");
+  bench.in().passage_active = true;
+  bench.in().chan_open = 7;
+  bench.run(100);
+  record(mon::kRecTelegram);
+  passage(100);
+  checker.check(!run_until_fault(bench, bit, 3 * kBit), "watchdog fired after a passage with a telegram record");
+
+  // A new passage restarts it before the expiry
+  passage(300);
+  bench.run(200);
+  start = bench.cycle();
+  passage(100);
+  checker.check(run_until_fault(bench, bit, 2 * kBit, &at) && at == start + kBit + 2,
+                "second passage: fault read in cycle %llu, passage opened in %llu", ull(at), ull(start));
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3 * kBit);
+}
+
+// Overdue timer standing still while a passage is active
+void test_overdue_passage(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("overdue timer across a passage");
+  const uint32_t bit = 1u << mon::kOverdue;
+  bench.in() = quiet_inputs();
+  bench.in().cfg.overdue_time = 2;
+  bench.reset(2);
+
+  // The passage covers the expiry that a timer without it would see
+  const uint64_t open = 1000;
+  const uint64_t length = 1000;
+  bench.run(open);
+  bench.in().passage_active = true;
+  uint64_t at = 0;
+  checker.check(!run_until_fault(bench, bit, length), "overdue fired during the passage");
+  bench.in().passage_active = false;
+  checker.check(run_until_fault(bench, bit, 2 * kBit, &at), "overdue never fired after the passage");
+  checker.check(at == 2 * kBit + length + 1, "overdue fault read in cycle %llu, expected %llu", ull(at),
+                ull(2 * kBit + length + 1));
+
+  // The next period after the expiry has no passage
+  bench.in().fault_clear = bit;
+  bench.step();
+  const uint64_t expiry = at - 1;
+  checker.check(run_until_fault(bench, bit, 2 * kBit + 10, &at) && at == expiry + 2 * kBit + 1,
+                "second overdue fault read in cycle %llu, expected %llu", ull(at), ull(expiry + 2 * kBit + 1));
+  bench.in().cfg.overdue_time = 0;
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+}
+
+// A passed self-test whose update cycle stands still restarts the overdue timer. That restart
+// cycle is left out of the distance, so the expiry comes one cycle after the timer's own count.
+void test_overdue_restart(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("overdue restart during a passage");
+  const uint32_t bit = 1u << mon::kOverdue;
+  bench.in() = quiet_inputs();
+  bench.in().cfg.overdue_time = 1;
+  bench.reset(2);
+  bench.run(100);
+
+  // Passage from cycle 100 to 399, self-test passed with ev_done in cycle 200
+  bench.in().passage_active = true;
+  bench.run(100);
+  bench.in().inj_ev_done = true;
+  bench.in().inj_last_pass = 7;
+  bench.run(200);
+  bench.in().passage_active = false;
+  uint64_t at = 0;
+  checker.check(run_until_fault(bench, bit, 2 * kBit, &at), "overdue never fired");
+  const uint64_t want = 400 + kBit + 1 + 1;
+  checker.check(at == want, "overdue fault read in cycle %llu, expected %llu", ull(at), ull(want));
+  bench.in().cfg.overdue_time = 0;
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+}
+
+// The first cycle with an overdue time that is not 0 restarts the timer
+void test_overdue_on(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("overdue time turned on");
+  bench.in() = quiet_inputs();
+  bench.reset(2);
+  bench.run(1000);
+  const uint64_t on = bench.cycle();
+  bench.in().cfg.overdue_time = 2;
+  uint64_t at = 0;
+  checker.check(!run_until_fault(bench, 1u << mon::kOverdue, 2 * kBit), "overdue fired before its time");
+  checker.check(run_until_fault(bench, 1u << mon::kOverdue, 10, &at) && at == on + 2 * kBit + 1,
+                "overdue fault read in cycle %llu, limit set in cycle %llu", ull(at), ull(on));
+  bench.in().cfg.overdue_time = 0;
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+}
+
+// A watchdog time set after a passage without records starts the timer from 0
+void test_watchdog_on(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("watchdog time turned on after a passage");
+  bench.in() = quiet_inputs();
+  bench.reset(2);
+  bench.run(1000);
+  bench.in().passage_active = true;
+  bench.in().chan_open = 7;
+  bench.run(300);
+  bench.in().passage_active = false;
+  bench.in().chan_open = 0;
+  bench.run(300);
+  const uint64_t on = bench.cycle();
+  uint64_t at = 0;
+  bench.in().cfg.watchdog_time = 1;
+  checker.check(!run_until_fault(bench, 1u << mon::kWatchdog, kBit), "watchdog fired before its time");
+  checker.check(run_until_fault(bench, 1u << mon::kWatchdog, 10, &at) && at == on + kBit + 1,
+                "watchdog fault read in cycle %llu, limit set in cycle %llu", ull(at), ull(on));
+  bench.in().cfg.watchdog_time = 0;
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+}
+
+// A clear empties a count or a self-test run only when its bit is set
+void test_clear_unset(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("clears of bits that read 0");
+  bench.in() = quiet_inputs();
+  bench.in().cfg.adc_limit = 3;
+  bench.in().cfg.lock_limit = 5;
+  bench.reset(2);
+  bench.run(5);
+
+  // Counts below their limits survive a clear of the whole word
+  for (int i = 0; i < 2; ++i) {
+    bench.adc_event(1);
+    bench.in().chan_open = 4;
+    bench.in().cr_ev_lock_loss = 4;
+    bench.run(3);
+  }
+  bench.in().chan_open = 0;
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+  checker.check(bench.expected().level[0][mon::kCountAdc] == 2 && bench.expected().level[2][mon::kCountLock] == 2,
+                "levels after a clear of the word: ADC %u lock %u, expected 2 and 2",
+                bench.expected().level[0][mon::kCountAdc], bench.expected().level[2][mon::kCountLock]);
+  bench.adc_event(1);
+  bench.run(3);
+  checker.check(bench.expected().fault == mon::chan_bit(0, mon::kAdc), "third ADC event after the clear: fault %08X",
+                bench.expected().fault);
+
+  // A clear of the set bit empties its count
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+  checker.check(bench.expected().level[0][mon::kCountAdc] == 0 && bench.expected().level[2][mon::kCountLock] == 2,
+                "levels after clearing the set ADC bit: ADC %u lock %u, expected 0 and 2",
+                bench.expected().level[0][mon::kCountAdc], bench.expected().level[2][mon::kCountLock]);
+
+  // A self-test run survives a clear of its bit while it reads 0
+  auto finish = [&](uint8_t pass, uint8_t fail) {
+    bench.in().inj_ev_done = true;
+    bench.in().inj_last_pass = pass;
+    bench.in().inj_last_fail = fail;
+    bench.run(4);
+  };
+  finish(3, 4);
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+  finish(3, 4);
+  checker.check(bench.expected().fault == mon::chan_bit(2, mon::kSelfTest),
+                "second failure after a clear of the unset bit: fault %08X", bench.expected().fault);
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+  finish(3, 4);
+  checker.check(bench.expected().fault == 0, "a clear of the set bit left the run: fault %08X",
+                bench.expected().fault);
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+}
+
+// Random event streams in phases of random configuration
+void test_random(Bench& bench, std::mt19937_64& rng, uint64_t cycles) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("random streams, %llu cycles", ull(cycles));
+  auto chance = [&](double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; };
+  auto below = [&](uint64_t n) { return n ? rng() % n : 0; };
+
+  bench.in() = MonitorInputs{};
+  bench.window_pulses_ = false;
+  bench.reset(3);
+  uint64_t phase_end = 0;
+  double density = 1.0;
+  uint64_t passage_left = 500;
+  uint8_t will_open = 7;
+  std::array<int64_t, 3> open_at{};
+  std::array<int64_t, 3> close_at{};
+  uint64_t stamp_base = 1'000'000;
+  int record_left = 0;
+  bench.forget_fired();
+  for (uint64_t done = 0; done < cycles; ++done) {
+    MonitorInputs& in = bench.in();
+
+    // New phase: configuration, densities and the fields the monitor ignores. The configuration
+    // changes only between passages, because an apply waits for the passage to end.
+    if (done >= phase_end && !in.passage_active) {
+      phase_end = done + 5000 + below(40000);
+      MonitorConfig& cfg = in.cfg;
+      cfg.adc_limit = static_cast<uint8_t>(below(4));
+      cfg.lock_limit = static_cast<uint8_t>(below(6));
+      cfg.crc_limit = static_cast<uint8_t>(below(6));
+      cfg.missing_limit = static_cast<uint8_t>(below(6));
+      if (chance(0.05)) cfg.lock_limit = 255;
+      cfg.leak_period = static_cast<uint16_t>(below(5));
+      cfg.spread_limit = static_cast<uint32_t>(below(3000));
+      // Turn the timers on only at a reset, because the first cycle with a new limit is the open
+      // case of test_overdue_on and test_watchdog_on
+      const bool reset_now = chance(0.1);
+      const uint32_t overdue_time = chance(0.15) ? 0 : static_cast<uint32_t>(1 + below(5));
+      if (reset_now || cfg.overdue_time != 0 || overdue_time == 0) cfg.overdue_time = overdue_time;
+      const uint32_t watchdog_time = chance(0.1) ? 0 : static_cast<uint32_t>(1 + below(3));
+      if (reset_now || cfg.watchdog_time != 0 || watchdog_time == 0) cfg.watchdog_time = watchdog_time;
+      cfg.safe_mask = static_cast<uint32_t>(rng()) & (chance(0.5) ? 0x1F000000u : 0x1F7F7F7Fu);
+      in.chan_enable = chance(0.7) ? 7 : static_cast<uint8_t>(below(8));
+      density = std::uniform_real_distribution<double>(0.2, 3.0)(rng);
+      bench.background_ = static_cast<uint32_t>(rng());
+      if (reset_now) {
+        // Drop the front-end results with the reset, as the front end's own reset does
+        checker.progress("reset in mid-traffic at cycle %llu", ull(bench.cycle()));
+        in.frozen = 0;
+        in.clip_fault = 0;
+        in.stuck_mask.fill(0);
+        in.strobe_early_count.fill(0);
+        if (chance(0.5))
+          bench.reset_between_edges(1 + static_cast<int>(below(3)));
+        else
+          bench.reset(1 + static_cast<int>(below(3)));
+        record_left = 0;
+        in.tvalid = false;
+        in.tlast = false;
+      }
+      checker.progress(
+          "phase of %llu cycles: limits %u %u %u %u leak %u watchdog %u spread %u overdue %u mask %08X "
+          "enable %u",
+          ull(phase_end - done), cfg.adc_limit, cfg.lock_limit, cfg.crc_limit, cfg.missing_limit, cfg.leak_period,
+          cfg.watchdog_time, cfg.spread_limit, cfg.overdue_time, cfg.safe_mask, in.chan_enable);
+    }
+
+    // Passages with per-channel open windows and stamps
+    if (passage_left == 0) {
+      in.passage_active = !in.passage_active;
+      if (in.passage_active) {
+        passage_left = 300 + below(4000);
+        will_open = chance(0.8) ? 7 : static_cast<uint8_t>(below(8));
+        for (int c = 0; c < 3; ++c) {
+          open_at[c] = static_cast<int64_t>(below(passage_left / 3));
+          close_at[c] = static_cast<int64_t>(passage_left) - static_cast<int64_t>(below(passage_left / 3));
+        }
+        stamp_base += 100'000;
+      } else {
+        passage_left = 100 + below(3000);
+      }
+    }
+    --passage_left;
+    in.chan_open = 0;
+    if (in.passage_active) {
+      for (int c = 0; c < 3; ++c) {
+        const int64_t left = static_cast<int64_t>(passage_left);
+        const bool open = (will_open >> c & 1u) && left <= close_at[c] && left >= open_at[c];
+        if (open) in.chan_open |= uint8_t(1u << c);
+      }
+    }
+    if (chance(0.02)) in.chan_open ^= uint8_t(1u << below(3));
+    for (int c = 0; c < 3; ++c) {
+      if (!chance(0.002 * density)) continue;
+      const uint64_t jitter = chance(0.7) ? below(in.cfg.spread_limit + 1) : below(10000);
+      in.pass_event[c] = {true, static_cast<uint8_t>(below(3)), stamp_base + jitter - (chance(0.5) ? 20000 : 0)};
+    }
+
+    // Channel events, with the window results as levels that change at random
+    for (int c = 0; c < 3; ++c) {
+      const uint8_t bit = uint8_t(1u << c);
+      if (chance(0.0003 * density)) in.frozen ^= bit;
+      if (chance(0.0003 * density)) in.clip_fault ^= bit;
+      if (chance(0.0003 * density)) in.stuck_mask[c] ^= uint16_t(1u << below(12));
+      if (chance(0.0003 * density)) bench.front_end_event_ |= bit;
+      uint16_t& early = in.strobe_early_count[c];
+      if (chance(0.00003 * density)) early = early == 0xFFFF ? early : uint16_t(early + 1);
+      if (chance(0.000005) && early < 0xFFFE) early = 0xFFFE;
+      if (chance(0.001 * density)) in.cr_ev_lock_loss |= bit;
+      if (chance(0.001 * density)) in.st_ev_lock_loss |= bit;
+    }
+
+    // Vote outcomes
+    if (chance(0.003 * density)) {
+      qf::tlm::MonitorResult& r = in.result;
+      r.valid = true;
+      r.eligible = static_cast<uint8_t>(chance(0.7) ? 7 : below(8));
+      r.joined = static_cast<uint8_t>(chance(0.6) ? 7 : below(8));
+      r.member = r.joined & static_cast<uint8_t>(chance(0.8) ? 7 : below(8));
+      r.crc_ok = r.joined & static_cast<uint8_t>(chance(0.6) ? 7 : below(8));
+      r.accepted = __builtin_popcount(r.member & r.crc_ok) >= 2 && chance(0.9);
+      r.agree = r.accepted ? (r.member & static_cast<uint8_t>(chance(0.8) ? 7 : below(8))) : 0;
+      r.selftest = r.accepted && chance(0.1);
+      r.expect_match = r.member & r.crc_ok & static_cast<uint8_t>(below(8));
+    }
+
+    // Block inputs and self-test ends
+    if (chance(0.00005 * density)) in.ev_drop = true;
+    if (chance(0.00005 * density)) in.selftest_outside = true;
+    if (chance(0.0005 * density)) {
+      // A self-test that ends during a passage is aborted here, because a passed one whose update
+      // cycle stands still is the open case of test_overdue_restart
+      in.inj_ev_done = !in.passage_active && chance(0.9);
+      in.inj_ev_abort = !in.inj_ev_done || chance(0.05);
+      in.inj_last_fail = static_cast<uint8_t>(chance(0.5) ? below(8) : 0);
+      in.inj_last_pass = static_cast<uint8_t>(7u & ~in.inj_last_fail & (chance(0.8) ? 7 : below(8)));
+    }
+
+    // The record stream with backpressure
+    in.tready = chance(0.7);
+    if (record_left == 0 && chance(0.01 * density)) {
+      record_left = 1 + static_cast<int>(below(25));
+      in.tdata = (chance(0.6) ? uint64_t(1) : uint64_t(1 + below(5))) << 60 | below(1u << 20);
+      in.tvalid = true;
+    }
+    in.tlast = record_left == 1;
+
+    // Host clears, often of the whole word
+    if (chance(0.0008)) in.fault_clear = chance(0.5) ? 0xFFFFFFFFu : static_cast<uint32_t>(rng());
+
+    bench.step();
+
+    // Advance the stream after a handshake
+    MonitorInputs& next = bench.in();
+    if (next.tvalid && next.tready) {
+      --record_left;
+      if (record_left == 0) {
+        next.tvalid = false;
+        next.tlast = false;
+      } else {
+        next.tdata = rng();
+        next.tvalid = chance(0.9);
+      }
+    } else if (record_left > 0 && !next.tvalid) {
+      next.tvalid = true;
+    }
+    if (done % 100000 == 0)
+      checker.progress("cycle %llu, fault %08X, healthy %u, %llu mismatches", ull(bench.cycle()),
+                       bench.expected().fault, bench.expected().healthy, ull(bench.mismatches()));
+  }
+
+  // Every rule must have fired on the random streams
+  checker.check(bench.fired() == mon::kDefinedBits, "rules never fired on the random streams: %08X",
+                mon::kDefinedBits & ~bench.fired());
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Bench bench(argc, argv);
+  qf::Checker& checker = bench.checker();
+  std::mt19937_64 rng(static_cast<uint64_t>(qf::plusarg(argc, argv, "seed", 1)));
+  const uint64_t random_cycles = static_cast<uint64_t>(qf::plusarg(argc, argv, "cycles", 2'000'000));
+  try {
+    const long long open_case = qf::plusarg(argc, argv, "open", 0);
+    if (open_case != 0) {
+      if (open_case == 1) test_overdue_restart(bench);
+      if (open_case == 2) test_overdue_on(bench);
+      if (open_case == 3) test_watchdog_on(bench);
+      return checker.finish();
+    }
+    test_reset(bench);
+    test_channel_rules(bench);
+    test_levels(bench);
+    test_selftest(bench);
+    test_watchdog(bench);
+    test_passage(bench);
+    test_clear_meets_set(bench);
+    test_strobe(bench);
+    test_watchdog_tail(bench);
+    test_overdue_passage(bench);
+    test_clear_unset(bench);
+    test_random(bench, rng, random_cycles);
+  } catch (const std::exception& error) {
+    checker.check(false, "exception: %s", error.what());
+  }
+  checker.progress("%llu cycles compared, %llu mismatches", ull(bench.total()), ull(bench.mismatches()));
+  return checker.finish();
+}

@@ -1,0 +1,15 @@
+UNIT_TESTS += monitor
+monitor_TOP := tb_monitor_top
+monitor_FLIST := dv/unit/monitor/monitor.f
+monitor_CPP := dv/unit/monitor/tb_monitor.cpp
+monitor_ARGS := +seed=1 +cycles=2000000
+monitor_DEPS := dv/model/tlm/qf_tlm_monitor.h dv/unit/monitor/tb_monitor_top.sv
+
+# Directed cases that the random streams leave out
+UNIT_TESTS += monitor_restart monitor_overdue_on monitor_watchdog_on
+monitor_restart_BIN := monitor
+monitor_restart_ARGS := +open=1
+monitor_overdue_on_BIN := monitor
+monitor_overdue_on_ARGS := +open=2
+monitor_watchdog_on_BIN := monitor
+monitor_watchdog_on_ARGS := +open=3
