@@ -145,6 +145,42 @@ double AnalogPath::group_delay_ns(double frequency_hz) const {
   return -dphi / radians_per_ns(2.0 * df);
 }
 
+double AnalogPath::crossing_delay_ns(double frequency_hz) const {
+  if (poles_.empty()) return 0.0;
+  double w = radians_per_ns(frequency_hz);
+  std::complex<double> steady = response(frequency_hz);
+  std::complex<double> jw(0.0, w);
+
+  // Step response of H(s + jw) without the slowly decaying terms at twice the carrier, which only a
+  // resonance near the carrier's negative image produces
+  auto envelope = [&](double t) {
+    std::complex<double> step = steady;
+    for (size_t k = 0; k < poles_.size(); ++k) {
+      if (std::abs(poles_[k].imag() + w) < 0.5 * w && -poles_[k].real() < 0.25 * w) continue;
+      step += residues_[k] * std::exp((poles_[k] - jw) * t) / (poles_[k] - jw);
+    }
+    return std::real((steady - 2.0 * step) * std::conj(steady)) / std::abs(steady);
+  };
+
+  // Bracket the first sign change, then bisect
+  double low = 0.0;
+  double high = 0.5;
+  while (envelope(high) > 0.0) {
+    low = high;
+    high += 0.5;
+    if (high > 1e5) throw std::runtime_error("reversal envelope never crosses zero");
+  }
+  for (int i = 0; i < 60; ++i) {
+    double mid = 0.5 * (low + high);
+    if (envelope(mid) > 0.0) {
+      low = mid;
+    } else {
+      high = mid;
+    }
+  }
+  return 0.5 * (low + high);
+}
+
 double AnalogPath::slowest_decay() const {
   double slowest = 1e9;
   for (const auto& p : poles_) slowest = std::min(slowest, -p.real());
@@ -159,6 +195,7 @@ Generator::Generator(const Setup& setup)
   double carrier_hz = kCarrierHz + setup_.carrier_offset_hz;
   omega_ = radians_per_ns(carrier_hz);
   bit_period_ns_ = kCarrierCyclesPerBit / carrier_hz * 1e9;
+  if (setup_.linewidth_hz > 0.0) phase_step_sigma_ = std::sqrt(2.0 * kPi * setup_.linewidth_hz * kPhaseGridNs * 1e-9);
 
   // Place the field window
   field_on_ = std::max(setup_.field_on_ns, setup_.start_ns);
@@ -207,7 +244,7 @@ const Payload& Generator::payload_of(int64_t telegram) const {
 }
 
 int64_t Generator::telegram_at(double t_ns) const {
-  int64_t bit = static_cast<int64_t>(std::floor((t_ns - setup_.start_ns) / bit_period_ns_));
+  int64_t bit = bit_at(t_ns);
   int64_t preamble = setup_.preamble ? kPreambleBits : 0;
   if (bit < preamble) return -1;
   return (bit - preamble) / kTelegramBits;
@@ -225,40 +262,93 @@ int Generator::sign_after(int64_t bit) {
 }
 
 int Generator::sign_at(int channel, double t_tx) {
-  int64_t bit = static_cast<int64_t>(std::floor((t_tx - setup_.start_ns) / bit_period_ns_));
+  int64_t bit = bit_at(t_tx);
   int sign = sign_after(bit);
   for (double step : setup_.channel[channel].phase_steps_ns)
     if (step <= t_tx) sign = -sign;
   return sign;
 }
 
-double Generator::phase_noise(double t_tx) {
-  if (setup_.linewidth_hz <= 0.0 || t_tx <= setup_.start_ns) return 0.0;
+// Carrier phase noise and the bit boundaries it moves
+
+void Generator::extend_walk(int64_t index) const {
+  if (phase_walk_.empty()) {
+    phase_walk_.push_back(0.0);
+    boundaries_.push_back(setup_.start_ns);
+  }
+  const double cycle = 2.0 * kPi * kCarrierCyclesPerBit;
+  while (phase_base_ + static_cast<int64_t>(phase_walk_.size()) <= index + 1) {
+    // Draw the next grid point of the walk
+    int64_t k = phase_base_ + static_cast<int64_t>(phase_walk_.size()) - 1;
+    double from = phase_walk_.back();
+    double to = from + phase_step_sigma_ * phase_normal_(phase_rng_);
+    phase_walk_.push_back(to);
+
+    // Solve for every boundary in this grid interval, where the total phase is linear in time
+    double t0 = setup_.start_ns + k * kPhaseGridNs;
+    double theta0 = omega_ * (t0 - setup_.start_ns) + from;
+    double slope = omega_ + (to - from) / kPhaseGridNs;
+    double theta1 = theta0 + slope * kPhaseGridNs;
+    int64_t next = static_cast<int64_t>(boundaries_.size());
+    while (next * cycle < theta1) {
+      boundaries_.push_back(t0 + (next * cycle - theta0) / slope);
+      ++next;
+    }
+  }
+}
+
+double Generator::phase_noise(double t_tx) const {
+  if (phase_step_sigma_ <= 0.0 || t_tx <= setup_.start_ns) return 0.0;
   double position = (t_tx - setup_.start_ns) / kPhaseGridNs;
   int64_t index = static_cast<int64_t>(position);
-  double step_sigma = std::sqrt(2.0 * kPi * setup_.linewidth_hz * kPhaseGridNs * 1e-9);
+  extend_walk(index);
 
-  // Grow the walk on demand and keep a window behind the latest query
-  if (phase_walk_.empty()) phase_walk_.push_back(0.0);
-  while (phase_base_ + static_cast<int64_t>(phase_walk_.size()) <= index + 1)
-    phase_walk_.push_back(phase_walk_.back() + step_sigma * normal_(phase_rng_));
+  // Keep a window of the walk behind the latest sample. The boundaries found stay.
   while (phase_walk_.size() > 4096 && phase_base_ + 2048 < index) {
     phase_walk_.pop_front();
     ++phase_base_;
   }
-  if (index < phase_base_) return phase_walk_.front();
+  if (index < phase_base_) throw std::logic_error("phase noise queried behind its window");
   double fraction = position - static_cast<double>(index);
   size_t offset = static_cast<size_t>(index - phase_base_);
   return phase_walk_[offset] * (1.0 - fraction) + phase_walk_[offset + 1] * fraction;
+}
+
+double Generator::carrier_phase(double t_tx) const {
+  return omega_ * (t_tx - setup_.start_ns) + phase_noise(t_tx);
+}
+
+double Generator::boundary_ns(int64_t bit) const {
+  if (phase_step_sigma_ <= 0.0 || bit <= 0) return setup_.start_ns + bit * bit_period_ns_;
+
+  // Grow the walk until it holds this boundary
+  while (static_cast<int64_t>(boundaries_.size()) <= bit) {
+    int64_t last = phase_base_ + static_cast<int64_t>(phase_walk_.size()) - 1;
+    extend_walk(std::max<int64_t>(last, 0) + 64);
+  }
+  return boundaries_[static_cast<size_t>(bit)];
+}
+
+int64_t Generator::bit_at(double t_ns) const {
+  if (phase_step_sigma_ <= 0.0 || t_ns < setup_.start_ns)
+    return static_cast<int64_t>(std::floor((t_ns - setup_.start_ns) / bit_period_ns_));
+
+  // Count whole bits of the carrier's own phase
+  double position = (t_ns - setup_.start_ns) / kPhaseGridNs;
+  int64_t index = static_cast<int64_t>(position);
+  extend_walk(index);
+  if (index >= phase_base_)
+    return static_cast<int64_t>(std::floor(carrier_phase(t_ns) / (2.0 * kPi * kCarrierCyclesPerBit)));
+  auto after = std::upper_bound(boundaries_.begin(), boundaries_.end(), t_ns);
+  return static_cast<int64_t>(after - boundaries_.begin()) - 1;
 }
 
 void Generator::recent_events(int channel, double t_tx, std::vector<Event>& events) {
   events.clear();
   if (setup_.path[channel].direct()) return;
   double horizon = t_tx - lookback_bits_[channel] * bit_period_ns_;
-  double start = setup_.start_ns;
   auto phase_at = [&](double tau) {
-    double cycles = (tau - start) * omega_ / (2.0 * kPi);
+    double cycles = (tau - setup_.start_ns) * omega_ / (2.0 * kPi);
     return 2.0 * kPi * (cycles - std::floor(cycles)) + phase_noise(tau);
   };
 
@@ -268,14 +358,14 @@ void Generator::recent_events(int channel, double t_tx, std::vector<Event>& even
   if (field_off_ <= t_tx && field_off_ > horizon)
     events.push_back({field_off_, -static_cast<double>(sign_at(channel, field_off_ - 1e-6)), phase_at(field_off_)});
 
-  // Reversals at bit boundaries inside the field
-  int64_t last = static_cast<int64_t>(std::floor((t_tx - start) / bit_period_ns_));
+  // Reversals at bit boundaries inside the field, each on a positive-going crossing
+  int64_t last = bit_at(t_tx);
   for (int64_t n = std::max<int64_t>(1, last - lookback_bits_[channel]); n <= last; ++n) {
-    double tau = start + n * bit_period_ns_;
+    double tau = boundary_ns(n);
     if (tau > t_tx || tau <= horizon || tau <= field_on_ || tau >= field_off_) continue;
     if (!bit_value(n)) continue;
     double before = sign_at(channel, tau - 1e-6);
-    events.push_back({tau, -2.0 * before, phase_noise(tau)});
+    events.push_back({tau, -2.0 * before, phase_at(tau)});
   }
 
   // Phase steps of this channel
@@ -322,6 +412,9 @@ std::array<int, 3> Generator::sample(uint64_t tick) {
   for (int c = 0; c < 3; ++c) {
     const auto& ch = setup_.channel[c];
     double noise = normal_(noise_rng_) * sigma_[c];
+
+    // Add the ADC's own floor, which keeps a silent input from reading one constant code
+    if (ch.floor_rms > 0.0) noise += normal_(noise_rng_) * ch.floor_rms;
     bool faulted = ch.fault != Fault::None && t_ns >= ch.fault_start_ns;
 
     // Form the analog value with the channel's fault

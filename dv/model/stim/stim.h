@@ -49,6 +49,9 @@ class AnalogPath {
   std::complex<double> response(double frequency_hz) const;
   double group_delay_ns(double frequency_hz) const;
   double phase_delay_ns(double frequency_hz) const;
+  // Time from a reversal at the input to the zero crossing of the output's in-phase envelope,
+  // taken against the steady carrier phase before the reversal
+  double crossing_delay_ns(double frequency_hz) const;
 
   bool direct() const { return poles_.empty(); }
   const std::vector<std::complex<double>>& poles() const { return poles_; }
@@ -73,6 +76,7 @@ struct ChannelSetup {
   double dc_offset = 0.0;        // ADC codes
   bool noise = true;
   double ebn0_db = 12.0;         // referred to the amplitude above
+  double floor_rms = 0.0;        // the ADC's own noise in codes, on whether or not `noise` is set
   Fault fault = Fault::None;
   double fault_start_ns = 0.0;   // fault applies from this time
   int stuck_bit = 0;
@@ -109,8 +113,11 @@ class Generator {
   double analog(int channel, double t_ns);
 
   // Truth at the antenna plane, in ns from testbench time zero
+  // Boundaries follow the transponder's own carrier, phase noise included, so with phase noise
+  // on they wander off the nominal grid of bit_period_ns()
   double bit_period_ns() const { return bit_period_ns_; }
-  double boundary_ns(int64_t bit) const { return setup_.start_ns + bit * bit_period_ns_; }
+  double boundary_ns(int64_t bit) const;
+  int64_t bit_at(double t_ns) const;  // index of the bit on air, boundaries inclusive
   double sync_ns(int64_t telegram) const {
     return boundary_ns((setup_.preamble ? kPreambleBits : 0) + telegram * kTelegramBits);
   }
@@ -129,7 +136,9 @@ class Generator {
  private:
   int sign_after(int64_t bit);
   int sign_at(int channel, double t_tx);
-  double phase_noise(double t_tx);
+  double phase_noise(double t_tx) const;
+  double carrier_phase(double t_tx) const;  // total phase since the first boundary, in rad
+  void extend_walk(int64_t index) const;
 
   struct Event {
     double time;
@@ -149,10 +158,16 @@ class Generator {
   std::vector<int8_t> signs_;
   std::vector<std::vector<uint8_t>> telegram_bits_;
   std::mt19937_64 noise_rng_;
-  std::mt19937_64 phase_rng_;
   std::normal_distribution<double> normal_{0.0, 1.0};
-  std::deque<double> phase_walk_;
-  int64_t phase_base_ = 0;
+
+  // Phase walk and the boundaries found so far. They grow on demand from any query, const ones
+  // included, and the walk draws from its own generator so the result never depends on query order.
+  mutable std::mt19937_64 phase_rng_;
+  mutable std::normal_distribution<double> phase_normal_{0.0, 1.0};
+  mutable std::deque<double> phase_walk_;
+  mutable int64_t phase_base_ = 0;
+  mutable std::vector<double> boundaries_;
+  double phase_step_sigma_ = 0.0;
   std::array<bool, 3> frozen_valid_{};
   std::array<int, 3> frozen_code_{};
   std::vector<Event> scratch_;

@@ -19,6 +19,8 @@ struct ChannelBits {
   Bits bits;
   std::vector<uint64_t> boundary;
   uint64_t arrival_delay = 0;  // cycles from the boundary after the CRC to the voter
+  bool stopped = false;        // no bit follows the last one, so an open capture times out
+  std::vector<int> magnitude;  // m(k) of each bit where known, for the fade rule
 };
 
 struct Prediction {
@@ -42,7 +44,10 @@ inline Prediction predict(const std::array<ChannelBits, kChannels>& channels, co
   for (int c = 0; c < kChannels; ++c) {
     Framer framer(c, framer_rules);
     const ChannelBits& channel = channels[c];
-    for (size_t k = 0; k < channel.bits.size(); ++k) framer.push(channel.bits[k], channel.boundary[k]);
+    for (size_t k = 0; k < channel.bits.size(); ++k)
+      framer.push(channel.bits[k], channel.boundary[k],
+                  k < channel.magnitude.size() ? channel.magnitude[k] : kMagnitudeUnknown);
+    if (channel.stopped) framer.stop();
     prediction.frames[c] = framer.done();
     prediction.counters[c] = framer.counters();
     for (const FrameDone& done : framer.done()) {

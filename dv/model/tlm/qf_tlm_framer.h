@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <optional>
 #include <vector>
@@ -19,7 +20,14 @@ struct FramerRules {
   int coast_limit = 2;
   int fail_limit = 2;
   bool ignore_failed_phase = true;
+  // A gap longer than this many cycles after a bit times out (0 never does)
+  uint64_t bit_timeout = 2560;
+  // A fade below the sync's magnitude sum shifted right by this times out
+  int fade_shift = 4;
 };
+
+constexpr int kFadeBits = 32;
+constexpr int kMagnitudeUnknown = -1;
 
 struct FrameDone {
   int channel = 0;
@@ -38,6 +46,7 @@ struct FramerCounters {
   uint64_t crc_ok = 0;
   uint64_t crc_fail = 0;
   uint64_t repeat = 0;
+  uint64_t timeout = 0;
 };
 
 class Framer {
@@ -46,7 +55,24 @@ class Framer {
 
   void reset() { *this = Framer(channel_, rules_); }
 
-  void push(uint8_t bit, uint64_t stamp) {
+  // Bits come with their boundary stamps, whose spacing stands for the time between bits, and with
+  // their differential magnitude m(k) where the test knows it
+  void push(uint8_t bit, uint64_t stamp, int magnitude = kMagnitudeUnknown) {
+    const uint64_t pushed = pushed_++;
+    if (rules_.bit_timeout && last_stamp_ && stamp - *last_stamp_ > rules_.bit_timeout) time_out();
+    last_stamp_ = stamp;
+
+    // Fade: the bit is not used when the recent magnitude falls below the sync's
+    if (magnitude != kMagnitudeUnknown) {
+      fade_sum_ += magnitude - fade_ring_[fade_index_];
+      fade_ring_[fade_index_] = magnitude;
+      fade_index_ = (fade_index_ + 1) % kFadeBits;
+      if ((collecting_ || state_ == FrameState::Confirmed) && fade_sum_ < fade_floor_) {
+        time_out();
+        return;
+      }
+    }
+
     const uint64_t n = count_++;
     window_ = ((window_ << 1) | (bit & 1u)) & 0xFFFFFFFFull;
     stamps_[n % kSyncBits] = stamp;
@@ -65,7 +91,7 @@ class Framer {
       const bool ignored = rules_.ignore_failed_phase && ignore_end_ && *ignore_end_ == n;
       if (distance <= rules_.sync_max_errors && !ignored) {
         state_ = FrameState::Unconfirmed;
-        start(n, distance, false);
+        start(n, pushed, distance, false);
       }
       return;
     }
@@ -74,17 +100,23 @@ class Framer {
     if (n != expect_end_) return;
     if (distance <= rules_.sync_max_errors) {
       missed_ = 0;
-      start(n, distance, false);
+      start(n, pushed, distance, false);
     } else if (state_ == FrameState::Confirmed && missed_ < rules_.coast_limit) {
       ++missed_;
-      start(n, distance, true);
+      start(n, pushed, distance, true);
     } else {
       state_ = FrameState::Hunt;
       missed_ = 0;
     }
   }
 
+  // The bit stream has stopped for good, so the gap rule fires after the last bit
+  void stop() {
+    if (rules_.bit_timeout) time_out();
+  }
+
   FrameState state() const { return state_; }
+  bool collecting() const { return collecting_; }
   const FramerCounters& counters() const { return counters_; }
   const std::vector<FrameDone>& done() const { return done_; }
   std::vector<FrameDone> take_done() {
@@ -94,17 +126,36 @@ class Framer {
   }
 
  private:
-  void start(uint64_t n, int distance, bool coasted) {
+  // Bit n of the current detection run is the caller's bit `pushed`; the index counts the caller's bits
+  void start(uint64_t n, uint64_t pushed, int distance, bool coasted) {
+    if (!coasted) fade_floor_ = fade_sum_ >> rules_.fade_shift;
+    sync_n_ = n;
     collecting_ = true;
     current_ = FrameDone{};
     current_.channel = channel_;
-    current_.index = n + 1 - kSyncBits;
+    current_.index = pushed + 1 - kSyncBits;
     current_.stamp = stamps_[(n + 1) % kSyncBits];
     current_.sync_errors = coasted ? kCoastedSyncErrors : distance;
     current_.coasted = coasted;
     current_.phase = state_;
     received_.clear();
     if (!coasted) ++counters_.sync;
+  }
+
+  // End an open capture without a completion or a CRC count, then restart detection as after reset.
+  // The reference copy stays, so a repeat still matches after the gap.
+  void time_out() {
+    if (collecting_) ++counters_.timeout;
+    collecting_ = false;
+    state_ = FrameState::Hunt;
+    missed_ = 0;
+    fails_ = 0;
+    ignore_end_.reset();
+    count_ = 0;
+    window_ = 0;
+    fade_sum_ = 0;
+    fade_ring_.fill(0);
+    fade_index_ = 0;
   }
 
   void complete() {
@@ -124,7 +175,7 @@ class Framer {
     if (current_.repeat) ++counters_.repeat;
 
     // Move the frame phase on
-    const uint64_t next_end = current_.index + kTelegramBits + kSyncBits - 1;
+    const uint64_t next_end = sync_n_ + kTelegramBits;
     if (current_.crc_ok) {
       fails_ = 0;
       state_ = FrameState::Confirmed;
@@ -144,6 +195,8 @@ class Framer {
   FramerRules rules_;
   FrameState state_ = FrameState::Hunt;
   uint64_t count_ = 0;
+  uint64_t pushed_ = 0;
+  uint64_t sync_n_ = 0;
   uint64_t window_ = 0;
   uint64_t stamps_[kSyncBits] = {};
   bool collecting_ = false;
@@ -151,6 +204,11 @@ class Framer {
   FrameDone current_;
   uint64_t expect_end_ = 0;
   std::optional<uint64_t> ignore_end_;
+  std::optional<uint64_t> last_stamp_;
+  std::array<int64_t, kFadeBits> fade_ring_{};
+  int fade_index_ = 0;
+  int64_t fade_sum_ = 0;
+  int64_t fade_floor_ = 0;
   int missed_ = 0;
   int fails_ = 0;
   std::optional<Telegram> last_valid_;

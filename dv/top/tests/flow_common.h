@@ -52,6 +52,11 @@ inline int64_t measure_time_offset(Harness& tb) {
 
 // Stimulus scene with its truth
 
+// Carrier amplitude of a channel with noise at 12 dB. The noise per sample then has a sigma of
+// about the amplitude, and 450 codes leave 4.5 sigma below full scale, so the ADC does not clip
+// and the safety monitor does not mask the channel.
+constexpr double kNoisyAmplitude = 450.0;
+
 struct Scene {
   stim::Setup setup;
   std::unique_ptr<stim::Generator> generator;
@@ -59,6 +64,7 @@ struct Scene {
   std::array<int64_t, kChannels> last_bit{};
   std::array<std::vector<int64_t>, kChannels> flipped;  // bits decided wrong on a channel
   std::array<double, kChannels> uncompensated_ns{};     // delay left in the stamps
+  std::array<bool, kChannels> stopped{};                // bits stop for good after last_bit
   int64_t time_offset = 0;                              // testbench cycle minus block time
 
   // A clean scene: identity paths, no noise, one repeated telegram
@@ -72,6 +78,7 @@ struct Scene {
       scene.setup.path[c] = stim::AnalogPath::identity();
       scene.setup.channel[c].amplitude = 700.0 + 50.0 * c;
       scene.setup.channel[c].noise = false;
+      scene.setup.channel[c].floor_rms = 1.0;
     }
     return scene;
   }
@@ -113,6 +120,7 @@ struct Scene {
         channels[c].bits.push_back(bit);
         channels[c].boundary.push_back(static_cast<uint64_t>(std::llround(boundary_ticks(c, n))));
       }
+      channels[c].stopped = stopped[c];
     }
     return tlm::predict(channels, rules);
   }

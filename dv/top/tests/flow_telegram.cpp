@@ -150,6 +150,29 @@ QF_TEST(flow_phase_step) {
   check_vote_counts(tb, outcome.prediction);
   check_crc_counts(tb, outcome.prediction);
   check_disagree_counts(tb, outcome.prediction);
+
+  // Show what the record and the channel status report for the stepped channel
+  if (accepted.size() == 3 && outcome.compare.matched[1] >= 0) {
+    const Record& record = outcome.records[static_cast<size_t>(outcome.compare.matched[1])];
+    tb.checker().progress("second telegram, channel %d: member %u crc_ok %u agree %u, %u disagreeing bits, "
+                          "stamp %llu", channel, record.member() >> channel & 1u, record.crc_ok() >> channel & 1u,
+                          record.agree() >> channel & 1u, record.disagree(channel),
+                          static_cast<unsigned long long>(record.channel_stamp(channel)));
+    tb.checker().check(record.disagree(channel) == 1 && !(record.crc_ok() >> channel & 1u),
+                       "channel %d: %u disagreeing bits and crc_ok %u in the second telegram, expected 1 and 0",
+                       channel, record.disagree(channel), record.crc_ok() >> channel & 1u);
+  }
+  const uint32_t counts = tb.apb_read(QF_CR_COUNT_OFFSET(channel));
+  const unsigned slips = field(counts, QF_CR_COUNT_SLIP_MASK, QF_CR_COUNT_SLIP_LSB);
+  const unsigned losses = field(counts, QF_CR_COUNT_LOCK_LOSS_MASK, QF_CR_COUNT_LOCK_LOSS_LSB);
+  const unsigned disagreements =
+      field(tb.apb_read(QF_VOTE_DISAGREE_OFFSET(channel)), QF_VOTE_DISAGREE_COUNT_MASK, QF_VOTE_DISAGREE_COUNT_LSB);
+  tb.checker().progress("channel %d status: %u slip flags, %u carrier lock losses, %u disagreeing telegrams", channel,
+                        slips, losses, disagreements);
+  // The step lies 0.4 bit after a boundary, far enough for the sign change inside the bit to be flagged once
+  tb.checker().check(slips == 1 && losses == 0,
+                     "channel %d: %u slip flags and %u lock losses after a 180 degree step, expected 1 and 0", channel,
+                     slips, losses);
 }
 
 // Channel faults: a frozen channel, a noise-only channel, or both at once
@@ -250,6 +273,7 @@ QF_TEST(flow_skew) {
   for (int c = 0; c < kChannels; ++c) {
     scene.setup.channel[c].noise = true;
     scene.setup.channel[c].ebn0_db = 12.0;
+    scene.setup.channel[c].amplitude = kNoisyAmplitude;
   }
   const std::vector<int> late = part == 0 ? std::vector<int>{2} : std::vector<int>{1, 2};
   for (int c : late) {
@@ -466,6 +490,7 @@ QF_TEST(flow_random) {
     scene.uncompensated_ns[c] = skew;
     scene.setup.channel[c].noise = noisy;
     scene.setup.channel[c].ebn0_db = 12.0;
+    if (noisy) scene.setup.channel[c].amplitude = kNoisyAmplitude;
   }
   if (faulted < kChannels) {
     scene.setup.channel[faulted].fault = frozen ? stim::Fault::FrozenWord : stim::Fault::NoiseOnly;

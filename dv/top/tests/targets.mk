@@ -2,16 +2,23 @@
 
 TARGET_PARTS_stamp := 0 1 2 3 4
 TARGET_PARTS_stamp_exact := 0 1
+TARGET_PARTS_stamp_winding := 0 1 2 3 4
+TARGET_PARTS_stamp_winding_exact := 0 1
 TARGET_PARTS_loss := 0 1 2 3 4 5 6 7 8
 TARGET_PARTS_acquisition := 0 1 2 3 4 5 6 7
 TARGET_PARTS_centre := $(shell seq 0 24)
+TARGET_NAMES := stamp stamp_exact stamp_winding stamp_winding_exact loss acquisition centre
 
 define target_parts
 TARGET_TESTS += $(addprefix targets_$(1).,$(TARGET_PARTS_$(1)))
 $(foreach k,$(TARGET_PARTS_$(1)),$(eval targets_$(1).$(k)_ARGS := +seed=$(SEED) +part=$(k)))
 endef
-$(foreach t,stamp stamp_exact loss acquisition centre,$(eval $(call target_parts,$(t))))
+$(foreach t,$(TARGET_NAMES),$(eval $(call target_parts,$(t))))
 
+# Totals over the parts from their logs; a missing part or sum line fails the total
+.PHONY: targets-total
+targets-total:
+	@python3 dv/top/tests/targets_total.py $(BUILD)/logs $(foreach t,$(TARGET_NAMES),$(t):$(words $(TARGET_PARTS_$(t))))
 
 TOP_TESTS += harness_smoke
 harness_smoke_ARGS := +seed=$(SEED)

@@ -68,9 +68,12 @@ QF_TEST(targets_acquisition) {
                               (counts & QF_FR_CRC_FAIL_MASK) >> QF_FR_CRC_FAIL_LSB);
       }
       uint32_t votes = tb.apb_read(QF_VOTE_COUNT_OFFSET);
-      tb.checker().progress("passage %d: votes accepted %u, rejected %u, lost %u, cycle %llu of %llu", passage,
-                            votes & 0xFFFF, votes >> 16, tb.apb_read(QF_VOTE_LOST_OFFSET) & 0xFFFF,
-                            static_cast<unsigned long long>(tb.cycle()), static_cast<unsigned long long>(end));
+      tb.checker().progress("passage %d: votes accepted %u, rejected %u, lost %u, cycle %llu of %llu, fault word 0x%08X, "
+                            "healthy mask %u", passage, votes & 0xFFFF, votes >> 16,
+                            tb.apb_read(QF_VOTE_LOST_OFFSET) & 0xFFFF, static_cast<unsigned long long>(tb.cycle()),
+                            static_cast<unsigned long long>(end), tb.apb_read(QF_FAULT_OFFSET),
+                            (tb.apb_read(QF_MON_STATUS_OFFSET) & QF_MON_STATUS_HEALTHY_MASK) >>
+                                QF_MON_STATUS_HEALTHY_LSB);
     }
     bool passage_ok = found && telegram == 0;
     for (int c = 0; c < kChannels; ++c) {
@@ -99,6 +102,9 @@ QF_TEST(targets_acquisition) {
                         channel_acquired[2]);
   tb.checker().progress("95th percentile lock time: carrier %.1f bits, timing %.1f bits", percentile(carrier_bits, 0.95),
                         percentile(timing_bits, 0.95));
+  tb.checker().progress("acquisition-sum part=%d passages=%d acquired=%d channel0=%d channel1=%d channel2=%d",
+                        tb.args().part, passages, acquired, channel_acquired[0], channel_acquired[1],
+                        channel_acquired[2]);
   tb.checker().check(share >= kAcquisitionShare, "acquisition in %.1f%% of passages, below %.0f%%", 100.0 * share,
                      100.0 * kAcquisitionShare);
 }

@@ -97,8 +97,12 @@ QF_TEST(targets_centre) {
 
   double error = rms(shares);
   double squares = error * error * shares.size();
+  double sum = 0.0;
+  for (double share : shares) sum += share;
   tb.checker().progress("centre error RMS %.4f%% of contact over %zu passages (target %.1f%%), sum of squares %.6e",
                         100.0 * error, shares.size(), 100.0 * kCentreRmsShare, squares);
+  tb.checker().progress("centre-sum part=%d passages=%zu sum=%.9e squares=%.9e", tb.args().part, shares.size(), sum,
+                        squares);
   tb.checker().check(error <= kCentreRmsShare, "centre error RMS %.4f%% above %.1f%%", 100.0 * error,
                      100.0 * kCentreRmsShare);
 }

@@ -49,16 +49,23 @@ inline ChannelStatus read_status(Harness& tb, int channel) {
   return status;
 }
 
-// Configure each channel's analog delays from the generator's path and apply them
+// Configure each channel's analog delays and crossing offset from the generator's path and apply them
 inline void configure_delays(Harness& tb, const stim::Setup& setup) {
   for (int c = 0; c < kChannels; ++c) {
     const auto& path = setup.path[c];
     double group = path.group_delay_ns(stim::kCarrierHz) + setup.channel[c].delay_ns;
     double phase = path.phase_delay_ns(stim::kCarrierHz) + setup.channel[c].delay_ns;
+    double crossing = path.group_delay_ns(stim::kCarrierHz) - path.crossing_delay_ns(stim::kCarrierHz);
     uint32_t analog = static_cast<uint32_t>(std::lround(group / kTickNs)) & 0xFFFF;
     uint32_t phase_ticks = static_cast<uint32_t>(std::lround(phase / kTickNs)) & 0xFFFF;
+    uint32_t crossing_ticks = static_cast<uint32_t>(std::lround(crossing / kTickNs)) & 0xFFFF;
     uint32_t value = (analog << QF_CHAN_DELAY_ANALOG_LSB) | (phase_ticks << QF_CHAN_DELAY_PHASE_LSB);
     tb.checker().check(!tb.apb_write(QF_CHAN_DELAY_OFFSET(c), value), "channel %d delay write refused", c);
+    tb.checker().check(!tb.apb_write(QF_CHAN_CROSSING_OFFSET(c), crossing_ticks << QF_CHAN_CROSSING_OFFSET_LSB),
+                       "channel %d crossing offset write refused", c);
+    if (c == 0)
+      tb.checker().progress("channel 0 path: group delay %.1f ticks, phase delay %.1f ticks, crossing offset %.1f ticks",
+                            group / kTickNs, phase / kTickNs, crossing / kTickNs);
   }
   tb.checker().check(!tb.apb_write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK), "apply write refused");
   bool applied = tb.step_until([&] { return (tb.apb_read(QF_CFG_STATUS_OFFSET) & QF_CFG_STATUS_APPLY_PENDING_MASK) == 0; },
@@ -91,8 +98,12 @@ inline stim::Setup base_setup(std::mt19937_64& rng, double ebn0_db, double offse
   setup.linewidth_hz = 10.0;
   setup.start_ns = 20000.0 + std::uniform_real_distribution<double>(0.0, 2000.0)(rng);
   setup.seed = rng();
+  // Scale the carrier so that the noise peaks stay inside the ADC range. The front end counts
+  // full-scale samples, and the safety monitor masks a channel that clips.
+  double sigma_per_amplitude = std::sqrt(16.0 / std::pow(10.0, ebn0_db / 10.0));
+  double amplitude = (stim::kAdcMax + 1) / (1.0 + 4.5 * sigma_per_amplitude);
   for (int c = 0; c < kChannels; ++c) {
-    setup.channel[c].amplitude = 600.0 + 100.0 * c;
+    setup.channel[c].amplitude = amplitude * (1.0 - 0.1 * c);
     setup.channel[c].ebn0_db = ebn0_db;
     setup.channel[c].delay_ns = 5.0 + 3.0 * c;
     setup.channel[c].dc_offset = 3.0 - 2.0 * c;

@@ -43,20 +43,29 @@ void score_record(Harness& tb, const stim::Generator& generator, int64_t time_la
                           record.disagree(1), record.disagree(2));
 }
 
-}  // namespace
+// Receive paths the stamp targets run through
+enum class Path { LowPass, Winding };
 
-// Fused sync stamp within 25 ns RMS at 12 dB and 5 kHz offset, 40 telegrams in each of five parts
-QF_TEST(targets_stamp) {
+constexpr double kWindingQ = 4.0;
+
+void set_path(stim::Setup& setup, Path path) {
+  for (auto& channel_path : setup.path)
+    channel_path = path == Path::Winding ? stim::AnalogPath::butterworth_with_winding(4, 11.0e6, kWindingQ)
+                                         : stim::AnalogPath::butterworth(4, 11.0e6);
+}
+
+const char* path_name(Path path) { return path == Path::Winding ? "low-pass and Q = 4 winding" : "low-pass"; }
+
+// Fused sync stamp within 25 ns RMS at 12 dB, 5 kHz offset and carrier phase noise, 40 telegrams per part
+void run_stamp(Harness& tb, Path path, uint64_t salt) {
   const int telegrams = 40;
   tb.set_ready_probability(0.7);
-  std::mt19937_64 rng(tb.args().seed * 1000 + tb.args().part);
+  std::mt19937_64 rng(tb.args().seed * 1000 + salt + tb.args().part);
   double offset = tb.args().part % 2 ? -5000.0 : 5000.0;
   stim::Setup setup = base_setup(rng, 12.0, offset);
-  // Turn off the carrier phase noise. The generator adds it to the carrier but keeps the bit
-  // boundaries on their nominal grid, so over a run the boundaries drift off the carrier's zero
-  // crossings, which the air interface fixes, and the truth no longer marks the transponder's boundary.
-  setup.linewidth_hz = 0.0;
-  tb.checker().progress("part %d: 12 dB, offset %+.0f Hz, %d telegrams", tb.args().part, offset, telegrams);
+  set_path(setup, path);
+  tb.checker().progress("part %d: %s, 12 dB, offset %+.0f Hz, phase noise %.0f Hz, %d telegrams", tb.args().part,
+                        path_name(path), offset, setup.linewidth_hz, telegrams);
 
   tb.reset();
   configure_delays(tb, setup);
@@ -91,8 +100,14 @@ QF_TEST(targets_stamp) {
                           (crc & QF_FR_CRC_OK_MASK) >> QF_FR_CRC_OK_LSB, (crc & QF_FR_CRC_FAIL_MASK) >> QF_FR_CRC_FAIL_LSB);
   }
   double mean = 0.0;
-  for (double e : errors.fused) mean += e;
+  double squares = 0.0;
+  for (double e : errors.fused) {
+    mean += e;
+    squares += e * e;
+  }
   if (!errors.fused.empty()) tb.checker().progress("fused stamp mean error %.2f ns", mean / errors.fused.size());
+  tb.checker().progress("stamp-sum part=%d telegrams=%zu sum=%.6f squares=%.6f", tb.args().part, errors.fused.size(),
+                        mean, squares);
   tb.checker().check(static_cast<int>(errors.fused.size()) >= telegrams, "only %zu of %d telegrams delivered",
                      errors.fused.size(), telegrams);
   tb.checker().check(!errors.fused.empty() && fused <= kStampRmsNs, "fused stamp error RMS %.2f ns above %.0f ns", fused,
@@ -100,11 +115,11 @@ QF_TEST(targets_stamp) {
 }
 
 // Noise-free stamps exact to one tick at sub-sample positions over a whole ADC sample
-QF_TEST(targets_stamp_exact) {
+void run_stamp_exact(Harness& tb, Path path, uint64_t salt) {
   const int positions = 10;
   const double offsets[] = {0.0, 5000.0, -5000.0, 2500.0, -1250.0};
   tb.set_ready_probability(0.7);
-  std::mt19937_64 rng(tb.args().seed * 1000 + 500 + tb.args().part);
+  std::mt19937_64 rng(tb.args().seed * 1000 + salt + tb.args().part);
   int worst_position = -1;
   double worst = 0.0;
   int measured = 0;
@@ -112,6 +127,7 @@ QF_TEST(targets_stamp_exact) {
   for (int i = 0; i < positions; ++i) {
     int position = tb.args().part * positions + i;
     stim::Setup setup = base_setup(rng, 12.0, offsets[position % 5]);
+    set_path(setup, path);
     setup.linewidth_hz = 0.0;
     setup.start_ns = 20000.0 + position * (10 * kTickNs / (2 * positions));
     for (int c = 0; c < kChannels; ++c) {
@@ -122,7 +138,7 @@ QF_TEST(targets_stamp_exact) {
       double phase = setup.path[c].phase_delay_ns(stim::kCarrierHz);
       setup.channel[c].delay_ns = (std::ceil(phase / kTickNs) + c) * kTickNs - phase;
     }
-    tb.checker().progress("position %d: start %.4f ns, offset %+.0f Hz", position, setup.start_ns,
+    tb.checker().progress("position %d: %s, start %.4f ns, offset %+.0f Hz", position, path_name(path), setup.start_ns,
                           setup.carrier_offset_hz);
 
     tb.reset();
@@ -166,4 +182,15 @@ QF_TEST(targets_stamp_exact) {
   }
   tb.checker().progress("worst noise-free stamp error %.2f ticks at position %d over %d telegrams (target 1 tick)", worst,
                         worst_position, measured);
+  tb.checker().progress("exact-sum part=%d telegrams=%d worst=%.4f", tb.args().part, measured, worst);
 }
+
+}  // namespace
+
+QF_TEST(targets_stamp) { run_stamp(tb, Path::LowPass, 0); }
+
+QF_TEST(targets_stamp_exact) { run_stamp_exact(tb, Path::LowPass, 500); }
+
+QF_TEST(targets_stamp_winding) { run_stamp(tb, Path::Winding, 700); }
+
+QF_TEST(targets_stamp_winding_exact) { run_stamp_exact(tb, Path::Winding, 900); }

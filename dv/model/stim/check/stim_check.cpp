@@ -88,6 +88,73 @@ void check_boundaries(qf::Checker& checker) {
   }
 }
 
+void check_noisy_boundaries(qf::Checker& checker) {
+  // Boundaries follow the phase-noisy carrier, so they must leave the nominal grid and still
+  // sit on its positive-going zero crossings
+  for (double linewidth : {10.0, 300.0}) {
+    for (double offset : {-5000.0, 5000.0}) {
+      Setup setup;
+      std::mt19937_64 rng(17);
+      setup.telegrams = {random_payload(rng)};
+      setup.carrier_offset_hz = offset;
+      setup.linewidth_hz = linewidth;
+      setup.start_ns = 1234.5;
+      setup.seed = 23;
+      for (auto& path : setup.path) path = AnalogPath::identity();
+      for (auto& ch : setup.channel) {
+        ch.noise = false;
+        ch.amplitude = 1.0;
+      }
+      Generator generator(setup);
+
+      // Walk the boundaries in order, as the testbench does
+      const int64_t bits = 3000;
+      double near = std::sin(2 * kPi * (4e6 + offset) * 0.5e-9);
+      int off_crossing = 0;
+      int wrong_index = 0;
+      double wander = 0.0;
+      double worst_spacing = 0.0;
+      int polarity = 1;
+      for (int64_t n = 1; n < bits; ++n) {
+        int previous = polarity;
+        if (generator.bit_value(n)) polarity = -polarity;
+        double tau = generator.boundary_ns(n);
+        double before = generator.analog(0, tau - 0.5) * previous;
+        double at = generator.analog(0, tau);
+        double after = generator.analog(0, tau + 0.5) * polarity;
+        if (std::abs(at) > 1e-6 || std::abs(before / near + 1.0) > 0.05 || std::abs(after / near - 1.0) > 0.05)
+          ++off_crossing;
+        if (generator.bit_at(tau + 0.01) != n || generator.bit_at(tau - 0.01) != n - 1) ++wrong_index;
+        wander = std::max(wander, std::abs(tau - setup.start_ns - n * generator.bit_period_ns()));
+        double spacing = tau - generator.boundary_ns(n - 1);
+        worst_spacing = std::max(worst_spacing, std::abs(spacing / generator.bit_period_ns() - 1.0));
+      }
+      checker.progress("linewidth %.0f Hz, offset %+.0f Hz: boundaries wander up to %.2f ns from the grid, "
+                       "spacing within %.2e of the period", linewidth, offset, wander, worst_spacing);
+      checker.check(off_crossing == 0, "linewidth %.0f Hz offset %.0f Hz: %d of %lld boundaries off a positive-going "
+                    "zero crossing", linewidth, offset, off_crossing, static_cast<long long>(bits - 1));
+      checker.check(wrong_index == 0, "linewidth %.0f Hz offset %.0f Hz: bit index wrong at %d boundaries", linewidth,
+                    offset, wrong_index);
+      checker.check(wander > 1.0, "linewidth %.0f Hz: boundaries stay within %.3f ns of the nominal grid", linewidth,
+                    wander);
+      checker.check(worst_spacing < 0.01, "linewidth %.0f Hz: a bit period is %.2e off nominal", linewidth,
+                    worst_spacing);
+
+      // A truth query far ahead of the samples must not change the stimulus
+      Generator early(setup);
+      Generator late(setup);
+      double far = early.sync_ns(2);
+      double same = 0.0;
+      for (int64_t n = 1; n < bits; n += 97) {
+        double tau = generator.boundary_ns(n);
+        same = std::max(same, std::abs(early.analog(0, tau + 3.0) - late.analog(0, tau + 3.0)));
+      }
+      checker.check(std::abs(far - late.sync_ns(2)) < 1e-9 && same < 1e-12,
+                    "linewidth %.0f Hz: stimulus depends on the order of queries (%.3e)", linewidth, same);
+    }
+  }
+}
+
 void check_noise(qf::Checker& checker) {
   // Measure the noise variance before onset
   Setup setup;
@@ -126,6 +193,18 @@ void check_paths(qf::Checker& checker) {
   checker.check(std::abs(winding_group - 8.0 / (2 * kPi * 4e6) * 1e9) < 0.5, "winding group delay %.2f ns", winding_group);
   checker.check(std::abs(winding_phase) < 0.01, "winding phase delay %.3f ns", winding_phase);
   checker.check(std::abs(std::abs(both.response(4e6)) - 1.0) < 1e-9, "unit gain at the carrier");
+
+  // Reversal envelope crossings: ln 2 of the group delay for a winding alone, near the group delay for the low-pass
+  AnalogPath winding = AnalogPath::butterworth_with_winding(0, 11e6, 4.0);
+  double winding_crossing = winding.crossing_delay_ns(4e6);
+  double winding_delay = winding.group_delay_ns(4e6);
+  double low_crossing = low.crossing_delay_ns(4e6);
+  checker.progress("reversal crossing: winding %.2f ns against ln 2 of %.2f ns, low-pass %.2f ns, both %.2f ns",
+                   winding_crossing, winding_delay, low_crossing, both.crossing_delay_ns(4e6));
+  checker.check(std::abs(winding_crossing - std::log(2.0) * winding_delay) < 0.02 * winding_delay,
+                "winding crossing %.2f ns, expected %.2f ns", winding_crossing, std::log(2.0) * winding_delay);
+  checker.check(std::abs(low_crossing - low.group_delay_ns(4e6)) < 6.25, "low-pass crossing %.2f ns, group delay %.2f ns",
+                low_crossing, low.group_delay_ns(4e6));
 }
 
 // Integrate each pole's state numerically from `from` and return the worst error after `compare`
@@ -211,6 +290,8 @@ int main() {
   check_sync_word(checker);
   checker.progress("bit boundaries");
   check_boundaries(checker);
+  checker.progress("bit boundaries with carrier phase noise");
+  check_noisy_boundaries(checker);
   checker.progress("noise");
   check_noise(checker);
   checker.progress("analog paths");

@@ -341,6 +341,83 @@ void test_pps(qf::Checker& checker) {
                 static_cast<unsigned long long>(count.time()));
 }
 
+void test_framer_timeout(qf::Checker& checker) {
+  std::mt19937_64 rng(23);
+  const Telegram telegram = make_telegram(0x0155, rng);
+  const Bits air = air_sequence(telegram, 3);
+
+  // Bits stop 300 bits into the second telegram and resume at the start of the third
+  const size_t stop = kPreambleBits + kTelegramBits + 300;
+  const size_t resume = kPreambleBits + 2 * kTelegramBits - 40;
+  Framer framer(0);
+  for (size_t k = 0; k < air.size(); ++k) {
+    if (k >= stop && k < resume) continue;
+    framer.push(air[k], 1000 + k * kBitTicks);
+  }
+  const auto done = framer.done();
+  checker.check(framer.counters().timeout == 1, "%llu time-outs, expected 1",
+                static_cast<unsigned long long>(framer.counters().timeout));
+  checker.check(framer.counters().crc_fail == 0, "%llu CRC failures after a time-out, expected none",
+                static_cast<unsigned long long>(framer.counters().crc_fail));
+  // Bits are numbered as they arrive, so the stamp places the third telegram
+  checker.check(done.size() == 2 && done[1].stamp == 1000 + (kPreambleBits + 2 * kTelegramBits) * kBitTicks &&
+                    done[1].crc_ok,
+                "%zu completions, the third telegram found again after the time-out", done.size());
+
+  // A gap of exactly the limit keeps the capture, one cycle more drops it
+  FramerRules rules;
+  for (uint64_t gap : {rules.bit_timeout, rules.bit_timeout + 1}) {
+    Framer gapped(0, rules);
+    uint64_t stamp = 1000;
+    for (size_t k = 0; k < kPreambleBits + 2 * kTelegramBits; ++k) {
+      stamp += (k == kPreambleBits + 500) ? gap : kBitTicks;
+      gapped.push(air[k], stamp);
+    }
+    const bool kept = gap == rules.bit_timeout;
+    checker.check(gapped.counters().timeout == (kept ? 0u : 1u) && gapped.counters().crc_ok == (kept ? 2u : 1u) &&
+                      gapped.counters().crc_fail == 0,
+                  "gap of %llu cycles: %llu time-outs, %llu CRC-valid, %llu CRC-failed",
+                  static_cast<unsigned long long>(gap), static_cast<unsigned long long>(gapped.counters().timeout),
+                  static_cast<unsigned long long>(gapped.counters().crc_ok),
+                  static_cast<unsigned long long>(gapped.counters().crc_fail));
+  }
+
+  // Detection restarts after a time-out, so a sync that ends within 32 bits of the restart is not taken
+  Framer restarted(0);
+  const size_t at_sync = kPreambleBits + 2 * kTelegramBits;
+  for (size_t k = 0; k < air.size(); ++k) {
+    if (k >= stop && k < at_sync) continue;
+    restarted.push(air[k], 1000 + k * kBitTicks);
+  }
+  checker.check(restarted.done().size() == 1 && restarted.counters().timeout == 1,
+                "restart at the sync word: %zu completions, expected only the first", restarted.done().size());
+
+  // Fade: the soft magnitude drops to zero in mid-capture while bits keep coming
+  Framer faded(0);
+  size_t faded_at = 0;
+  for (size_t k = 0; k < air.size(); ++k) {
+    const bool gone = k >= stop;
+    faded.push(gone ? 0 : air[k], 1000 + k * kBitTicks, gone ? 0 : 9000);
+    if (!faded_at && faded.counters().timeout) faded_at = k;
+  }
+  checker.progress("fade time-out %zu bits after the field dropped", faded_at - stop);
+  checker.check(faded.counters().timeout == 1 && faded.counters().crc_fail == 0 && faded.done().size() == 1 &&
+                    faded.state() == FrameState::Hunt,
+                "fade: %llu time-outs, %llu CRC failures, %zu completions",
+                static_cast<unsigned long long>(faded.counters().timeout),
+                static_cast<unsigned long long>(faded.counters().crc_fail), faded.done().size());
+  checker.check(faded_at - stop == 30, "fade time-out %zu bits after the drop, expected the 31st zero bit",
+                faded_at - stop);
+
+  // A stream that ends inside a capture times out once stopped
+  Framer ending(0);
+  for (size_t k = 0; k < stop; ++k) ending.push(air[k], 1000 + k * kBitTicks);
+  checker.check(ending.collecting(), "capture open where the stream ends");
+  ending.stop();
+  checker.check(!ending.collecting() && ending.counters().timeout == 1 && ending.state() == FrameState::Hunt,
+                "stopped stream: %llu time-outs", static_cast<unsigned long long>(ending.counters().timeout));
+}
+
 void test_predict(qf::Checker& checker) {
   std::mt19937_64 rng(19);
   const Telegram telegram = make_telegram(0x0321, rng);
@@ -379,6 +456,8 @@ int main() {
   test_framer_coast(checker);
   checker.progress("framer and a sync-like pattern");
   test_framer_false_sync(checker);
+  checker.progress("framer capture time-out");
+  test_framer_timeout(checker);
   checker.progress("voter");
   test_voter(checker);
   checker.progress("records and buffer");
