@@ -5,6 +5,8 @@ Before any design work the plan was reviewed by reviewers who had no part in it 
 only the requirements and the plan.
 Each finding below comes with the case that fails, and the fix is now part of the design.
 A second review of the plan added the findings SR-1 to SR-3.
+A third review, of the self-test injector, the safety monitor and the reworked channel path,
+added SR-4 to SR-17. The rows from SR-18 on are faults found while the units were designed.
 The last column names the test or run that covers each finding.
 Where that test does not yet pass, the known-issues list says so.
 
@@ -26,11 +28,11 @@ Where that test does not yet pass, the known-issues list says so.
      - A self-test starts just before a real transponder. Real telegrams would leave as self-test records, the centre would be milliseconds off, and every channel would fail its self-test. The last test telegram, voted after a time window closes, would leave as a transponder telegram.
      - high
      - Records are classified by content (the reserved self-test header range). The passage estimator runs during a self-test, the injected level stays below the entry threshold, and a self-test starts only after a quiet time and aborts uncounted on a real field.
-     - ``unit-voter``, ``top-flow_selftest_header`` (classification). The injector is not built yet.
+     - ``unit-voter``, ``top-flow_selftest_header`` (classification), ``top-selftest_abort``, ``top-selftest_passage_wait``, ``top-selftest_clean``, ``unit-passage`` (self-test drop)
    * - DR-3
      - The field is entered mid-telegram and the data holds a near-copy of the sync word. The framer fires on it, fails the CRC, and finds the same pattern 1,024 bits later every time, so the true sync is never examined.
      - high
-     - A frame phase stays unconfirmed until a CRC-valid telegram is found at it. A failure at an unconfirmed phase sends the framer back to hunt and ignores that phase for one telegram period. The sync word keeps a distance of 5 to itself at shifts 1 to 16.
+     - A frame phase stays unconfirmed until a CRC-valid telegram is found at it. A failure at an unconfirmed phase sends the framer back to hunt and ignores that phase for one telegram period, when the failed capture saw a rival sync. The sync word keeps a distance of 5 to itself at shifts 1 to 16.
      - ``unit-framer``, ``top-flow_false_sync``, ``top-flow_entry_mid``
    * - DR-4
      - Four bits of skew at -5 kHz is 2,563 ticks against a 2,560-tick join tolerance, so the late channel never joins and, at 12 dB, about half the telegrams at exactly four bits are rejected.
@@ -56,12 +58,12 @@ Where that test does not yet pass, the known-issues list says so.
      - The host stalls, the eight slots fill, every accepted telegram is dropped, and a watchdog fed by the voter stays quiet.
      - medium
      - The watchdog is fed by the record handshake at the egress, and overflow is a latched fault that the safe-state mask can select.
-     - ``unit-record_path`` (overflow). The safety monitor is not built yet.
+     - ``unit-record_path`` (overflow), ``unit-monitor`` (watchdog), ``top-monitor_stall``
    * - DR-9
      - A channel that couples 3 dB weaker loses lock and fails a CRC at every trailing field edge while the fused passage is still open, so it is masked after a few passages.
      - medium
      - Lock-loss and CRC events count only while that channel's own passage is open. Each channel reports its own open state.
-     - ``unit-passage`` (open state). The safety monitor is not built yet.
+     - ``unit-passage`` (open state), ``unit-monitor`` (open-state qualification), ``top-monitor_edges``
    * - DR-10
      - Halving a wrapped 32-bit doubled phase steps the reference by 180° about every 50 bits at full offset.
      - high
@@ -76,7 +78,7 @@ Where that test does not yet pass, the known-issues list says so.
      - A channel fails to noise above its exit threshold without clipping. It never locks and finds no sync, so it raises no lock-loss, CRC or disagreement event and stays healthy, while its envelope blocks every self-test. An ADC frozen at mid-code has zero span, so no stuck bit is flagged. Two frozen channels leave only one channel entering, so the fused passage never opens and the watchdog never runs.
      - high
      - The front end flags an ADC word that never changes over a window (frozen). The specification adds these rules for the safety monitor: a channel that delivers no CRC-valid copy of an accepted telegram raises a health event, channels that disagree on a passage raise a fault, and an overdue self-test is a fault.
-     - ``unit-frontend_fault``, ``top-flow_frozen`` (frozen word). The safety monitor and injector are not built yet.
+     - ``unit-frontend_fault``, ``top-flow_frozen`` (frozen word), ``top-monitor_frozen.0`` and ``.1``, ``top-monitor_noise``, ``top-monitor_silent``, ``top-monitor_two_failed``, ``top-selftest_blocked.0`` and ``.1``, ``top-selftest_channel_fault.0`` and ``.1``, ``unit-monitor``
    * - SR-2
      - A winding tuned to 4 MHz with Q = 4 has a group delay of 318 ns but no carrier phase shift. The carrier phase allows only candidates 125 ns apart, so the stamp lands on T + 375 ns, and subtracting 318 ns leaves 57 ns on every telegram.
      - high
@@ -87,3 +89,108 @@ Where that test does not yet pass, the known-issues list says so.
      - medium
      - The passage stays active until every channel that entered has left or has been reported stopped. Channels that never entered are ignored, and the centre is the median of three, the mean of two or the single complete profile.
      - ``unit-passage`` (silent channel), ``top-flow_passage_split``
+   * - SR-4
+     - A transponder aborts a self-test after a test copy has reached the voter but before its vote is decided. The decision sees the self-test inactive, flags the test telegram as outside a self-test, and that fault, which is in the reset safe-state mask, latches the safe state.
+     - high
+     - The voter takes the self-test state in the cycle that opens a group and keeps it for the group's decision.
+     - ``unit-voter`` (self-test state changing within a group)
+   * - SR-5
+     - At 400 km/h a passage lasts 9 ms, while the watchdog allowed 16.4 ms and stopped at the passage end, so a telegram path that delivers nothing was never detected above 220 km/h.
+     - high
+     - The watchdog keeps running after the passage until a telegram record has ended since the passage opened, and its reset time is 3,072 bit periods (6.1 ms).
+     - ``unit-monitor``, ``top-monitor_stall``
+   * - SR-6
+     - A train stands where a live transponder's field lies below the exit threshold. The quiet condition holds, self-tests collide with the real telegrams, every channel fails twice and is masked, and the safe state follows.
+     - high
+     - A real telegram accepted by the voter restarts the quiet time, and during a self-test it aborts the self-test uncounted.
+     - Rule in the specification, no top-level test yet (known-issues list)
+   * - SR-7
+     - The DAC's element offset of 8 switches on in one cycle, so the first envelope sample of a self-test reads up to about 4 dB high and an injection set between the thresholds aborts every self-test.
+     - medium
+     - Not built. The specification requires the injected envelope to stay at least 4 dB below the entry threshold. A ramp of the offset is listed as a known issue.
+     - Known-issues list
+   * - SR-8
+     - An aborted interval self-test was dropped and the interval restarted, so one ordinary abort could raise the overdue fault.
+     - medium
+     - An abort leaves the request pending, so the self-test is retried after the quiet time, and the interval restarts only when a self-test completes.
+     - ``top-selftest_abort`` (retry)
+   * - SR-9
+     - A train standing over a transponder blocks every self-test, so the overdue fault latches at a platform.
+     - medium
+     - The overdue timer stands still while a passage is active.
+     - ``unit-monitor``
+   * - SR-10
+     - A masked channel that stays enabled fails every self-test, so no self-test passes and the overdue fault fires although two good channels remain.
+     - low
+     - None yet. A pass is judged over the enabled channels (known-issues list).
+     - Known-issues list
+   * - SR-11
+     - The settle time of a self-test is fixed while the vote window can be set far longer, which repeats SR-4.
+     - low
+     - Removed by the fix of SR-4.
+     - ``unit-voter``
+   * - SR-12
+     - A clear-all write to FAULT also emptied the counts behind bits that read 0.
+     - low
+     - A clear empties a count or self-test run only while its fault bit is set.
+     - ``unit-monitor``
+   * - SR-13
+     - The leak runs on time, so a channel that loses three of four telegrams per passage at 400 km/h leaks back to zero between passages and is never masked.
+     - low
+     - None yet (known-issues list).
+     - Known-issues list
+   * - SR-14
+     - At 6.2 dB almost every copy fails its CRC, so the framer skips every other sync and the loss run needs about twice the telegrams.
+     - low
+     - The loss measurement is split into parts that reach 50,000 joined bits per channel, and the framer keeps a phase that saw no rival sync (SR-23).
+     - ``top-targets_loss``
+   * - SR-15
+     - A read right after a FAULT clear or a CTRL.SELFTEST write returns the state before it, against the access rule.
+     - low
+     - The specification states the exception and the idle cycle that avoids it.
+     - Specification only
+   * - SR-16
+     - The injector's frequency word allowed offsets that the receiver cannot track, so such a self-test failed on every channel.
+     - low
+     - The word is clamped to 4 MHz ± 5 kHz.
+     - ``top-selftest_offset.plus``, ``.minus`` (within the clamp)
+   * - SR-17
+     - One early ADC strobe pulses the fault flag of all three front ends, and with an ADC limit of 1 all three channels are masked.
+     - medium
+     - A dropped strobe latches a block fault of its own (FaultStrobe), and only window faults count against a channel.
+     - ``unit-monitor``
+   * - SR-18
+     - At 12 dB the stamp candidate was chosen from one crossing estimate 20 to 27 ticks off, so locked stamps landed 40 ticks off in bursts after timing lock.
+     - high
+     - The candidate is chosen from the boundary phase averaged over up to 128 bits since the last histogram.
+     - ``unit-timing_chain_slip``
+   * - SR-19
+     - A carrier reference that jitters as the loop does at 12 dB was carried into the stamp through a single-sample prediction, up to 7.6 ticks off.
+     - medium
+     - The smoothed carrier phase moves by the mean reference step over up to 32 bits.
+     - ``unit-timing_reset``, ``unit-timing_reset_offset``
+   * - SR-20
+     - The centroid weighted the rising flank from the entry threshold and the falling flank down to the exit threshold, so the centre landed about 1.1% of the contact late at 12 dB.
+     - high
+     - The window opens at the first sample above the exit threshold on both flanks and is dropped during a self-test.
+     - ``unit-passage``, ``passage-model``, ``top-targets_centre``
+   * - SR-21
+     - The slip flag, taken from the averaged doubled-phase error, cannot tell a 170° step from a -10° step and a reversal, and it flagged 80° steps that do not slip the reference.
+     - high
+     - The flag marks a sign change of the derotated output within one bit, armed only in tracking, with timing lock and above an SNR floor.
+     - ``unit-carrier_step``, ``unit-carrier_slip``, ``top-flow_phase_step``
+   * - SR-22
+     - When bits stop in mid-telegram the capture stayed open until the next passage and ended in a CRC failure, which the monitor would count.
+     - medium
+     - A capture ends without a completion on a bit gap of more than 2,560 cycles, on a fade, or on a restart, and is counted apart.
+     - ``unit-framer``, ``top-flow_capture_timeout``
+   * - SR-23
+     - A weak channel at the true phase fails its CRC at an unconfirmed phase, so the framer ignored every other copy.
+     - medium
+     - A failed phase is ignored only when the failed capture saw a rival sync.
+     - ``unit-framer``
+   * - SR-24
+     - After an aborted self-test the framers stayed confirmed on the test telegram's phase and coasted through two CRC failures, so a real transponder lost its first two telegrams.
+     - medium
+     - Every framer returns to hunt when a self-test ends or is aborted.
+     - ``top-selftest_abort``, ``unit-framer``

@@ -61,15 +61,15 @@ Ports
    * - ``dac_en_o``
      - out
      - 1
-     - Self-test DAC enable. The self-test injector is not built yet, so this output is held low.
+     - Self-test DAC enable, high while the injector sends (see Self-test injector).
    * - ``dac_unit_o``
      - out
      - 15
-     - Self-test unit-element DAC controls. Held low until the injector is built.
+     - Self-test unit-element DAC controls, all low while ``dac_en_o`` is low (see Self-test injector).
    * - ``safe_state_o``
      - out
      - 1
-     - Safe-state request. The safety monitor is not built yet, so this output is held low.
+     - Safe-state request, high in reset and while the safety monitor requests the safe state (see Safety monitor).
 
 Clock, reset and timing of the ports
 ------------------------------------
@@ -79,8 +79,10 @@ Every input is sampled on the rising edge of ``clk_i``, and every output changes
 A pulse on either must stay high and then low for at least three clock cycles each.
 
 While ``rst_ni`` is low, and for two cycles after it rises, the block is in reset:
-``pready_o``, ``tvalid_o``, ``irq_o``, ``dac_en_o`` and ``safe_state_o`` are low,
+``pready_o``, ``tvalid_o``, ``irq_o`` and ``dac_en_o`` are low, ``safe_state_o`` is high,
 strobes are ignored, and no transfer is accepted.
+``safe_state_o`` stays high in the first cycle after reset and then follows the safety monitor,
+so with no fault latched it is low from the second cycle after reset.
 After reset the time base restarts at zero, the loops are in acquisition,
 the framers hunt, the record buffer is empty, the sequence counter is zero,
 and the configuration holds its reset values, which form a working receiver.
@@ -153,6 +155,28 @@ Eb/N0 is defined at the ADC input.
 For a carrier of amplitude ``A`` in ADC codes, ``Eb = (A^2 / 2) * 2 us``.
 ``N0`` is the one-sided density of real white noise across the ADC Nyquist band (16 MHz),
 so the noise added to each sample has variance ``N0 * 16 MHz = (A^2 / 2) * 32 / (Eb/N0)``.
+
+Measuring the implementation loss
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The implementation loss is measured on one channel at a time, at the ports.
+The channel under test receives the test Eb/N0 with a carrier offset of +5 kHz or -5 kHz,
+and the other two channels receive the same telegrams without noise, so that they carry the vote.
+The first telegram after field onset is left to acquisition and is not counted.
+For every later telegram the copy of the channel under test is either joined or lost.
+A joined copy (a member of the accepted vote) contributes 992 bits (payload and received CRC),
+with its disagreement count from the record as bit errors, or none when it is in the agree mask.
+A copy that is not a member (an outlier, a completion lost at the voter, no capture, or no record
+for the telegram) is lost. Lost copies are reported with their cause and are never counted as
+error-free bits.
+The bit error rate is the sum of the errors over the sum of the bits of the joined copies,
+over at least 50,000 bits per channel.
+The requirement is a rate of at most 10^-2 on every channel at 1.0 dB above the theoretical
+Eb/N0 of differentially encoded coherent BPSK at that rate (5.2 dB + 1.0 dB = 6.2 dB).
+During the measurement the safety monitor's CRC-failure and missing-copy limits are 0, so that the
+channel under test stays in the vote, and its carrier amplitude keeps the ADC out of clipping.
+A copy that the framer skips by its rules (a CRC failure at an unconfirmed phase ignores the next
+sync position for one telegram) is lost and reported with that cause.
 
 Field profile of a passage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -358,16 +382,18 @@ Each channel has one carrier recovery block (``qf_carrier_recovery``). It takes 
 Ports
 ~~~~~
 
-=============  =========  ==================  ==================================================
-Port           Direction  Type                Meaning
-=============  =========  ==================  ==================================================
-``clk_i``      in         ``logic``           320 MHz clock
-``rst_ni``     in         ``logic``           Asynchronous reset, active low
-``cfg_i``      in         ``qf_cr_cfg_t``     Loop, lock and slip settings (``cfg.cr``)
-``iq_i``       in         ``qf_iq_t``         Sample from the front end, one ``valid`` cycle each
-``ref_o``      out        ``qf_ref_iq_t``     Derotated sample and the reference phase used
-``status_o``   out        ``qf_cr_status_t``  Lock, gear, metric, frequency, counters, events
-=============  =========  ==================  ==================================================
+================  =========  ==================  ===================================================
+Port              Direction  Type                Meaning
+================  =========  ==================  ===================================================
+``clk_i``         in         ``logic``           320 MHz clock
+``rst_ni``        in         ``logic``           Asynchronous reset, active low
+``cfg_i``         in         ``qf_cr_cfg_t``     Loop, lock and slip settings (``cfg.cr``)
+``iq_i``          in         ``qf_iq_t``         Sample from the front end, one ``valid`` cycle each
+``bit_strobe_i``  in         ``logic``           First sample of a bit, from the symbol timing
+``bit_lock_i``    in         ``logic``           Timing lock, from the symbol timing
+``ref_o``         out        ``qf_ref_iq_t``     Derotated sample and the reference phase used
+``status_o``      out        ``qf_cr_status_t``  Lock, gear, metric, frequency, counters, events
+================  =========  ==================  ===================================================
 
 Samples and latency
 ~~~~~~~~~~~~~~~~~~~
@@ -402,7 +428,26 @@ A hold count of 0 acts as 1. Thresholds are signed.
 Slip flag
 ~~~~~~~~~
 
-The doubled-phase error is summed over half windows of ``2^slip_window_log2 / 2`` bits. At the end of each half window, the mean over that half and the one before it (one full window) is compared with a quarter turn (90 degrees of doubled phase). If its magnitude is larger and ``tracking`` was asserted throughout both halves and is still asserted, ``ev_slip`` is asserted for one cycle and ``slip_count`` increments.
+The slip flag marks a 180 degree slip of the recovered reference against the received carrier, whatever its cause. After such a slip the derotated output has the opposite sign to the one it would have had without it. A carrier phase step of more than 90 degrees while tracking causes one, because the loop then moves the reference by the step minus 180 degrees. The doubled-phase error cannot tell a step of x from a step of x - 180 degrees with a data reversal, so the flag is taken from a sign change of the derotated output inside one bit, where the data cannot reverse.
+
+The bit grid comes from the symbol timing. ``bit_strobe_i`` must be asserted for one cycle exactly two cycles after the ``ref_o.valid`` of the first sample of each bit, and never in another cycle (``bit_o.valid`` of the symbol timing meets this). ``bit_lock_i`` is the symbol timing's ``lock``. A bit is the run of samples from one strobed sample to the sample before the next.
+
+The detector keeps two means of the derotated output, updated at every sample with s = min(``slip_window_log2`` + 4, 19):
+
+* ``noise = floor(Nacc / 2^s)`` with ``Nacc <- Nacc - floor(Nacc / 2^s) + |ref_o.q|``
+* ``level = floor(Racc / 2^s)`` with ``Racc <- Racc - floor(Racc / 2^s) + |ref_o.i|``
+
+Both accumulators are zero after reset. A bit is armed when ``tracking``, ``bit_lock_i`` and ``16 x level >= slip_snr_floor x noise`` hold at its first sample, with both means as updated by the sample before it, and ``tracking`` and ``bit_lock_i`` stay asserted through the bit.
+
+For each bit the detector sums ``ref_o.i + j ref_o.q`` over four quarters Q0 to Q3: samples 1 to 3, 4 to 7, 8 to 11 and 12 to 14, counted from 0 at the strobed sample. Sample 0 and samples 15 and later are left out, so that a strobe one sample off puts no data reversal into the sums. Bit k is tested when bit k+1 ends, provided that bits k and k+1 were both armed and bit k had 15 to 17 samples. The test turns quarters 1 to 3 by half the mean doubled-phase error of bit k+1, which is the move the loop makes after a step:
+
+* E is the sum of e over the samples from the second sample of bit k+1 to the first sample of bit k+2, and t = E >>> 4, in 2^20 units per turn of doubled phase.
+* The angle is p = t / 2^20 half turns, and its cosine and sine are read from the cosine table at index min(floor(\|t\| / 2^13), 63) and 63 minus that index, with the sign of t on the sine.
+* ``R(q) = Re(Q(q)) cos(p) + Im(Q(q)) sin(p)`` with the Q1.15 table values, scaled by 2^-15 and floored.
+
+For each split j = 1, 2, 3 the side before the split is B(j), the sum of Re(Q(q)) for q < j, and the side after it is A(j), the sum of R(q) for q >= j. With L = floor(noise x ``slip_thresh`` / 16), noise as updated by the first sample of bit k+2, the bit holds a slip when, for some j, B(j) and A(j) have opposite signs, \|B(j)\| > L x r(j) and \|A(j)\| > L x r(4 - j). The factors r(1) = 111/64, r(2) = 169/64 and r(3) = 212/64 (each product floored) stand for the square roots of the side lengths 3, 7 and 11 samples. ``ev_slip`` is then asserted for one cycle, 10 cycles after the ``bit_strobe_i`` that ends bit k+1, and ``slip_count`` increments. At most one flag is raised per bit.
+
+Note that a slip within about two samples of a bit boundary looks exactly like a data reversal and cannot be flagged, and that below the Eb/N0 floor the detector is not armed.
 
 Configuration (``cfg.cr``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -420,10 +465,12 @@ Field                  Width   Reset value    Meaning
 ``lock_enter_hold``    8       2              Consecutive windows at or above entry level
 ``lock_exit_hold``     8       4              Consecutive windows below exit level
 ``gear_hold``          8       1              Windows of lock before the tracking gains apply
-``slip_window_log2``   4       2              Slip window of 2^n bits (4 bits), checked every half window
+``slip_window_log2``   4       5              Slip detector level and noise means over about 2^n bits (32)
 ``freq_clamp``         32      0x00624DD3     Limit of the frequency integrator in doubled-tone units
                                               (6,442,451, a 6 kHz carrier offset). Values of 2^31 and
                                               above act as 2^31 - 1.
+``slip_thresh``        8       72             Slip threshold in sixteenths of the noise mean (4.5)
+``slip_snr_floor``     8       38             Arming floor, level over noise mean in sixteenths (2.375)
 =====================  ======  =============  ==========================================================
 
 Status (``status.cr[c]``)
@@ -445,7 +492,7 @@ Field                Width   Meaning
 Reset
 ~~~~~
 
-While ``rst_ni`` is low, ``ref_o.valid`` and both event pulses are low, and every status field reads zero. A sample in flight when reset is asserted is lost. After reset the NCO phase and frequency are zero, so the first sample is derotated with phase 0, the loop is in acquisition, and both windows start with the first sample. A sample in the first cycle after reset is served normally.
+While ``rst_ni`` is low, ``ref_o.valid`` and both event pulses are low, and every status field reads zero. A sample in flight when reset is asserted is lost. After reset the NCO phase and frequency are zero, so the first sample is derotated with phase 0, the loop is in acquisition, and the lock window starts with the first sample. The first bit the slip detector can test is the one that starts at the first strobe, and it is tested when the bit after it ends. A sample in the first cycle after reset is served normally.
 
 Symbol timing
 -------------
@@ -519,6 +566,32 @@ Configuration changes take effect on the next sample. A change of ``analog_delay
 ``phase_delay`` or ``crossing_offset`` reaches the stamps of bits that start at least 30 cycles
 after the change.
 
+Analog paths
+~~~~~~~~~~~~
+
+The receiver is specified for the two kinds of analog path below, from the antenna plane to
+the ADC input. Every channel is configured with the group delay τg and the phase delay τp of
+its own path at 4 MHz and with the crossing offset that the next subsection derives, each
+rounded to the nearest whole tick.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - ``analog_delay``
+     - ``phase_delay``
+     - ``crossing_offset``
+   * - Anti-alias low-pass with a cutoff of 11 MHz or more (the testbenches use a
+       fourth-order Butterworth at 11 MHz) and a cable or pure delay
+     - τg
+     - τp
+     - τg - τx, within a tick of 0
+   * - The same in cascade with a receive winding tuned to 4 MHz with a quality factor of at
+       most 4 (the winding alone adds τg = 102 ticks and τp = 0 at Q = 4)
+     - τg
+     - τp
+     - τg - τx, about 31 ticks at Q = 4
+
 Setting the crossing offset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -577,6 +650,9 @@ While ``lock`` is 0, a bad window restarts the acquisition histogram unless the 
 it was good. A bad window after a good one only resets the count of good windows. Every lock
 loss restarts the histogram.
 
+A locked loop must not lose timing lock over the 50,000 bits per channel of the implementation
+loss run at 6.2 dB and ±5 kHz, and must hold it at 10 and 12 dB.
+
 Bit output and stamp
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -594,13 +670,23 @@ of its real part.
 in cycles (411 with the current package). It is the time from the group-delay centre of an IQ
 sample, at the ADC, to the ``ref_i.valid`` of that sample. The raw stamp is the value of
 ``time_i`` in the cycle in which ``ref_i.valid`` of the bit's first sample is asserted, plus a
-signed offset given by the carrier phase, the crossing estimate and ``crossing_offset``. The
-carrier phase is estimated from the eight samples three to ten before the bit's second-last
-sample and smoothed over the preceding bits, each bit's estimate moving the smoothed value a
-quarter of the way towards it. The offset lies between -97 and +60 ticks plus
-``40 · floor(crossing_offset / 40)`` ticks. The stamp is exact to one tick on a noise-free
-stimulus when the crossing estimate plus ``crossing_offset`` lies within 20 ticks of the antenna
-time plus ``analog_delay``.
+signed offset given by the carrier phase, the averaged boundary phase and ``crossing_offset``.
+The carrier phase is estimated from the eight samples three to ten before the bit's second-last
+sample and smoothed over the preceding bits. Between bits the smoothed value advances by the
+mean step of that window's reference phase, averaged over up to 32 bits, and each bit's estimate
+then moves it a quarter of the way towards it. The offset places the boundary on the candidate
+(a point of the carrier-phase grid, which repeats every 40 ticks) nearest the averaged boundary
+phase. That is the crossing estimate plus ``crossing_offset``, counted in half carrier periods
+modulo one bit and averaged over the bits since the last histogram. The first bit after a
+restart is taken as it is, and each later bit adds ``(v - a) · 2^-k`` to the average ``a``,
+where ``2^k`` is the largest power of two not above the number of bits taken so far including
+this one, and ``k`` is at most 7. The estimate of the bit itself is moved by at most
+80 ticks towards the average. The average restarts at each histogram and at each change of
+``analog_delay``, ``phase_delay`` or ``crossing_offset``. The offset lies between -177 and
++140 ticks plus ``40 · floor(crossing_offset / 40)`` ticks. The stamp is exact to one tick on a
+noise-free stimulus when the averaged boundary phase lies within 20 ticks of the antenna time
+plus ``analog_delay``. The stamp stays within one tick while the reference phase is within
+22.5° of the carrier, because that is the range of the residual angle that corrects it.
 
 After reset no bit is output until one whole bit has been framed by two strobes after the
 histogram. When the histogram moves the bit phase by one sample (16 units) or more, the bit
@@ -614,11 +700,13 @@ Each channel has one framer. It takes one soft bit per bit period on
 ``bit_i``, finds the telegram, stores it in one of its two banks and reports
 the completion on ``done_o``. Bits must be at least 10 cycles apart (the
 symbol timing delivers them about 640 cycles apart).
+A one-cycle pulse on ``restart_i`` returns the framer to hunt, as described
+under Capture time-out.
 
 Detection
 ~~~~~~~~~
 
-Bits are numbered k = 0, 1, 2, ... from reset. For bit k with soft value
+Bits are numbered k = 0, 1, 2, ... from reset or from the last time-out. For bit k with soft value
 l(k), the soft differential value is l(k) x l(k-1), with l(-1) = 0. The hard
 bit h(k) is 1 when that product is negative. The magnitude used for quality
 is m(k) = floor(\|l(k)\| x \|l(k-1)\| / 2^15), which lies in 0 to 32,768.
@@ -642,11 +730,12 @@ Framing rules
      - Every qualifying window starts a capture and the state becomes
        ``FrameUnconfirmed``. After a CRC failure at an unconfirmed phase
        the window at position s+1,024 (s the failed sync position) is
-       ignored, once.
+       ignored, once, if the failed capture saw a rival.
    * - ``FrameUnconfirmed``
      - The first capture after hunting. A CRC-valid telegram moves to
-       ``FrameConfirmed``. A CRC failure returns to ``FrameHunt`` and sets
-       the ignored position.
+       ``FrameConfirmed``. A CRC failure returns to ``FrameHunt``, and sets
+       the ignored position when a rival was seen. A rival is a qualifying
+       window at any capture position from 1 to 992.
    * - ``FrameConfirmed``
      - Only the window at the expected position is examined. If it
        qualifies, a capture starts. If it does not and fewer than two syncs
@@ -658,6 +747,47 @@ Framing rules
 No window is examined while a capture is in progress (positions 1 to 992). A
 found sync clears the count of missing syncs, and a CRC-valid telegram clears
 the count of CRC failures.
+
+Capture time-out
+~~~~~~~~~~~~~~~~
+
+A capture must not stay open when the field is gone. Three conditions end it,
+and all act in the same way.
+
+* Bit gap. If no ``bit_i.valid`` comes in the ``FramerIdleCycles`` = 2,560
+  cycles (four bit periods) after a bit, the framer times out in the last of
+  those cycles. A bit exactly 2,560 cycles after the previous one is taken
+  normally.
+* Fade. At every bit while a capture is in progress or the state is
+  ``FrameConfirmed``, the sum of m(i) over the last 32 bits (over the bits
+  since the last restart when there are fewer) is compared with
+  F = floor(S / 16) (``FramerFadeShift`` = 4), where S is that sum
+  at the last sync position that started a capture without coasting (F is 0
+  after reset). When the sum is below F, that is when the soft magnitude has
+  fallen about 12 dB below the sync's, the bit is not used and the framer
+  times out at it.
+* Restart. A pulse on ``restart_i`` acts as a bit-gap time-out in the first
+  cycle, from the pulse on, that is at least 10 cycles after the last
+  ``bit_i.valid`` and has no ``bit_i.valid``. A telegram whose last CRC bit
+  came before the pulse therefore still completes.
+
+At the time-out:
+
+* A capture in progress ends. It gives no ``done_o.valid`` and no
+  ``ev_crc_fail``, it is not counted in ``crc_fail_count``, and nothing of it
+  reaches the voter. ``timeout_count`` increments.
+* The state returns to ``FrameHunt`` with no ignored position and the counts
+  of missing syncs and CRC failures cleared.
+* Detection restarts as after reset. The next bit is numbered 0, its previous
+  soft level is taken as zero, and windows qualify again from the 33rd bit.
+* The banks and the reference bank are kept, so a repeat of the last
+  CRC-valid telegram still matches after the gap.
+
+The new state is seen from the cycle after a gap or restart time-out and 7
+cycles after the bit of a fade. A time-out with no capture in progress (for instance within
+a sync word) changes the state and restarts detection in the same way but
+does not count. Coasting needs ``FrameConfirmed``, so no coasted capture
+starts after a time-out until a CRC-valid telegram has confirmed a phase again.
 
 Banks and repeat check
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -736,6 +866,8 @@ Status
      - Completions with ``repeat_match``
    * - ``ev_crc_fail``
      - One-cycle pulse in the cycle of ``done_o.valid`` when the CRC failed
+   * - ``timeout_count``
+     - Captures ended by a time-out (bit gap or fade)
 
 The counters are 16 bits and saturate at 65,535. The state changes 7 cycles
 after the bit that starts a capture or misses a sync, and 9 cycles after the
@@ -827,9 +959,11 @@ differs from the bitwise majority of the members' copies. With two members the
 lower channel's bit counts as the majority.
 
 A header ``P[959:956]`` of 4'hF makes the record a self-test record
-(``RecSelfTest``). If ``selftest_active_i`` is low in the decision cycle, the
-record also sets ``flags[FlagSelfTestOutside]`` and ``ev_selftest_outside``
-pulses. Other accepted telegrams are ``RecTelegram``. A rejected group leaves
+(``RecSelfTest``). If ``selftest_active_i`` was low in the cycle that opened the
+group (its first completion, t0), the record also sets ``flags[FlagSelfTestOutside]``
+and ``ev_selftest_outside`` pulses. The state at the open is used because a self-test
+that is aborted while its last copy is being voted must not make that copy an
+outside one. Other accepted telegrams are ``RecTelegram``. A rejected group leaves
 no record and pulses ``ev_reject``.
 
 ``odo_i`` is latched in the first cycle of the vote.
@@ -906,7 +1040,7 @@ Status
    * - ``ev_reject``
      - One-cycle pulse per rejected group
    * - ``ev_selftest_outside``
-     - One-cycle pulse per self-test record accepted with
+     - One-cycle pulse per self-test record of a group that opened with
        ``selftest_active_i`` low
 
 The counters are 16 bits and saturate at 65,535.
@@ -941,26 +1075,27 @@ one cycle later.
    * - ``pass.entry_thresh``
      - 32
      - 0x0010_0000
-     - Envelope level (mean of I² + Q², in LSB² of the 16-bit I/Q) at or above which a sample
-       counts toward entry. It must not be below ``exit_thresh``.
+     - Envelope level (mean of I² + Q², in LSB² of the 16-bit I/Q) above which a sample counts
+       toward entry. It must not be below ``exit_thresh``.
    * - ``pass.exit_thresh``
      - 32
      - 0x0008_0000
-     - Envelope level below which a sample counts toward exit. It is also the base of the
-       centroid weight.
+     - Envelope level below which a sample counts toward exit. It is also the level from which
+       the profile window and the centroid weight are taken.
    * - ``pass.entry_hold``
      - 8
      - 4
-     - Consecutive samples at or above ``entry_thresh`` needed to open a channel (0 acts as 1)
+     - Consecutive samples above ``entry_thresh`` needed to open a channel (0 acts as 1)
    * - ``pass.exit_hold``
      - 8
      - 4
-     - Consecutive samples below ``exit_thresh`` needed to close a channel (0 acts as 1)
+     - Consecutive samples below ``exit_thresh`` needed to close a channel, and to end the profile
+       window of a closed channel (0 acts as 1)
    * - ``pass.stopped_limit``
      - 24
      - 500,000
-     - Envelope samples (2 µs each) from the first sample of the entry run after which an open
-       channel is stopped. The reset value is one second.
+     - Envelope samples (2 µs each) from the first sample of the profile window after which an
+       open channel is stopped. The reset value is one second.
 
 Envelope and LatEnvelope
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -969,7 +1104,7 @@ After reset, the I/Q samples of each channel are taken in groups of 16, the firs
 reset starting the first group. The envelope sample of a group is floor(Σ (I² + Q²) / 16) over
 its 16 samples. Its raw stamp is ``time_i`` in the cycle in which ``iq_i.valid`` is asserted for
 the first sample of the group. Envelope samples are numbered k = 0, 1, ... from the first sample
-of the current entry run.
+of the current profile window.
 
 ``LatEnvelope`` is the distance in cycles from the capture of the centre of a group to its raw
 stamp. The centre is ADC sample 4n + 33 - (FirTaps - 1)/2 for a group that starts with I/Q sample
@@ -983,15 +1118,39 @@ which is 90 cycles with LatFrontEnd = 15 and FirTaps = 76.
 Channel rules
 ~~~~~~~~~~~~~
 
-A closed channel opens when ``entry_hold`` consecutive samples are at or above ``entry_thresh``.
-It then reports ``PassEntry``, stamped with the first sample of that run. An open channel closes
-when ``exit_hold`` consecutive samples are below ``exit_thresh``. It then reports ``PassExit``,
-stamped with the first sample of that run (sample X). An open channel whose sample index reaches
+Each envelope sample is compared with both thresholds. It is above entry when it is greater than
+``entry_thresh`` and below exit when it is less than ``exit_thresh``.
+
+A closed channel opens when ``entry_hold`` consecutive samples are above entry. It then reports
+``PassEntry``, stamped with the first sample of that run. An open channel closes when
+``exit_hold`` consecutive samples are below exit. It then reports ``PassExit``, stamped with the
+first sample of that run (sample X). An open channel whose sample index reaches
 k ≥ ``stopped_limit`` before its exit completes reports ``PassStopped``, stamped with that
 sample. Its later ``PassExit`` has ``centre_valid`` = 0.
 
-The weight of a sample is w_k = max(envelope_k - ``exit_thresh``, 0). The weights are summed from
-the first sample of the entry run through the closing sample, and the centre index is
+The profile window decides which samples the centre is formed from. Both flanks are treated
+alike, so the centre does not depend on the hysteresis between the two thresholds. While the
+channel is closed, each sample either drops the window or belongs to it.
+
+- A sample drops the window when it is not above entry and it ends a run of at least
+  ``exit_hold`` consecutive samples below exit. Reset and a close count as such a run, so a
+  channel has no window after either until a sample belongs to one.
+- A sample that is not above entry also drops the window when the channel's ``selftest_i`` is
+  high in the cycle in which that sample's ``level_o.valid`` is high. ``selftest_i`` is high while
+  the self-test injector drives its field, which may lie between the thresholds for the whole
+  self-test.
+- Any other sample belongs to the window. It starts a new window, as k = 0, when the sample before
+  it dropped the window, or when its own index in the current window would be k ≥
+  ``stopped_limit``.
+- The window that holds the entry run stays open with the channel and ends with the closing
+  sample.
+
+A passage that starts during a self-test therefore keeps only the part of its rising flank that
+comes after the self-test ends, which is normally once the field is above entry. Its centre can
+be late by up to about 1 % of the contact duration.
+
+The weight of a sample is w_k = max(envelope_k - ``exit_thresh``, 0). The weights are summed over
+the window from k = 0 through the closing sample, and the centre index is
 ĉ = Σ w_k·k / Σ w_k. ``PassExit`` carries
 
 ``centre_before`` = 10 · floor(64 · (X - ĉ)) ticks,
@@ -1004,6 +1163,11 @@ when the channel had stopped, when every weight was 0, or when the value does no
 the deciding envelope sample, ``PassEntry`` and ``PassStopped`` come 6 cycles later, ``PassExit``
 without a centre 12 cycles later and ``PassExit`` with a centre 47 cycles later. ``open_o``
 changes 6 cycles after the same reference.
+
+Each channel also shows its comparisons on ``level_o`` (``qf_env_level_t``), which the self-test
+injector uses. ``level_o.valid`` is high for one cycle per envelope sample, 5 cycles after the same
+reference, with ``above_entry`` and ``below_exit`` as defined above for that sample. It is low
+in reset and in every other cycle, and the two flags are then 0.
 
 Fusion rules
 ~~~~~~~~~~~~
@@ -1403,6 +1567,29 @@ IRQ_STATUS holds one latched bit per cause. A bit is set at the clock edge that 
    * - 7
      - PASSAGE
      - ``status.pass.ev_passage``
+   * - 8
+     - FAULT
+     - ``status.mon.ev_fault``, a fault bit newly latched by the safety monitor
+   * - 9
+     - SELFTEST
+     - ``status.inj.ev_done`` or ``status.inj.ev_abort``, a self-test ended with a result or was aborted
+
+Self-test requests and fault clears
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+CTRL.SELFTEST and FAULT act at once and are not part of the shadow configuration.
+A write of 1 to CTRL.SELFTEST reaches the injector as a request pulse (``request_i``) that is high
+for one cycle, the cycle after the access phase of the write. CTRL.SELFTEST reads 0, and a waiting
+request shows in INJ_STATUS.PENDING.
+FAULT reads the monitor's latched fault word. A write to FAULT reaches the monitor as a clear pulse
+(``fault_clear_i``) holding the written ones of the strobed bytes, high for one cycle, the cycle
+after the access phase of the write. The monitor's rules decide what a clear does, including a clear
+that meets a new set of the same bit (see Safety monitor).
+A write whose strobes leave out the byte of a bit has no effect on that bit.
+Because the pulse comes one cycle after the write, these two registers are the exception to the
+Access rule. A read of FAULT or INJ_STATUS whose setup phase is the cycle right after the access
+phase of such a write still shows the state before the write took effect. One idle cycle between
+the write and the read avoids it.
 
 Buffer status and sequence
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1630,7 +1817,7 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - 31:24
      - W1C
      - 0x0
-     - Latched block faults: bit 24 watchdog, 25 overflow, 26 self-test overdue, 27 self-test telegram outside a self-test
+     - Latched block faults: bit 24 watchdog, 25 overflow, 26 self-test overdue, 27 self-test telegram outside a self-test, 28 early ADC strobe
 
 .. list-table:: Configuration registers (shadow)
    :header-rows: 1
@@ -1732,8 +1919,22 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - SLIP_WINDOW_LOG2
      - 11:8
      - RW
-     - 0x2
-     - Slip detector window, log2 of bits (cfg.cr.slip_window_log2)
+     - 0x5
+     - Slip detector level and noise averaging, log2 of bits (cfg.cr.slip_window_log2)
+   * -
+     -
+     - SLIP_THRESH
+     - 23:16
+     - RW
+     - 0x48
+     - Slip threshold in sixteenths of the mean magnitude of the derotated quadrature part (cfg.cr.slip_thresh)
+   * -
+     -
+     - SLIP_SNR_FLOOR
+     - 31:24
+     - RW
+     - 0x26
+     - Slip detector armed only while the mean magnitude of the derotated in-phase part is at least this many sixteenths of that of the quadrature part (cfg.cr.slip_snr_floor)
    * - 0x148
      - CR_LOCK_THRESH
      - ENTER
@@ -2019,7 +2220,7 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - TIME
      - 23:0
      - RW
-     - 0x2000
+     - 0xC00
      - Bit periods allowed between telegram records during a passage (cfg.mon.watchdog_time)
    * - 0x1CC
      - MON_SPREAD
@@ -2236,6 +2437,13 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - RO
      - live
      - Repeated telegrams that matched (status.fr[c].repeat_count)
+   * -
+     -
+     - TIMEOUT
+     - 31:16
+     - RO
+     - live
+     - Captures dropped because no bit came for 2,560 cycles (status.fr[c].timeout_count)
 
 .. list-table:: Shared status registers
    :header-rows: 1
@@ -2560,18 +2768,489 @@ cycle, with the outcome that the sections above fix for each.
 Self-test injector
 ------------------
 
-The injector is not built yet. Its outputs are held low, and the rules below are part of the
-specification that it will be built and tested against.
+The self-test injector (``qf_selftest_injector``) sends a test telegram between passages through
+the loop coupler into all three antenna channels and checks that every channel decodes it. It
+synthesizes the 4 MHz carrier at 320 MHz, modulates it with the preamble and the telegram as a
+transponder does, and drives the unit-element DAC from a second-order error-feedback modulator
+in the split-output form of Complexity and Power Reduction in Digital Delta-Sigma Modulators,
+Chapter 4.2. The voter compares every accepted self-test telegram with the injected one, and the
+injector turns those comparisons into a pass or a fail per channel.
 
-The self-test injector drives ``dac_unit_o`` from a second-order error-feedback modulator with the
-loop filter ``H(z) = 2z^-1 - z^-2``, split as in Complexity and Power Reduction in Digital
-Delta-Sigma Modulators, Chapter 4.2. Its output range is -8 to +7 (sixteen levels) on 15 unit
-elements: 12 elements take the thermometer-coded bypassed MSBs, one takes the carry, and two take
-the loop filter's unit-coded terms. The unit outputs must sum in every cycle to the conventional
-modulator's output and stay within that range. The injected telegram has a header in the
-self-test range and must decode on all three channels. A self-test starts only after every
-channel's envelope has been below its exit threshold for a configured quiet time, and a real
-field above the entry threshold aborts it uncounted.
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 22 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``
+     - in
+     - ``logic``
+     - 320 MHz clock
+   * - ``rst_ni``
+     - in
+     - ``logic``
+     - Asynchronous reset, active low
+   * - ``cfg_i``
+     - in
+     - ``cfg_t`` (``qf_inj_cfg_t``)
+     - ``cfg.inj``
+   * - ``chan_enable_i``
+     - in
+     - ``qf_chan_mask_t``
+     - ``cfg.chan_enable``
+   * - ``request_i``
+     - in
+     - ``logic``
+     - Self-test request, one-cycle pulse (CTRL.SELFTEST)
+   * - ``level_i``
+     - in
+     - ``level_t [2:0]`` (``qf_env_level_t``)
+     - Envelope level of each channel against its thresholds, one ``valid`` cycle per envelope
+       sample
+   * - ``expect_read_i``
+     - in
+     - ``expect_read_t`` (``qf_expect_read_t``)
+     - Voter's read of the injected telegram
+   * - ``expect_data_o``
+     - out
+     - ``logic [63:0]``
+     - Word ``expect_read_i.word`` of the injected telegram, in the cycle after
+       ``expect_read_i.enable``
+   * - ``result_i``
+     - in
+     - ``result_t`` (``qf_vote_result_t``)
+     - Outcome of each vote
+   * - ``active_o``
+     - out
+     - ``logic``
+     - Self-test active, to the voter and to the configuration apply
+   * - ``dac_en_o``
+     - out
+     - ``logic``
+     - DAC enable, high while the injector sends
+   * - ``dac_unit_o``
+     - out
+     - ``logic [14:0]``
+     - Unit-element controls, all zero while ``dac_en_o`` is low
+   * - ``status_o``
+     - out
+     - ``status_t`` (``qf_inj_status_t``)
+     - ``status.inj``
+
+The type parameters ``cfg_t``, ``level_t``, ``expect_read_t``, ``result_t`` and ``status_t``
+default to the package types named in the table.
+
+Configuration (``cfg.inj``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The injector reads ``cfg.inj`` and ``cfg.chan_enable`` directly. Because an apply waits while
+``active_o`` is high, both are constant from the first cycle of a self-test to its end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 16 56
+
+   * - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``inj.interval``
+     - 32
+     - 0
+     - Bit periods (640 cycles) from the end of one self-test to the request of the next. 0
+       turns the interval off, so self-tests run only on request.
+   * - ``inj.quiet_time``
+     - 16
+     - 1,024
+     - Envelope samples (2 µs each) in a row below ``pass.exit_thresh`` that every enabled
+       channel must show before a self-test starts (0 acts as 1)
+   * - ``inj.repeat_count``
+     - 4
+     - 4
+     - Copies of the test telegram sent after the preamble (0 acts as 1)
+   * - ``inj.header_low``
+     - 12
+     - 0x000
+     - Low 12 bits of the test telegram's header
+   * - ``inj.amplitude``
+     - 16
+     - 4,096
+     - Peak of the modulator input ``X`` in LSBs. Values above 24,575 act as 24,575.
+   * - ``inj.freq_word``
+     - 32
+     - 53,687,091
+     - Phase increment per cycle of the 32-bit carrier phase (2^32 is one carrier period).
+       Values below 53,619,982 act as 53,619,982 and values above 53,754,200 act as
+       53,754,200, which is 4 MHz ± 5 kHz.
+   * - ``inj.prbs_seed``
+     - 31
+     - 0x7FFF_FFFF
+     - Start state of the data PRBS. An all-zero seed acts as all ones.
+
+The reset frequency word gives 4 MHz to within 0.02 Hz, 80 cycles per carrier period. An offset
+of ±5 kHz is 53,687,091 ± 67,109, the limits of the clamp, because the receiver's carrier loop
+cannot follow a larger offset.
+
+You must choose the amplitude, with the coupling of the loop coupler, so that the steady injected
+envelope stays at least 4 dB below ``pass.entry_thresh`` on every channel, which with the reset
+thresholds is at least 1 dB below ``pass.exit_thresh``. The margin covers the switching of the
+8-element offset when ``dac_en_o`` rises and falls. That step passes the coupler in part and can
+lift the first envelope sample of a self-test by up to about 4 dB at the reset amplitude, and one
+sample above entry aborts the self-test.
+
+Sequence
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - Behaviour
+   * - ``InjIdle``
+     - Nothing is sent. A request moves to ``InjQuiet`` in the next cycle.
+   * - ``InjQuiet``
+     - A request is pending. When every enabled channel shows the quiet condition below, the
+       injector moves to ``InjPrepare`` in the next cycle.
+   * - ``InjPrepare``
+     - The test telegram is built, in exactly 961 cycles. ``active_o`` is high from the first
+       cycle of this state.
+   * - ``InjSend``
+     - The preamble and the copies of the telegram are sent. The state lasts from the first
+       cycle of the first bit to the last cycle of the last bit, as counted by the carrier
+       phase below.
+   * - ``InjSettle``
+     - The DAC is off and the injector waits for the votes of the last copies. The state ends
+       in the cycle before ``active_o`` falls.
+
+``active_o`` is high in ``InjPrepare``, ``InjSend`` and ``InjSettle``. A self-test ends either
+completed, at the end of ``InjSettle``, or aborted. In the cycle after a completion the state is
+``InjQuiet`` if a request is pending and ``InjIdle`` otherwise. After an abort the state is always
+``InjQuiet`` with the request pending, so the self-test is retried once the field has gone.
+
+A request comes from ``request_i`` or from the interval. The interval count restarts from zero
+in cycle ``r``, the first cycle after reset or after a self-test completes. It then counts whole
+bit periods of 640 cycles in ``InjIdle`` and ``InjQuiet``, whatever the value of ``interval``,
+so it reads ``k`` from cycle ``r + 640k`` when no self-test runs in between, and it saturates at
+2^32 - 1. It holds its value while ``active_o`` is high, and an abort does not restart it. In
+the first cycle in which ``interval`` is not 0 and the count is at least ``interval``, one
+request is raised and taken like a pulse on ``request_i``. Without a restart no second request
+follows. An apply that sets ``interval`` at or below the count already reached therefore raises
+the request at once.
+
+Quiet condition
+~~~~~~~~~~~~~~~
+
+For each channel the injector counts the envelope samples in a row with ``below_exit`` set.
+Every ``level_i[c].valid`` with ``below_exit`` adds one (saturating at 65,535), and every
+``level_i[c].valid`` without it clears the count. A ``result_i`` with ``valid`` and ``accepted``
+set and ``selftest`` clear (a real telegram accepted by the voter) clears the counts of all
+channels, because a transponder can be received while its envelope is still below the exit
+threshold. It takes precedence over a level sample in the same cycle. The counts run in every
+state from reset. A channel is quiet when its count is at least ``quiet_time`` and at least 1,
+and the quiet condition holds in a cycle in which every enabled channel is quiet. A request that
+arrives after a long quiet time therefore starts at once, and a request during a passage waits
+until every enabled channel has stayed below its exit threshold for ``quiet_time`` samples.
+
+Abort
+~~~~~
+
+A self-test in ``InjPrepare``, ``InjSend`` or ``InjSettle`` is aborted by a cycle in which
+``level_i[c].valid`` and ``level_i[c].above_entry`` are both set on an enabled channel, or by a
+real telegram accepted by the voter as defined above. From the next cycle
+``dac_en_o`` and ``active_o`` are low, ``dac_unit_o`` is all zero, ``ev_abort`` pulses,
+``last_aborted`` is 1 and ``abort_count`` rises by one. An aborted self-test is neither passed
+nor failed, ``last_pass``, ``last_fail``, ``pass_count`` and ``fail_count`` keep their values,
+and ``ev_done`` does not pulse. The state is ``InjQuiet`` with ``pending`` set. An above-entry
+sample in ``InjIdle`` or ``InjQuiet`` does not abort anything, but it clears that channel's quiet
+count.
+
+Every framer returns to ``FrameHunt`` in the cycle after ``ev_abort`` or ``ev_done`` pulses,
+exactly as at its time-out, so a capture in progress is dropped and counted in its
+``timeout_count``. Without this, a framer that confirmed the test telegram's phase would
+capture the next real telegrams at that phase, fail their CRC twice and only then hunt, which
+loses the first two telegrams of a transponder that caused the abort.
+
+Test telegram
+~~~~~~~~~~~~~
+
+The telegram is built in ``InjPrepare`` and held from the end of ``InjPrepare`` until the next
+self-test enters ``InjPrepare``. Every copy of one self-test is identical.
+
+* The header is ``{4'hF, inj.header_low}``, so the telegram lies in the self-test range.
+* The 944 data bits come from a 31-bit PRBS with the polynomial x^31 + x^28 + 1. Its state
+  ``s[30:0]`` is loaded with ``inj.prbs_seed`` in the first cycle of ``InjPrepare``. For each
+  data bit, ``b = s[30] ^ s[27]`` and then ``s = {s[29:0], b}``. The first ``b`` is the first
+  data bit sent (``P[943]``).
+* The CRC is computed over the 960 payload bits exactly as the framer checks it (see Air
+  interface), with initial value 0xFFFFFFFF and a final inversion.
+
+``expect_data_o`` holds the telegram in the framer's bank layout (see Framer, Banks and repeat
+check). Word ``j`` for ``j`` = 0 to 14 is ``P[959-64j : 896-64j]``, and word 15 is
+``{CRC[31:0], 32'b0}``. The word addressed by ``expect_read_i.word`` in a cycle with
+``expect_read_i.enable`` high appears in the next cycle, and ``expect_data_o`` keeps it until the
+next read. After reset every word reads as zero until the first telegram is built. Words read
+during ``InjPrepare`` are undefined.
+
+Bits on air
+~~~~~~~~~~~
+
+Bit ``n`` of a self-test (``n`` = 0 is the first bit sent) is:
+
+* 1 for ``n`` < 56 (the preamble),
+* otherwise, with ``j = (n - 56) mod 1024``, ``SyncWord[31-j]`` for ``j`` < 32, ``P[991-j]``
+  for 32 <= ``j`` < 992, and ``CRC[1023-j]`` for ``j`` >= 992.
+
+A self-test sends ``N = 56 + 1024 · R`` bits, where ``R`` is ``inj.repeat_count`` (0 acting as
+1). The preamble and the copies follow each other with no gap.
+
+Carrier and DAC waveform
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The carrier phase is a 32-bit accumulator ``p``. In the first cycle of ``InjSend``, t = 0, it is
+zero, and in cycle ``t`` it is ``p(t) = (t · F) mod 2^32``, where ``F`` is ``inj.freq_word``
+after its clamp. A wrap is a cycle with ``p(t) < p(t-1)``. Bit ``n`` starts at the 8n-th wrap,
+in cycle ``t_n = ceil(8n · 2^32 / F)`` (so ``t_0 = 0``), and ends in cycle ``t_(n+1) - 1``.
+``InjSend`` ends with cycle ``t_N - 1``. Every bit is therefore eight carrier periods long and
+begins just after a positive-going zero crossing of the carrier, and the bit rate follows the
+frequency word exactly as a transponder's bit rate follows its carrier.
+
+The sign ``σ(t)`` of the transmitted carrier is -1 before bit 0 and is inverted at the start of
+every bit whose value is 1, so it is +1 during the first preamble bit. The sine value of a phase
+is
+
+``S(p) = round(32767 · sin(2π · (k + 0.5) / 1024))`` with ``k = p[31:22]``,
+
+which lies in -32,767 to 32,767 and is never 0. It is stored as a 256-entry quarter-wave table,
+which the design section describes. The modulator input in cycle ``t`` is
+
+``X(t) = σ(t) · sign(S) · floor((|S| · A + 16384) / 32768)`` with ``S = S(p(t))``,
+
+where ``A`` is ``inj.amplitude`` after its clamp. ``|X|`` never exceeds 24,575.
+
+``LatInject`` is 4 cycles, the distance from the first cycle of a bit at the phase accumulator
+(cycle ``t_n``) to the first DAC cycle of that bit. ``dac_en_o`` rises in cycle
+``t_0 + LatInject``, which is 965 cycles after the first cycle of ``InjPrepare``. It stays high
+for exactly ``t_N`` cycles, and ``dac_unit_o`` in cycle ``t + LatInject`` is the modulator's
+answer to ``X(t)``. Bit ``n`` therefore starts on the DAC ``t_n`` cycles after ``dac_en_o``
+rises. The modulator starts from zero state (``e = 0``) with the first sample of every self-test.
+
+Modulator
+~~~~~~~~~
+
+The modulator is the module ``qf_selftest_efm``, which the unit testbench can instantiate alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 22 54
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``
+     - in
+     - ``logic``
+     - 320 MHz clock
+   * - ``rst_ni``
+     - in
+     - ``logic``
+     - Asynchronous reset, active low
+   * - ``run_i``
+     - in
+     - ``logic``
+     - The modulator takes ``x_i`` in this cycle
+   * - ``x_i``
+     - in
+     - ``logic signed [15:0]``
+     - Input sample ``X``, -28,672 to 24,575
+   * - ``enable_o``
+     - out
+     - ``logic``
+     - ``run_i`` of the previous cycle (drives ``dac_en_o``)
+   * - ``units_o``
+     - out
+     - ``logic [14:0]``
+     - Unit-element controls (drives ``dac_unit_o``)
+
+The conventional modulator that ``qf_selftest_efm`` must match has a 16-bit input ``X``, splits
+off ``l`` = 12 LSBs and uses the loop filter ``H(z) = 2z^-1 - z^-2``. For every cycle ``n`` with
+``run_i`` high:
+
+* ``v[n] = X[n] + 2 · e[n-1] - e[n-2]``
+* ``Y[n] = floor(v[n] / 4096)``
+* ``e[n] = v[n] - 4096 · Y[n]``, which lies in 0 to 4,095.
+
+``e[n-1]`` and ``e[n-2]`` are 0 in the first cycle with ``run_i`` high after reset or after a
+cycle with ``run_i`` low. In the cycle after a cycle ``n`` with ``run_i`` high, ``enable_o`` is
+high and exactly ``Y[n] + 8`` bits of ``units_o`` are set. In the cycle after a cycle with
+``run_i`` low, ``enable_o`` is low and ``units_o`` is all zero (the idle code). ``units_o`` is
+the split form of the same sum, with no output adder. With ``M = floor(X[n] / 4096)``,
+``xl = X[n] mod 4096``, ``r = 2 · (e[n-1] mod 2048)``, and ``fl = (r - e[n-2]) mod 4096``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Bits
+     - Term
+     - Value
+   * - ``units_o[11:0]``
+     - Bypassed MSBs
+     - Thermometer code of ``M + 7``: bit ``i`` is set when ``M + 7 > i``
+   * - ``units_o[12]``
+     - Carry
+     - Carry of ``xl + fl`` (set when ``xl + fl >= 4096``)
+   * - ``units_o[13]``
+     - Loop filter term ``2e[n-1]``
+     - ``e[n-1]`` bit 11
+   * - ``units_o[14]``
+     - Loop filter term ``-e[n-2]``
+     - Set when ``r >= e[n-2]``
+
+The loop filter's output ``2 · e[n-1] - e[n-2]`` has the integer part ``Q = units_o[13] +
+units_o[14] - 1``, so ``Y[n] = M + Q + carry`` and the sum of the elements is
+``(M + 7) + carry + (Q + 1) = Y[n] + 8``.
+
+The element count thus carries a constant offset of 8 elements while ``enable_o`` is high and
+drops to 0 when it falls. The loop coupler passes no DC, so your coupler model should remove it
+(a band-pass reconstruction does) rather than add it to the ADC input.
+
+Range and input scaling
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With the integer coefficients of ``H(z)`` the positive and negative coefficient sums are 2 and
+-1, so the loop filter contributes ``Q`` in -1 to +1 (thesis Section 3.4, eq. 3.11). The output
+range relation (eq. 3.12) then gives ``Y`` in ``floor(X- / 4096) - 1`` to ``floor(X+ / 4096) +
+2``. For the output range -8 to +7 (16 levels, 15 unit elements, offset 8) the input must
+therefore lie in -28,672 to 24,575, which is the input-scaling relation of Section 3.5 (eq.
+3.18 gives ``l`` = 12 for a 16-bit input, and eq. 3.19 gives the scale of about 0.75 on the
+positive side). A sine must keep ``|X| <= 24,575``, which is why ``inj.amplitude`` is clamped
+there. Within that input range ``M`` lies in -7 to +5, so twelve elements carry the bypassed
+MSBs. ``qf_selftest_efm`` asserts that ``x_i`` lies in the input range whenever ``run_i`` is
+high.
+
+The noise transfer function is ``(1 - z^-1)^2``. Taking the quantization error as white with
+variance 1/12 (in output LSBs), the predicted in-band SNR over 3 to 5 MHz for a sine near 4 MHz
+of amplitude ``A`` is 70.5 dB at ``A`` = 4,096 and 86.1 dB at ``A`` = 24,575. At these
+amplitudes a measurement should come within 1 dB of the prediction. The shaped noise lies more
+than 80 dB below a full-scale tone, which is below the leakage of the usual windows, so measure
+with a whole number of sine periods in the record and a rectangular window (for example 13,117
+periods in 2^20 cycles, 4.00299 MHz). A sine whose period is a small whole number of cycles,
+such as exactly 4 MHz, gives periodic error and should not be used.
+
+Results
+~~~~~~~
+
+During ``InjSend`` and ``InjSettle``, every ``result_i`` with ``valid`` set marks the channels in
+``result_i.expect_match`` as seen. When the self-test completes, in the first cycle after
+``InjSettle``:
+
+* ``last_pass`` is the enabled channels that were seen and ``last_fail`` the enabled channels
+  that were not,
+* ``pass_count`` rises by one if ``last_fail`` is zero and at least one channel is enabled, and
+  ``fail_count`` rises by one otherwise,
+* ``last_aborted`` is 0 and ``ev_done`` pulses for one cycle.
+
+``active_o`` falls in the cycle in which these take effect, which is exactly 12,800 cycles (20
+bit periods) after the last cycle with ``dac_en_o`` high. That covers the path from the DAC to
+the framers, a vote window of the reset ``vote.window_cycles`` and a vote of 4,500 cycles, so
+the last copy's vote sees the self-test active. A channel passes on any one exact copy, so a
+channel that missed some copies still passes. The results hold until the next self-test
+completes.
+
+Status (``status.inj``)
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``state``
+     - 3
+     - ``InjIdle``, ``InjQuiet``, ``InjPrepare``, ``InjSend`` or ``InjSettle``
+   * - ``active``
+     - 1
+     - Equal to ``active_o``
+   * - ``pending``
+     - 1
+     - A request waits for its self-test to enter ``InjPrepare``
+   * - ``last_pass``
+     - 3
+     - Channels that passed the last completed self-test
+   * - ``last_fail``
+     - 3
+     - Enabled channels that failed the last completed self-test
+   * - ``last_aborted``
+     - 1
+     - The last self-test that ended was aborted
+   * - ``pass_count``, ``fail_count``, ``abort_count``
+     - 16 each
+     - Completed self-tests passed by every enabled channel, other completed self-tests, and
+       aborted self-tests, saturating at 65,535
+   * - ``ev_done``
+     - 1
+     - One-cycle pulse when a self-test completes
+   * - ``ev_abort``
+     - 1
+     - One-cycle pulse when a self-test is aborted
+
+Requests during a self-test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - A request in ``InjIdle``
+     - ``InjQuiet`` and ``pending`` from the next cycle
+   * - A request in ``InjQuiet``, or a second request while one is pending
+     - No further effect. Requests do not add up.
+   * - A request in ``InjPrepare``, ``InjSend`` or ``InjSettle``
+     - The running self-test is not disturbed. The request is pending and a new self-test follows
+       through ``InjQuiet`` when this one ends.
+   * - A request in the cycle in which an abort is seen
+     - The self-test is aborted as usual. The request merges with the retry that every abort
+       leaves pending, and the next self-test waits in ``InjQuiet`` for the quiet time.
+   * - A request during a passage
+     - The injector waits in ``InjQuiet`` until every enabled channel has stayed below its exit
+       threshold for ``quiet_time`` samples, and at least one.
+   * - A request from ``request_i`` and the interval in the same cycle
+     - One request
+   * - A request in the last cycle of ``InjSettle``
+     - The self-test completes and the request is pending, as above
+   * - ``request_i`` while ``rst_ni`` is low
+     - Ignored. A request in the first cycle after reset is taken.
+
+Reset
+~~~~~
+
+Reset returns the injector to ``InjIdle`` with no request pending, the quiet counts, the interval
+count and all results and counters at zero, and the telegram words at zero. ``dac_en_o`` and
+``active_o`` are low and ``dac_unit_o`` is all zero during reset and until the next self-test
+sends. A reset in the middle of a self-test stops it at once, and it is counted neither as an
+abort nor as a failure.
+
+Invariants
+~~~~~~~~~~
+
+The RTL asserts these in every cycle:
+
+* While ``dac_en_o`` is high, the number of set bits of ``dac_unit_o`` equals ``Y + 8`` of the
+  conventional modulator fed with the same input, and lies in 0 to 15.
+* While ``dac_en_o`` is low, ``dac_unit_o`` is all zero, so no element toggles.
+* The first DAC cycle of every bit comes exactly ``LatInject`` cycles after the first cycle of
+  that bit at the phase accumulator.
 
 Safety monitor
 --------------
@@ -2606,7 +3285,7 @@ Every struct port is a type parameter that defaults to the package type named he
    * - ``fe_status_i``, ``cr_status_i``, ``st_status_i``
      - in
      - per channel
-     - Front end, carrier and timing status. Only ``ev_fault`` and ``ev_lock_loss`` are used.
+     - Front end, carrier and timing status. The monitor uses the window faults (``stuck_mask``, ``frozen``, ``clip_fault``), ``strobe_early_count`` and ``ev_lock_loss``.
    * - ``chan_open_i``
      - in
      - ``qf_chan_mask_t``
@@ -2690,8 +3369,9 @@ Times are counted in bit periods of 640 cycles.
      - Bit periods between two leak steps of every count (0 turns the leak off)
    * - ``watchdog_time``
      - 24
-     - 8,192
-     - Bit periods allowed between telegram records during a passage (0 off)
+     - 3,072
+     - Bit periods allowed between telegram records during a passage (0 off). The reset value
+       (6.1 ms) covers a first telegram cut off at the field edge and fits a passage at 400 km/h.
    * - ``spread_limit``
      - 32
      - 3,200,000
@@ -2752,6 +3432,9 @@ that the table does not name always read 0.
    * - 27
      - FaultSelfTestOutside
      - ``selftest_outside_i``
+   * - 28
+     - FaultStrobe
+     - A dropped ADC strobe
 
 A bit latches when its rule fires and stays set until you write 1 to it in the FAULT register.
 ``fault_clear_i`` acts in the cycle in which it is high, so a cleared bit reads 0 from the next
@@ -2784,7 +3467,10 @@ cycle and channel for each count.
    * - Count
      - Event of channel c in input cycle t
    * - adc
-     - ``fe_status_i[c].ev_fault``
+     - A window result of channel c that was not set in the cycle before: a bit of
+       ``fe_status_i[c].stuck_mask``, ``frozen`` or ``clip_fault`` that is 1 in cycle t and was 0
+       in cycle t - 1. These are the window faults of ``ev_fault``. A dropped strobe is not
+       counted here (see Block inputs).
    * - lock
      - ``cr_status_i[c].ev_lock_loss`` or ``st_status_i[c].ev_lock_loss``, with
        ``chan_open_i[c]`` high in the same cycle
@@ -2801,6 +3487,14 @@ and CRC events outside the channel's own open state are never counted, because a
 couples more weakly than the others loses lock at every field edge (design review DR-9). A
 self-test holds no channel open, so self-test telegrams never add to crc or missing.
 
+A channel that fails to noise above its entry threshold opens and never closes, and it adds 1 to
+missing for every accepted telegram. It is therefore unhealthy from the ``missing_limit``-th
+accepted telegram of the passage (the fourth at the reset values), or one later when a leak step
+falls between them, since at the reset values a leak step comes once every eight telegrams. Noise
+that stays between the exit and the entry threshold never opens the channel, so it is not counted
+as missing. Such a channel is caught by the passage check when the passage ends, and by the
+overdue check when ``overdue_time`` is set, because its envelope keeps every self-test waiting.
+
 Every ``leak_period`` bit periods, each nonzero level drops by 1. Counting cycles n = 0, 1, 2, ...
 from the first cycle in which ``rst_ni`` is high, a bit tick falls in every cycle with
 n mod 640 = 639. A leak counter adds 1 at each bit tick, and at the tick where it reaches
@@ -2812,12 +3506,14 @@ In an update cycle, with L the level, e the event (0 or 1), d = 1 in a leak cycl
 (else 0), and C the clear of the count's fault bit:
 
 - The rule fires when e = 1, the limit is not 0, and min(255, L + e - d) >= limit.
-- The new level is min(255, B + e - d'), where B is 0 when C is high and L otherwise, and d' is
-  1 in a leak cycle when B > 0.
+- The new level is min(255, B + e - d'), where B is 0 when C is high while the count's fault bit
+  is set, and L otherwise, and d' is 1 in a leak cycle when B > 0.
 
 The firing is judged on the level before the clear, so a clear that meets an event at the limit
-leaves the bit set, and the level restarts from that event alone. Clearing a counted fault bit
-therefore also empties its count, and the channel returns to the vote with a fresh count.
+leaves the bit set, and the level restarts from that event alone. Clearing a latched counted fault
+bit therefore also empties its count, and the channel returns to the vote with a fresh count. A
+write of 1 to a bit that reads 0 changes nothing, so a count below its limit survives a clear of
+the whole word.
 
 Content and self-test
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2834,8 +3530,9 @@ Each channel keeps a one-bit run of failed self-tests. An ``inj_status_i.ev_done
 - With neither, the run is kept.
 
 An aborted self-test (``ev_abort``) counts as neither and leaves the run as it is. The run is
-judged before a clear of FaultSelfTest in the same update cycle, and the clear empties it, so that
-after a clear two new failures are needed.
+judged before a clear of FaultSelfTest in the same update cycle. A clear of a set FaultSelfTest
+empties it, so that after a clear two new failures are needed. A clear of the bit while it reads 0
+leaves the run as it is.
 
 Passage checks
 ~~~~~~~~~~~~~~
@@ -2876,31 +3573,47 @@ record starts with the first word handshake after reset or after a word with ``t
 telegram record when ``tdata_i[63:60]`` of its first word is ``RecTelegram``. Its end is the
 handshake (``tvalid_i`` and ``tready_i``) of its word with ``tlast_i``.
 
-Let W be ``watchdog_time``. The timer restarts in every cycle r in which ``passage_active_i`` is
-high and either ``passage_active_i`` was low in cycle r - 1, a telegram record ends in cycle r, or
-the watchdog expires in cycle r. It expires in cycle r + 640·W when ``passage_active_i`` stayed
-high and no telegram record ended in cycles r + 1 to r + 640·W. A telegram record that ends in
-exactly cycle r + 640·W is in time. FaultWatchdog fires in update cycle r + 640·W + 1 and reads 1
-from r + 640·W + 2. While ``passage_active_i`` is low or W is 0 the timer is stopped and holds
-no time. A watchdog that expired and was cleared fires again after another 640·W cycles without
-a telegram record.
+Let W be ``watchdog_time``. The timer restarts in every cycle r in which a telegram record ends
+and in every cycle r in which ``passage_active_i`` is high and either was low in cycle r - 1 or
+the watchdog expires in cycle r. It runs while ``passage_active_i`` is high, and after the passage
+has ended for as long as no telegram record has ended since the passage opened, so that a
+passage too short for W still fires when it delivered no telegram record. It expires in cycle
+r + 640·W when it ran through cycles r + 1 to r + 640·W and no telegram record ended in them. A
+telegram record that ends in exactly cycle r + 640·W is in time. FaultWatchdog fires in update
+cycle r + 640·W + 1 and reads 1 from r + 640·W + 2. An expiry after the passage has ended stops
+the timer, so it fires at most once for a passage that has ended. A telegram record that ends
+after the passage, before the expiry, also stops it. While the timer does not run, and while W is
+0, it holds no time.
 
 Overdue self-test
 ~~~~~~~~~~~~~~~~~
 
 A finished self-test (``ev_done`` with ``ev_abort`` low) with ``last_fail`` all zero is a passed
-self-test. Let V be ``overdue_time``. The timer restarts in cycle 0 after reset, in every cycle
-with a passed self-test and in every cycle in which it expires, and it is held at zero while V is
-0. It expires in the first cycle at a multiple of 640 cycles after its restart at which the time
-since the restart is at least 640·V cycles and no passed self-test came in between. With a
-constant V that is cycle r + 640·V. FaultOverdue fires in the following update cycle, as for the
-watchdog.
+self-test. Let V be ``overdue_time``. This timer is stated in update cycles, and cycle 0 (the first
+cycle in which ``rst_ni`` is high) is its first restart. It also restarts in the update cycle of
+every passed self-test (one cycle after its ``ev_done``) and in every cycle in which it expires.
+It expires in the first cycle u after the last restart r for which u - r is a multiple of 640 and
+at least 640·V, provided that no passed self-test has its update cycle in r + 1 to u. FaultOverdue
+fires in that same cycle u and reads 1 from u + 1. With a constant V, a block that never passes a
+self-test therefore shows FaultOverdue from cycle 640·V + 1 after reset, again 640·V cycles after
+each expiry, and from cycle p + 640·V + 2 after a passed self-test whose ``ev_done`` came in cycle p.
+While V is 0 the timer is held at zero, which makes the first cycle with V not 0 a restart.
+
+The timer also stands still in every update cycle whose input cycle had ``passage_active_i``
+high, because no self-test can run during a passage. It keeps its time through the passage and
+does not expire in such a cycle. With passages, the distance u - r above counts only the cycles
+from r to u - 1 in which the timer did not stand still.
 
 Block inputs
 ~~~~~~~~~~~~
 
 ``ev_drop_i`` fires FaultOverflow and ``selftest_outside_i`` fires FaultSelfTestOutside, each in
-the update cycle after the input.
+the update cycle after the input. FaultStrobe fires in the update cycle after a cycle t in which
+``fe_status_i[c].strobe_early_count`` of any channel differs from its value in cycle t - 1. The
+strobe is common to the three ADCs, so a dropped strobe is a block fault and never counts against
+a channel's health. A strobe dropped while the count stays saturated at 65,535 is not seen.
+In the first cycle after reset the value of cycle t - 1 is taken as zero, which the front end's
+status also holds in reset, so no fault fires there.
 
 Safe state
 ~~~~~~~~~~
@@ -2914,7 +3627,7 @@ also set in ``safe_mask``, or fewer than two channels have both ``chan_enable_i`
 
    * - Cause in cycle t
      - ``safe_state_o`` high from
-   * - Event of a per-channel rule, ``ev_drop_i`` or ``selftest_outside_i``
+   * - Event of a per-channel rule, ``ev_drop_i``, ``selftest_outside_i`` or a dropped strobe
      - t + 3
    * - Watchdog expiry in cycle x
      - x + 3
@@ -2936,11 +3649,9 @@ low from the second cycle after reset.
 Health and the vote
 ~~~~~~~~~~~~~~~~~~~
 
-The voter samples ``chan_healthy_i`` in every cycle. A channel that turns unhealthy while a group
-is open keeps its place when it has already joined, and that group is voted as if it had stayed
-healthy. If it has not joined yet, its later completions are ignored, and the group no longer
-waits for it. ``result_i.eligible`` shows the channels that were enabled and healthy when the
-group opened.
+``healthy_o`` drives the voter's ``chan_healthy_i``. A channel that turns unhealthy during an
+open group is handled as the voter section states under Result and expected words, so a group it
+has already joined is still voted with it.
 
 Status (``status.mon``)
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -16,17 +16,18 @@ Failing tests
    * - Test
      - Reason
    * - ``unit-timing_chain_winding``
-     - Through a winding tuned to 4 MHz with Q = 4, every noise-free stamp is one candidate (40 ticks) early and timing lock is not held at 12 dB. A reversal's envelope crosses zero about 31 ticks before the group delay, so the coarse estimate picks the wrong candidate. An area-balance correction met the noise-free case but scattered at 12 dB.
-   * - ``unit-timing_chain_slip``
-     - Over six passages of 4,000 bits at 12 dB, two locked stamps are one candidate (40 ticks) off. They come in short bursts, mostly in the first 50 bits after timing lock while the acquisition gains still act, where the crossing estimate is 20 to 27 ticks off.
-   * - ``unit-timing_reset_offset``
-     - With the carrier reference stepping by up to ±4,000 phase units every two samples at +5 kHz, stamps are off by up to 7.6 ticks. The bit-to-bit smoothing of the boundary phase assumes a smooth reference.
+     - Through a winding tuned to 4 MHz with Q = 4 the noise-free stamps are within 0.65 tick, but at 12 dB timing lock is not held (no lock at +5 kHz, 15.1 ns RMS with six stamps beyond 20 ticks and one lock loss at -5 kHz), and at 0 Hz with the reversal at sub-sample position 0 the carrier does not lock. A faster timing loop (step shift 2) held lock at both offsets but gave 55 and 68 ns RMS.
+   * - ``unit-carrier_slip``
+     - The slip flag catches 29.0% of the slips caused by carrier steps of 100° to 170° at 12 dB, against 95%. The other checks of the test pass (no flag on 75 steps of 20° to 60°, none in the locked runs). A step within about two samples of a bit boundary looks like a data reversal, and the squared signal is the same for a step of x and of x - 180° with a reversal, so the loop cannot see it. Not met after two attempts: a window and threshold sweep on the doubled-phase error, then the present within-bit detector.
+   * - ``top-monitor_selftest``
+     - With one copy per self-test and a short quiet time, channel 2 finds no sync in the second and third self-test, so the monitor latches its self-test fault. The first self-test passes on every channel and channel 0 decodes the same waveform. The carrier and timing loops are most likely still locked to the previous self-test when the next preamble starts, because only the framers restart at the end of a self-test.
 
 Targets
 -------
 
 The stated targets are measured at the top level by ``make targets``, which is not part of the
-per-landing suite because it needs about 10⁹ simulated cycles. The figures are never changed.
+per-landing suite because it needs about 10⁹ simulated cycles. ``make targets-total`` adds the
+raw sums that every part prints and judges each total. The figures are never changed.
 
 .. list-table::
    :header-rows: 1
@@ -36,25 +37,28 @@ per-landing suite because it needs about 10⁹ simulated cycles. The figures are
      - Figure
      - State
    * - Sync stamp, 25 ns RMS over 200 telegrams at 12 dB, ±5 kHz
-     - 3.0 ns RMS
-     - Met over all five parts (200 telegrams, ``make top-targets_stamp.0`` to ``.4``). The carrier's phase noise is off in this run, because the stimulus generator keeps bit boundaries on a fixed grid while the noisy carrier drifts, which the air interface does not allow. The measurement with phase noise waits for that fix to the generator.
+     - 2.56 ns RMS
+     - Met over all five parts (``make top-targets_stamp.0`` to ``.4``: 3.08, 2.78, 2.18, 2.38 and 2.27 ns), with carrier phase noise on.
    * - Noise-free sync stamp within one tick
-     - 0.76 tick worst
-     - Met on both parts (``make top-targets_stamp_exact.0`` and ``.1``, 0.76 and 0.64 tick worst).
+     - 0.50 tick worst
+     - Met on both parts (``make top-targets_stamp_exact.0`` and ``.1``).
+   * - The same two stamp targets through the tuned Q = 4 winding
+     - no telegram at 12 dB, 200.5 ticks worst noise-free
+     - Missed. At 12 dB timing lock is lost 58 to 75 times per channel per part, so no telegram is delivered (``make top-targets_stamp_winding.0`` to ``.4``). Noise-free, 19 of 20 sub-sample positions are within 0.5 tick, but position 15 is 200.5 ticks late on two channels (``make top-targets_stamp_winding_exact.1``), cause not found.
    * - Implementation loss within 1.0 dB at Pb = 10⁻²
-     - not measured
-     - The bit errors of a noisy channel are visible at the ports only through the disagreeing-bit counts of its CRC-failed copies, and at 6.2 dB its copies never joined a vote. The specification needs a rule for this measurement.
+     - not measurable
+     - Missed. At 6.2 dB the channel under test loses timing lock 3 to 11 times per part and none of its 75 copies per channel joins a vote (``make top-targets_loss.0`` to ``.8``), so no bit error rate can be formed. The runs were made before the framer kept phases without a rival sync, which should let copies join once timing lock holds. The timing lock metric cannot hold lock at 6.2 dB: in the double-precision model (``make timing-lock-study``) locked windows have a median quality of 280 against 382 on noise alone, with 59% of locked windows above the 256 threshold. A new exit rule or metric is needed.
    * - Carrier lock, timing lock and sync within 96 bits in 95% of 200 passages at 10 dB
-     - 90% of 50 passages
-     - Missed on the two parts run (``make top-targets_acquisition.0`` 96%, ``.1`` 84%). Counted per channel, 145 of 150 channels (96.7%) acquire. In the misses one channel's timing lock comes at 113 to 150 bits although its carrier locked at 38 bits and telegram 0 was still voted on all three channels. The chain testbench reaches 88.8 bits at the 95th percentile over 40 passages. The other six parts were not run.
+     - 89.5% of 200 passages
+     - Missed on all eight parts (``make top-targets_acquisition.0`` to ``.7``: 22, 24, 23, 24, 20, 24, 22 and 20 of 25). Every miss is one channel whose timing lock comes at 110 to 142 bits. The chain testbench reaches 97 of 100 with a 95th percentile of 88.8 bits (``make unit-timing_chain_lock``). Non-coherent timing acquisition in parallel with the carrier loop was not tried.
    * - Passage centre within 0.5% of contact duration RMS
-     - 0.99% and 1.18% RMS
-     - Missed on the two parts run (``make top-targets_centre.0``, ``.1``, four passages each), with thresholds set for the test's field and noise. The centre lands late: the 2 µs envelope swings by 0.3 to 0.5 times the noise floor, so a channel opens only once the envelope is above the entry threshold and closes only once it is below the exit threshold, which lengthens the trailing side. A noise-free run gives 0.02%. The other 23 parts were not run.
+     - 0.150% RMS
+     - Met over all 25 parts, 100 passages from 40 to 400 km/h (``make top-targets_centre.0`` to ``.24``: 0.047% to 0.263% per part), with thresholds set for the test's field and noise. The double-precision model predicts 0.173% (``make passage-model``).
 
 Planted test bugs
 -----------------
 
-Two rows of the planted test bugs survive every test and are neither waived nor proved, so they stay open.
+These rows of the planted test bugs survive every test and are neither waived nor proved, so they stay open.
 
 .. list-table::
    :header-rows: 1
@@ -66,11 +70,13 @@ Two rows of the planted test bugs survive every test and are neither waived nor 
      - Not equivalent. In the 1PPS discipline the widened condition writes a pending integral one cycle later when ``pps_enable`` falls in the cycle in which an accepted pulse updates the integral, and a bounded search shows the difference on the increment after the next seed pulse. The specification does not yet say which behaviour is wanted there, so no directed test has been written.
    * - ``M18``
      - In the filter, the first-word flag set at reset travels with an idle slot and is read only for pair slots. A k-induction proof from reset passed, but the check that the same proof fails on a killed row of that file did not finish, so the proof is not counted.
+   * - ``M32``
+     - In the safety monitor the fault changes the reset value of the watchdog's flag of the previous cycle's passage state. The flag is rewritten in the first cycle after reset before it is read, so the fault is believed equivalent, but no proof has been run.
 
 Cover points
 ------------
 
-Eight cover points of the test plan are not hit by any test (``make coverage``): an early ADC strobe, a stuck ADC bit, a carrier lock loss, a sync with two errors, an IRQ clear meeting a set, a passage with one complete profile, an outlier dropped from a vote, and both record sources in one cycle at the top level. The test plan names the test addition that closes each. The sequence-number wrap is excluded because it needs 65,536 records.
+Eight cover points of the test plan were not hit by any test in the last full coverage run (``make coverage``): an early ADC strobe, a stuck ADC bit, a carrier lock loss, a sync with two errors, an IRQ clear meeting a set, a passage with one complete profile, an outlier dropped from a vote, and both record sources in one cycle at the top level. The test plan names the test addition that closes each. The sequence-number wrap is excluded because it needs 65,536 records.
 
 Features not built
 ------------------
@@ -81,10 +87,10 @@ Features not built
 
    * - Feature
      - State
-   * - Self-test injector
-     - Not built. ``dac_en_o`` and ``dac_unit_o`` are held low, and the voter sees no self-test as active, so every self-test telegram is flagged as outside a self-test.
-   * - Safety monitor
-     - Not built. ``safe_state_o`` is held low, every channel counts as healthy in the vote, and there is no telegram-path watchdog, no latched fault word and no cross-channel health comparison.
+   * - Ramp of the DAC offset
+     - The 8-element offset of the self-test DAC switches on and off in one cycle, which can lift the first envelope sample of a self-test by up to about 4 dB. The specification therefore requires the steady injected envelope to stay at least 4 dB below the entry threshold (design review SR-7).
+   * - Loop restart after a self-test
+     - Only the framers restart when a self-test ends. The carrier and timing loops keep their state, which is the likely cause of the ``top-monitor_selftest`` failure above.
 
 Weaknesses
 ----------
@@ -96,25 +102,39 @@ Weaknesses
    * - Unit
      - Weakness
    * - Carrier recovery
-     - The slip flag catches an 80° carrier step every time without noise, but only 7 of 20 times at 12 dB, because averaging the wrapped doubled-phase error dilutes the step. Shorter windows raise false slips at 6.2 dB.
+     - The slip detector is disarmed below its SNR floor, so at 6.2 dB it flags nothing by design. A bit strobe two samples off gives about one false flag in 2,000 bits. The margin at 12 dB depends on the front end's noise filtering, and the first settings, which passed every model run, gave two false flags in about 120,000 bits at the top level.
    * - Carrier recovery
-     - The loss run in the suite covers 10,000 bits per offset. The 50,000-bit run passes but takes about five minutes per offset in the team simulator and is run by hand.
+     - The loss run in the suite covers 10,000 bits per offset. The 50,000-bit run passes but is run by hand.
    * - Carrier recovery
      - At 6.2 dB the loop locks within 96 bits in only 67% of passages. This is not a target.
    * - Symbol timing
-     - The lock decision has little margin against noise alone (quality about 326 against a threshold of 256). Lock is now dropped only after twice ``lock_hold`` bad windows, so a loop that is really lost needs at least 64 bits to drop lock.
+     - Timing lock can be declared on noise alone between passages: two good windows in a row occur about once in 2,300 noise windows.
    * - Symbol timing
-     - In a random top-level run at 12 dB one timing lock loss remains on one channel. It no longer costs a telegram, and its cause has not been found.
+     - In a random top-level run at 12 dB one timing lock loss remains on one channel, most likely at the field exit. It costs no telegram, and its cause is not proven.
    * - Symbol timing
-     - Through a tuned winding the stamps are exact on a noise-free input once the crossing offset is configured, but at 12 dB the crossing estimate scatters by about 22 ticks RMS, so timing lock comes late and stamps can land one candidate off.
+     - If the carrier-phase estimate jumps by more than a quarter carrier period between two bits, the wrap count of the averaged boundary phase goes wrong and stamps can sit one candidate off until the next histogram. No test reaches this.
+   * - Framer
+     - A field exit from a sync below about 8 dB still ends in a CRC failure, because the fade rule compares with the level at the last sync.
    * - Framer
      - The repeat check needs one free cycle on the bank read port every 64 bits. If the voter never left one, the repeat match would be cleared instead of stalling. The voter always leaves gaps, so this path is not tested.
-   * - Framer
-     - There is no capture time-out. If bits stop in mid-telegram, the capture stays open until bits resume and then ends in a CRC failure.
    * - Front end
      - The sign bit is flagged as stuck when it never changed over a span of at least 1,024 codes, which can raise a false alarm for a healthy signal with an offset of a quarter of full scale or more.
+   * - Front end and monitor
+     - The ADC range must hold the noise. At 12 dB the noise per sample has a sigma about equal to the carrier amplitude, so amplitudes above about 500 codes clip more than ``fe.clip_limit`` samples per window, and the monitor masks the channel. An input that reads one constant code for a whole window (a silent input with no noise at all) is flagged as frozen for the same reason.
+   * - Passage
+     - A passage that starts during a self-test keeps its rising flank only from the end of the self-test, so its centre can be up to about 1% late.
    * - Passage
      - The centre is truncated to steps of 10 ticks, and the centre offset counts 640 nominal ticks per envelope sample, so a time base steered by up to 1,000 ppm scales it by that fraction.
+   * - Self-test injector
+     - A single envelope sample above the entry threshold aborts a self-test, with no hold count. With no channel enabled the injector counts a self-test as failed while the monitor sees no failed channel.
+   * - Self-test injector
+     - The rules of design review SR-6 (a real telegram restarts the quiet time and aborts a running self-test) are built but have no top-level test. A request in the same cycle as an abort and a request during reset are stated but not tested at the pins, because the register bus cannot place them on an exact cycle.
+   * - Safety monitor
+     - A masked channel that stays enabled fails every self-test, so no self-test counts as passed and the overdue fault can fire although two good channels remain (design review SR-10).
+   * - Safety monitor
+     - The health levels leak on time, not per telegram, so a channel that loses three of four telegrams per passage at 400 km/h can leak back to zero between passages (design review SR-13). The passage spread limit is an absolute time, so a slow passage can exceed it on entry. Two disagreeing stamps blame both channels.
+   * - Safety monitor
+     - Once a frozen channel's fault is cleared, its ADC fault is not raised again until the frozen flag is newly set, and the channel never opens, so only the passage check catches it at the end of the next passage.
    * - Host interface
      - A record cut by reset on the stream leaves a packet without TLAST, which the sink must discard.
    * - Formal
