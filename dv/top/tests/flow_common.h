@@ -78,7 +78,7 @@ struct Scene {
       scene.setup.path[c] = stim::AnalogPath::identity();
       scene.setup.channel[c].amplitude = 700.0 + 50.0 * c;
       scene.setup.channel[c].noise = false;
-      scene.setup.channel[c].floor_rms = 1.0;
+      scene.setup.channel[c].floor_rms = 0.3;
     }
     return scene;
   }
