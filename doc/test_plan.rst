@@ -60,7 +60,12 @@ Unit tests
      - Acquisition at 10 dB and at ±5 kHz from noise, lock within 96 bits in 95 % of passages,
        lock time against the loop model
    * - ``unit-carrier_step``
-     - 20 and 80 degree carrier steps while tracking, slip flag and lock kept
+     - Noise-free carrier steps near mid-bit while tracking: steps of 20°, 60° and 80° keep the
+       reference and raise no flag, steps of 120° and 170° slip it and are flagged every time
+   * - ``unit-carrier_slip``
+     - At 12 dB and ±5 kHz, no slip flag on steps of 20° to 60° or in locked runs (bit strobe on
+       time and one sample off, and at 10 dB), and 95 % of the slips from steps of 100° to 170°
+       flagged
    * - ``unit-carrier_loss``
      - Locked run at 6.2 dB and ±5 kHz without a lock loss, slip flag or drop out of tracking
    * - ``unit-carrier_wrap``
@@ -70,18 +75,39 @@ Unit tests
    * - ``unit-timing``
      - Symbol timing alone behind a carrier stand-in, noise-free stamps within one tick, the
        tuned path, acquisition at 10 dB and stamp error at 12 dB
-   * - ``unit-timing_chain_clean``, ``_noise``, ``_lock``, ``_winding``
+   * - ``unit-timing_chain_clean``, ``_noise``, ``_lock``, ``_winding``, ``_slip``
      - Front end, carrier recovery, symbol timing and compensation in a chain from ADC stimulus,
-       with every stamp compared with the true antenna-plane boundary
+       with every stamp compared with the true antenna-plane boundary. ``_lock`` runs 100 passages
+       at 10 dB, and ``_slip`` requires no candidate error over at least 20,000 locked stamps at
+       12 dB and ±5 kHz
+   * - ``unit-timing_reset``, ``unit-timing_reset_offset``
+     - Resets in mid-traffic, and stamps under a carrier reference that jitters as the carrier
+       loop records it at 12 dB (``dv/tests/cases/timing_reference_jitter.txt``, written by
+       ``make timing-jitter-record``), at 1.8 times that, in steps of ±4,000 phase units, and
+       through a 180° reference walk
    * - ``unit-framer``
      - Every completion, stored word and status field against the bit-true framer model, with
-       sync errors, false syncs, missing syncs, CRC failures, long bank holds and resets
+       sync errors, false syncs, missing syncs, CRC failures, long bank holds and resets, bit
+       gaps, fades, restarts and failures before a phase is confirmed
    * - ``unit-voter``
      - Every record word, rejection and status field against the bit-true voter model, with
        skew, outliers, corrupted and CRC-invalid copies, self-test headers, backpressure and reset
    * - ``unit-passage``
      - Channel events, centres and passage records against the passage model, with stopped
-       trains, split exits, a silent channel, drops on a held stream and resets
+       trains, split exits, a silent channel, drops on a held stream and resets. The window is
+       checked against the profile's axis on ramps, a field held between the thresholds restarts
+       a closed window, a self-test drops it, and the level flags are checked on every envelope
+       sample
+   * - ``unit-dsm``
+     - The self-test modulator alone against a conventional error-feedback modulator with the
+       same loop filter: element count equal to its output plus 8 and the exact element map in
+       every cycle over 2^20 cycles each of two sines and of random input over the legal range,
+       the idle code, bursts and reset in mid-run, and the in-band SNR over 3 to 5 MHz against
+       the order-2 prediction
+   * - ``unit-monitor``, ``unit-monitor_restart``, ``_overdue_on``, ``_watchdog_on``
+     - The safety monitor alone against its cycle model in every cycle, with each rule's
+       latency, leak, clears meeting sets, resets in mid-traffic and 2M random cycles, and
+       directed runs for a restart during a passage and for timers switched on from zero
    * - ``unit-timebase``
      - Time step and counter against a 96-bit model, 1PPS lock, missing, early, late and jumping
        pulses, re-seed, holdover and odometer stamps
@@ -102,7 +128,7 @@ Unit tests
 Top-level tests
 ---------------
 
-The top-level tests are registered in ``dv/top/tests/flow.mk``. Each one checks every record on
+The top-level tests are registered in the ``.mk`` files of ``dv/top/tests``. Each one checks every record on
 the stream for its type, length, sequence, header masks, stamps, payload and CRC, and the
 invariants listed further below.
 
@@ -161,6 +187,40 @@ invariants listed further below.
      - Interrupt causes latch, gate the pin through the enable, and clear on a written one
    * - ``top-harness_smoke``
      - Identity register and one clean run
+   * - ``top-flow_capture_timeout``, ``top-flow_capture_timeout.first``
+     - One channel's field drops in mid-telegram: the capture ends on a time-out and no CRC
+       failure is counted
+   * - ``top-selftest_clean``
+     - A self-test at the reset configuration through the loop-coupler model: every DAC cycle
+       against the model, four exact self-test records, every channel passes
+   * - ``top-selftest_offset.plus``, ``.minus``
+     - A self-test at ±5 kHz passes, and an apply during it waits until it ends
+   * - ``top-selftest_channel_fault.0``, ``.1``
+     - A noise-only or frozen channel fails its self-test while the others pass
+   * - ``top-selftest_abort``
+     - A transponder entering mid-self-test aborts it uncounted, its telegrams leave as
+       transponder records, the framers restart, and the retry passes (design review DR-2)
+   * - ``top-selftest_passage_wait``, ``top-selftest_blocked.0``, ``.1``
+     - A request during a passage, or with a channel noisy above its exit threshold, waits for
+       the quiet time
+   * - ``top-selftest_reset``, ``top-selftest_interval``, ``top-selftest_request_during``
+     - Reset in mid-self-test and a request in the first cycle after it, self-tests started by
+       the interval alone, and a request while one runs
+   * - ``top-monitor_frozen.0``, ``.1``, ``top-monitor_noise``, ``top-monitor_silent``
+     - A frozen, noise-only or silent channel becomes unhealthy by the stated rule while the
+       other two keep delivering telegrams
+   * - ``top-monitor_two_failed``, ``top-monitor_content``, ``top-monitor_strobe``
+     - Two failed channels give the safe state, a CRC-valid copy with other content is an
+       immediate fault, and an early strobe is a block fault that leaves every channel healthy
+   * - ``top-monitor_stall``, ``top-monitor_edges``
+     - A host stall during a passage trips the watchdog and the overflow fault (design review
+       DR-8), and a channel 3 dB weaker stays healthy over 20 passages (DR-9)
+   * - ``top-monitor_clear``, ``top-monitor_reset``, ``top-monitor_first_cycle``
+     - A clear meeting a set, reset in mid-passage with faults latched, and an access in the
+       first cycle after reset
+   * - ``top-monitor_selftest``, ``top-monitor_selftest_abort``, ``top-monitor_overdue_on``
+     - Two failed self-tests in a row give the self-test fault, an abort between a copy and its
+       vote leaves no outside fault (SR-4), and the overdue check switched on starts from zero
 
 Targets
 -------
@@ -176,11 +236,14 @@ results belong in the README, and a missed target goes into the known-issues lis
      - Condition
      - Parts
    * - Sync stamp within 25 ns RMS of the true boundary
-     - 200 telegrams at 12 dB and ±5 kHz
+     - 200 telegrams at 12 dB and ±5 kHz, carrier phase noise on
      - ``top-targets_stamp.0`` to ``.4``
    * - Noise-free sync stamp exact to one tick
      - Sub-sample positions over a whole ADC sample
      - ``top-targets_stamp_exact.0``, ``.1``
+   * - The same two stamp targets through the tuned Q = 4 winding
+     - As above, with an 11 MHz anti-alias filter and the winding
+     - ``top-targets_stamp_winding.0`` to ``.4``, ``top-targets_stamp_winding_exact.0``, ``.1``
    * - Implementation loss within 1.0 dB of DE-BPSK theory at Pb = 10⁻²
      - 50,000 bits per channel at ±5 kHz
      - ``top-targets_loss.0`` to ``.8``
@@ -195,7 +258,9 @@ results belong in the README, and a missed target goes into the known-issues lis
      - ``make coverage``
 
 The target parts are not part of ``make coverage``, so their lines and cover points do not count
-there.
+there. Every part prints its raw sums, and ``make targets-total`` adds them and judges each
+total, so that a figure over several parts is exact. The implementation loss is measured by the
+rule of the interface specification (Measuring the implementation loss).
 
 Invariants
 ----------
@@ -225,14 +290,14 @@ Invariants
      - ``a_tdata_stable`` in the egress and the harness check on every stalled cycle
    * - Configuration changes only outside a passage
      - ``a_active_gated`` in the register block, ``top-regs_shadow``
-   * - Injector unit outputs sum to the modulator output
-     - Not checked, because the self-test injector is not built
+   * - Injector unit outputs sum to the modulator output and stay within its range
+     - ``a_unit_sum`` and ``a_output_range`` in the modulator, ``unit-dsm`` in every cycle, and the
+       whole DAC stream against the model in every ``top-selftest_*`` test
 
 Design review cases
 -------------------
 
-The cases are those of the design review. A finding on a unit that is not built yet is covered
-only up to that unit.
+The cases are those of the design review. A finding whose fix is not built is listed in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -247,8 +312,9 @@ only up to that unit.
      -
    * - DR-2
      - ``unit-voter`` (self-test header), ``top-flow_selftest_header``, cover point
-       ``c_vote_selftest_header``
-     - The self-test start and abort rules, because the injector is not built
+       ``c_vote_selftest_header``, ``top-selftest_abort``, ``top-selftest_passage_wait``,
+       ``top-selftest_clean``, ``unit-passage`` (self-test drop)
+     -
    * - DR-3
      - ``unit-framer`` (sync-like pattern in the data), ``top-flow_false_sync``,
        ``top-flow_entry_mid``, cover point ``c_framer_ignored_phase``
@@ -267,11 +333,11 @@ only up to that unit.
      -
    * - DR-8
      - ``unit-record_path`` (overflow), ``top-flow_overflow``, cover point
-       ``c_record_dropped_full``
-     - The watchdog on the record handshake, because the safety monitor is not built
+       ``c_record_dropped_full``, ``unit-monitor`` (watchdog), ``top-monitor_stall``
+     -
    * - DR-9
-     - ``unit-passage`` (open state per channel)
-     - Event counting by the safety monitor, which is not built
+     - ``unit-passage`` (open state per channel), ``unit-monitor``, ``top-monitor_edges``
+     -
    * - DR-10
      - ``unit-carrier_wrap``
      -
@@ -280,8 +346,10 @@ only up to that unit.
      -
    * - SR-1
      - ``unit-frontend_fault`` (frozen words), ``top-flow_frozen``, ``top-flow_faults``, cover
-       point ``c_adc_frozen``
-     - The health rules of the safety monitor, which is not built
+       point ``c_adc_frozen``, ``unit-monitor``, ``top-monitor_frozen.0``, ``.1``,
+       ``top-monitor_noise``, ``top-monitor_silent``, ``top-selftest_channel_fault.0``, ``.1``,
+       ``top-selftest_blocked.0``, ``.1``
+     -
    * - SR-2
      - ``unit-timing`` (tuned path), ``unit-timing_chain_winding``, ``top-flow_tuned``,
        ``top-flow_tuned.offset``
@@ -290,6 +358,9 @@ only up to that unit.
      - ``unit-passage`` (silent channel), ``top-flow_passage_split``, cover point
        ``c_passage_one_profile``
      -
+   * - SR-4 to SR-24
+     - The design review table names the test of each finding
+     - SR-6 (no top-level test), SR-7, SR-10 and SR-13 (not built), SR-15 (specification only)
 
 Cover points
 ------------

@@ -44,6 +44,9 @@ clock.
    | APB4 registers behind one configuration struct, interrupt    |
    +--------------------------------------------------------------+
    time base: 64-bit ticks of 3.125 ns, 1PPS discipline, odometer capture
+
+   self-test injector: test telegram, 4 MHz carrier, split-output delta-sigma -> 15 DAC elements
+   safety monitor: channel health -> vote mask, fault word, watchdog, safe state
 ```
 
 ## Features
@@ -52,23 +55,34 @@ clock.
   frozen word), DC removal, an fs/8 mixer without multipliers, and a 76-tap decimating FIR
   on two shared multipliers.
 - Carrier recovery by squaring with a CORDIC phase detector, a PI loop on a 33-bit NCO,
-  gear shift, an averaged lock detector and a slip flag.
+  gear shift, an averaged lock detector, and a slip flag that marks a sign change of the
+  derotated signal within a bit.
 - Symbol timing by a transition counter with interpolated crossings, histogram
   acquisition and a second-order loop. Bit-boundary stamps are refined by the recovered
-  carrier phase, with a configured carrier phase delay per channel.
+  carrier phase, with the candidate chosen from the boundary phase averaged over many bits,
+  and a configured carrier phase delay and crossing offset per channel.
 - Framing with a two-error sync correlator, a 1,024-bit flywheel, confirmed and unconfirmed
-  frame phases, CRC-32 and a repeat check.
+  frame phases, CRC-32, a repeat check, and a capture time-out on a bit gap, a fade or a
+  restart.
 - A 2-out-of-3 voter that accepts a telegram only from two identical CRC-valid copies,
   with a median-based join tolerance and content classification of self-test telegrams.
-- Field-profile passage estimation per channel and fused, with a stopped-train report.
+- Field-profile passage estimation per channel and fused, with a stopped-train report. The
+  centroid weights both flanks from the exit level.
 - A disciplined time base with missing-pulse, outlier, re-seed and holdover handling,
   odometer capture, and latency compensation of every stamp.
 - APB4 registers, shadowed configuration applied outside a passage, an eight-record
   buffer on a 64-bit AXI4-Stream with overflow and sequence numbers, and an interrupt.
+- A self-test injector that sends a seeded test telegram on a synthesized 4 MHz carrier
+  (offset up to ±5 kHz) through a second-order error-feedback modulator in split-output form,
+  which drives 15 unit DAC elements with no output adder. It starts after a quiet time, aborts
+  and retries on a real field, and passes a channel only on an exact CRC-valid copy.
+- A safety monitor with per-channel health from ADC faults, lock losses and CRC failures in the
+  channel's own passage, missing and disagreeing copies and self-test results, a latched
+  write-1-to-clear fault word, a watchdog on the delivered telegram records, passage and
+  overdue checks, health masking of the vote, and a safe-state output.
 
-The self-test injector and the safety monitor are not built yet. Their outputs
-(`dac_en_o`, `dac_unit_o`, `safe_state_o`) are held low. The known-issues list in
-`doc/known_issues.rst` names these and every failing test and missed target.
+The known-issues list in `doc/known_issues.rst` names every failing test, missed target and
+feature not yet built.
 
 ## Layout
 
@@ -110,20 +124,23 @@ come from separate runs during development, as noted, and are not repeated by `m
 | Filter image rejection, ±1.5 MHz around 8 and 16 MHz | at least 60 dB | 75.9 dB worst | `make unit-frontend_fir` |
 | Filter passband flatness to 1 MHz | within 0.1 dB | 0.0015 dB | `make unit-frontend_fir` |
 | Carrier lock at 10 dB, -5, 0 and +5 kHz, 30 passages each | (part of acquisition) | 95th percentile 41 to 44 bits | `make unit-carrier_lock` |
-| False lock loss or slip at 6.2 dB, ±5 kHz | none | none in 10,000 bits per offset | `make unit-carrier_loss` |
-| Noise-free boundary stamps through front end, carrier recovery and symbol timing | within one tick | worst 0.85 tick over 4,668 stamps at 0 and ±5 kHz | `make unit-timing_chain_clean` |
-| Boundary stamps at 12 dB, ±5 kHz, through the same chain | 25 ns RMS | 4.5 and 4.6 ns RMS over 1,499 boundaries each | `make unit-timing_chain_noise` |
-| Carrier lock, timing lock and sync at 10 dB from onset, through the same chain | 95% within 96 bits | 95th percentile 88.8 bits over 40 passages | `make unit-timing_chain_lock` |
-| Acquisition at 10 dB at the top level | 95% of 200 passages within 96 bits | 90% of 50 passages (two of eight parts), missed | `make top-targets_acquisition.0`, `.1` |
-| Sync stamp at 12 dB, ±5 kHz, at the top level | 25 ns RMS over 200 telegrams | 3.0 ns RMS over 200 telegrams (five parts of 40: 3.1, 3.3, 3.1, 3.2, 2.4 ns), carrier phase noise off | `make top-targets_stamp.0` to `.4` |
-| Noise-free sync stamp at the top level | within one tick | worst 0.76 tick | `make top-targets_stamp_exact.0`, `.1` |
-| Implementation loss at Pb = 10⁻² | within 1.0 dB | not measured (see the known-issues list) | `make targets` |
-| Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | 0.99% and 1.18% RMS over 8 passages (two of 25 parts), missed | `make top-targets_centre.0`, `.1` |
-| Line and branch coverage | 90% | 96.4% and 96.4%, 22 of 31 cover points hit | `make coverage` |
+| False lock loss or slip at 6.2 dB, ±5 kHz | none | none in 10,000 bits per offset (and in 50,000 run by hand) | `make unit-carrier_loss` |
+| Slip flag on carrier steps of 100° to 170° at 12 dB | 95% | 29.0%, missed | `make unit-carrier_slip` |
+| No slip flag on steps up to 60° at 12 dB | none | none in 75 steps | `make unit-carrier_slip` |
+| Noise-free boundary stamps through front end, carrier recovery and symbol timing | within one tick | worst 0.61 tick over 4,668 stamps at 0 and ±5 kHz | `make unit-timing_chain_clean` |
+| Boundary stamps at 12 dB, ±5 kHz, through the same chain | 25 ns RMS | 3.74 and 3.86 ns RMS | `make unit-timing_chain_noise` |
+| Stamp candidate errors at 12 dB, ±5 kHz | none | none over 23,664 locked stamps | `make unit-timing_chain_slip` |
+| Carrier lock, timing lock and sync at 10 dB from onset, through the same chain | 95% within 96 bits | 97 of 100 passages, 95th percentile 88.8 bits | `make unit-timing_chain_lock` |
+| Sync stamp at 12 dB, ±5 kHz, carrier phase noise on, at the top level | 25 ns RMS over 200 telegrams | 2.56 ns RMS (five parts of 40: 3.08, 2.78, 2.18, 2.38, 2.27 ns) | `make top-targets_stamp.0` to `.4`, `make targets-total` |
+| Noise-free sync stamp at the top level | within one tick | worst 0.50 tick | `make top-targets_stamp_exact.0`, `.1` |
+| Sync stamp through the tuned Q = 4 winding | 25 ns RMS, one tick noise-free | no telegram at 12 dB, 200.5 ticks worst noise-free, missed | `make top-targets_stamp_winding.0` to `.4`, `_exact.0`, `.1` |
+| Acquisition at 10 dB at the top level | 95% of 200 passages within 96 bits | 89.5% of 200 passages, missed | `make top-targets_acquisition.0` to `.7` |
+| Implementation loss at Pb = 10⁻² | within 1.0 dB | not measurable: no copy joined at 6.2 dB, missed | `make top-targets_loss.0` to `.8` |
+| Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | 0.150% RMS over 100 passages (25 parts) | `make top-targets_centre.0` to `.24` |
+| Self-test modulator in-band SNR, 3 to 5 MHz | order-2 shaping | 70.6 dB at amplitude 4,096 and 86.0 dB at 24,575, within 0.1 dB of the prediction | `make unit-dsm` |
 | Formal proofs | | bank hold proved by induction; record order, record stream and vote agreement hold to bounded depths 16, 24 and 40 | `make formal` |
-| Planted test bugs | 30, at most two waived | 27 killed or proved equivalent, 1 waived, 2 open | `make mutants` |
-| Full-design synthesis, slow corner | 320 MHz | 204,599 cells, +59 ps estimated slack (run before the last pipelining changes) | `make synth` |
-| Layout of five units, WC and BC corners | no violation, no negative slack | routed, no DRC, positive setup and hold | `make pnr-unit` |
+| Full-design synthesis, slow corner | 320 MHz | 242,882 cells, +124 ps estimated slack | `make synth` |
+| Layout unit by unit, WC and BC corners | no violation, no negative slack | routed with no DRC and positive setup and hold on the seven units run: five earlier, and the injector (+746/+33 ps WC) and the monitor (+544/+29 ps WC) now; the other units of `make pnr` were not rerun | `make pnr-unit` |
 
 The layout runs unit by unit from one configuration and one constraint file, because the full
-design has about 205,000 cells (`syn/README.rst`).
+design has about 243,000 cells (`syn/README.rst`).
