@@ -73,7 +73,9 @@ module qf_st_phase
   logic signed [GridWidth-1:0] innovation_q;
   logic [GridWidth-1:0] track_q;
 
-  logic [ScaledWidth-1:0] divisor_shifted;
+  logic [ScaledWidth-1:0] divisor_shifted_q;
+  logic [DivStepWidth-1:0] divide_step_d;
+  logic [SumWidth-1:0] divisor_d;
   logic [SumWidth-1:0] quad_abs;
 
   // Keep the recent samples folded onto the positive real axis
@@ -139,25 +141,34 @@ module qf_st_phase
   end
 
   // Divide by the magnitude sum, shift and subtract
-  assign divisor_shifted = ScaledWidth'(divisor_q) << divide_step_q;
+  // The shifted divisor is registered from the next step and divisor, so that the variable shift
+  // stays out of the compare and subtract of the following cycle.
+  always_comb begin
+    divide_step_d = divide_step_q;
+    if (stage_q[2]) begin
+      divide_step_d = DivStepWidth'(DivideSteps);
+    end else if (divide_busy_q && divide_step_q != '0) begin
+      divide_step_d = divide_step_q - 1'b1;
+    end
+  end
+
+  assign divisor_d = stage_q[2] ? magnitude_sum_q : divisor_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       divide_busy_q <= 1'b0;
       divide_step_q <= '0;
+      divisor_shifted_q <= '0;
       done_q <= 1'b0;
     end else begin
       done_q <= 1'b0;
+      divide_step_q <= divide_step_d;
+      divisor_shifted_q <= ScaledWidth'(divisor_d) << divide_step_d;
       if (stage_q[2]) begin
         divide_busy_q <= 1'b1;
-        divide_step_q <= DivStepWidth'(DivideSteps);
-      end else if (divide_busy_q) begin
-        if (divide_step_q == '0) begin
-          divide_busy_q <= 1'b0;
-          done_q <= 1'b1;
-        end else begin
-          divide_step_q <= divide_step_q - 1'b1;
-        end
+      end else if (divide_busy_q && divide_step_q == '0) begin
+        divide_busy_q <= 1'b0;
+        done_q <= 1'b1;
       end
     end
   end
@@ -171,11 +182,11 @@ module qf_st_phase
       negative_hold_q <= negative_q;
     end else if (divide_busy_q) begin
       if (divide_step_q == DivStepWidth'(DivideSteps)) begin
-        if (divisor_q == '0 || remainder_q >= divisor_shifted) begin
+        if (divisor_q == '0 || remainder_q >= divisor_shifted_q) begin
           quotient_q <= QuotientMax;
         end
-      end else if (quotient_q != QuotientMax && remainder_q >= divisor_shifted) begin
-        remainder_q <= remainder_q - divisor_shifted;
+      end else if (quotient_q != QuotientMax && remainder_q >= divisor_shifted_q) begin
+        remainder_q <= remainder_q - divisor_shifted_q;
         quotient_q[divide_step_q] <= 1'b1;
       end
     end

@@ -55,7 +55,9 @@ module qf_st_quality
   logic lock_drop;
   logic [7:0] hold_target;
   logic [8:0] exit_target;
-  logic [RemainderWidth-1:0] divisor_shifted;
+  logic [RemainderWidth-1:0] divisor_shifted_q;
+  logic [DivStepWidth-1:0] divide_step_d;
+  logic [CrossCountWidth-1:0] divisor_d;
   logic [BitCountWidth-1:0] window_length;
 
   assign window_length = BitCountWidth'(1) << cfg_i.quality_window_log2;
@@ -84,25 +86,34 @@ module qf_st_quality
 
   // Divide the error sum by the crossing count
   // The quotient saturates, and a window with no crossing reads as the worst quality.
-  assign divisor_shifted = RemainderWidth'(divisor_q) << divide_step_q;
+  // The shifted divisor is registered from the next step and divisor, so that the variable shift
+  // stays out of the compare and subtract of the following cycle.
+  always_comb begin
+    divide_step_d = divide_step_q;
+    if (window_end && !clear_i) begin
+      divide_step_d = DivStepWidth'(QualityWidth);
+    end else if (divide_busy_q && divide_step_q != '0) begin
+      divide_step_d = divide_step_q - 1'b1;
+    end
+  end
+
+  assign divisor_d = window_end ? window_crossings_q : divisor_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      divide_busy_q   <= 1'b0;
-      divide_step_q   <= '0;
-      quality_valid_q <= 1'b0;
+      divide_busy_q     <= 1'b0;
+      divide_step_q     <= '0;
+      divisor_shifted_q <= '0;
+      quality_valid_q   <= 1'b0;
     end else begin
-      quality_valid_q <= 1'b0;
+      quality_valid_q   <= 1'b0;
+      divide_step_q     <= divide_step_d;
+      divisor_shifted_q <= RemainderWidth'(divisor_d) << divide_step_d;
       if (window_end && !clear_i) begin
         divide_busy_q <= 1'b1;
-        divide_step_q <= DivStepWidth'(QualityWidth);
-      end else if (divide_busy_q) begin
-        if (divide_step_q == '0) begin
-          divide_busy_q   <= 1'b0;
-          quality_valid_q <= 1'b1;
-        end else begin
-          divide_step_q <= divide_step_q - 1'b1;
-        end
+      end else if (divide_busy_q && divide_step_q == '0) begin
+        divide_busy_q   <= 1'b0;
+        quality_valid_q <= 1'b1;
       end
     end
   end
@@ -114,12 +125,12 @@ module qf_st_quality
       quotient_q  <= '0;
     end else if (divide_busy_q) begin
       if (divide_step_q == DivStepWidth'(QualityWidth)) begin
-        if (divisor_q == '0 || remainder_q >= divisor_shifted) begin
+        if (divisor_q == '0 || remainder_q >= divisor_shifted_q) begin
           quotient_q <= QualityMax;
         end
       end else if (quotient_q != QualityMax) begin
-        if (remainder_q >= divisor_shifted) begin
-          remainder_q <= remainder_q - divisor_shifted;
+        if (remainder_q >= divisor_shifted_q) begin
+          remainder_q <= remainder_q - divisor_shifted_q;
           quotient_q[divide_step_q[DivStepWidth-2:0]] <= 1'b1;
         end
       end

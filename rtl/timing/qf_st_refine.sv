@@ -36,6 +36,8 @@ module qf_st_refine
   localparam int unsigned ProductWidth = RefinedWidth + 3;
   localparam int unsigned OffsetWidth = ProductWidth - TickFrac;
   localparam int unsigned Stages = 13;
+  localparam int unsigned StampLowWidth = 16;
+  localparam int unsigned StampHighWidth = TimeWidth - StampLowWidth;
 
   // The crossing offset spans 2^15 ticks either way, which is 2^10 samples and a fraction
   localparam int unsigned CrossingWidth = GridWidth + 11;
@@ -82,6 +84,10 @@ module qf_st_refine
   logic signed [ProductWidth-1:0] scaled_q;
   logic signed [OffsetWidth-1:0] offset_q;
   qf_time_t stamp_q;
+  logic [StampHighWidth-1:0] anchor_up_q;
+  logic [StampHighWidth-1:0] anchor_down_q;
+  logic signed [StampLowWidth+1:0] stamp_low;
+  logic [StampHighWidth-1:0] stamp_high;
 
   logic [SlotWidth-1:0] index_q;
   logic [GridWidth-1:0] grid_prev_q;
@@ -298,8 +304,30 @@ module qf_st_refine
       offset_q <= OffsetWidth'((scaled_q + ProductWidth'(1 << (TickFrac - 1))) >>> TickFrac);
     end
     if (stage_q[11]) begin
-      stamp_q <= anchor_time_q + {{(TimeWidth - OffsetWidth) {offset_q[OffsetWidth-1]}}, offset_q};
+      stamp_q <= {stamp_high, stamp_low[StampLowWidth-1:0]};
     end
+  end
+
+  // Add the offset to the low anchor bits only
+  // The offset is far smaller than 2^16 ticks, so the high bits move by at most one. They are
+  // prepared one up and one down while the offset is still being formed, which keeps a 64-bit
+  // carry chain out of the last stage.
+  always_ff @(posedge clk_i) begin
+    if (stage_q[0]) begin
+      anchor_up_q   <= anchor_time_q[TimeWidth-1:StampLowWidth] + 1'b1;
+      anchor_down_q <= anchor_time_q[TimeWidth-1:StampLowWidth] - 1'b1;
+    end
+  end
+
+  assign stamp_low = $signed({2'b00, anchor_time_q[StampLowWidth-1:0]}) +
+      $signed({{(StampLowWidth + 2 - OffsetWidth) {offset_q[OffsetWidth-1]}}, offset_q});
+
+  always_comb begin
+    case (stamp_low[StampLowWidth+1:StampLowWidth])
+      2'b01:   stamp_high = anchor_up_q;
+      2'b11:   stamp_high = anchor_down_q;
+      default: stamp_high = anchor_time_q[TimeWidth-1:StampLowWidth];
+    endcase
   end
 
   assign done_o  = stage_q[12];
