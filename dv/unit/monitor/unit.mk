@@ -13,3 +13,9 @@ monitor_overdue_on_BIN := monitor
 monitor_overdue_on_ARGS := +open=2
 monitor_watchdog_on_BIN := monitor
 monitor_watchdog_on_ARGS := +open=3
+
+# The coverage build makes one binary per test, so each directed case names its sources too
+$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on,$(eval $(t)_TOP := $(monitor_TOP)))
+$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on,$(eval $(t)_FLIST := $(monitor_FLIST)))
+$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on,$(eval $(t)_CPP := $(monitor_CPP)))
+$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on,$(eval $(t)_DEPS := $(monitor_DEPS)))

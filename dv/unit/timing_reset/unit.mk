@@ -6,3 +6,9 @@ timing_reset_DEPS := dv/model/timing_model.h dv/model/timing_model.cpp
 timing_reset_ARGS := +seed=1 +jitter_offset=0
 timing_reset_offset_BIN := timing_reset
 timing_reset_offset_ARGS := +seed=1 +jitter_offset=5000
+
+# The coverage build makes one binary per test, so the offset run names its sources too
+timing_reset_offset_TOP := $(timing_reset_TOP)
+timing_reset_offset_FLIST := $(timing_reset_FLIST)
+timing_reset_offset_CPP := $(timing_reset_CPP)
+timing_reset_offset_DEPS := $(timing_reset_DEPS)
