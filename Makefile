@@ -93,7 +93,7 @@ targets:
 	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(addprefix top-,$(TARGET_TESTS))
 
 # The per-landing checks
-ci: lint elab test mutants-ci
+ci: lint elab test mutants-ci formal
 
 # Planted faults: the table is drawn once and rows are only added
 MUTANT_UNITS ?=

@@ -76,7 +76,9 @@ These rows of the planted test bugs survive every test and are neither waived no
 Cover points
 ------------
 
-Eight cover points of the test plan were not hit by any test in the last full coverage run (``make coverage``): an early ADC strobe, a stuck ADC bit, a carrier lock loss, a sync with two errors, an IRQ clear meeting a set, a passage with one complete profile, an outlier dropped from a vote, and both record sources in one cycle at the top level. The test plan names the test addition that closes each. The sequence-number wrap is excluded because it needs 65,536 records.
+Five cover points of the test plan were not hit by any test in the last full coverage run (``make coverage``): a stuck ADC bit, an IRQ clear meeting a set, a passage with one complete profile, an outlier dropped from a vote, and both record sources in one cycle at the top level. The test plan names the test addition that closes each. The sequence-number wrap is excluded because it needs 65,536 records.
+
+``make coverage`` is not part of ``make ci``. It runs the whole suite a second time with coverage counters and took about 22 minutes on eight cores, which together with the suite, the planted test bugs and the proofs would take the per-landing run well past its half-hour aim. Its figures are therefore measured by hand (see the test plan).
 
 Features not built
 ------------------

@@ -479,10 +479,11 @@ They are counted in the same list, from the ``unit-formal_props`` runs.
 Results
 -------
 
-The figures below were measured with ``make coverage`` (seed 1) over 72 runs, all of which wrote
-their counters. Two runs did not pass and their coverage still counts: ``unit-timing_chain_winding``
-(8 failed checks on the tuned winding) and ``top-flow_random.4`` (4 failed checks, a telegram
-without a record).
+The figures below were measured with ``make coverage`` (seed 1) over every unit and top-level
+test of the suite. Four runs wrote no counters because their coverage build did not name its
+sources (``unit-monitor_restart``, ``unit-monitor_overdue_on``, ``unit-monitor_watchdog_on`` and
+``unit-timing_reset_offset``, fixed since in their ``unit.mk`` files and not yet rerun). Failing
+runs still count their coverage.
 
 .. list-table::
    :header-rows: 1
@@ -491,16 +492,13 @@ without a record).
      - Result
      - Target
    * - RTL lines
-     - 688 of 714 (96.4 %)
+     - 1,130 of 1,156 (97.8 %)
      - 90 %
    * - RTL branches
-     - 1,031 of 1,070 (96.4 %)
+     - 1,222 of 1,256 (97.3 %)
      - 90 %
    * - Test plan cover points
-     - 22 of 31 hit, 1 excluded, 8 not hit
-     - every point
-   * - Formal harness cover points
-     - 9 of 9 hit
+     - 34 of 40 hit (31 in the bound test plan set), 5 not hit
      - every point
 
 .. list-table:: Least covered files
@@ -509,40 +507,29 @@ without a record).
    * - File
      - Lines
      - Branches
-     - Not reached
    * - ``qf_cr_cordic.sv``
      - 75.0 %
      - 100 %
-     - The angle table function, which runs only at elaboration
    * - ``qf_pps_discipline.sv``
-     - 77.8 %
-     - 87.2 %
-     - Saturation of the loop sums, the clamp functions, the pulse that meets a busy pipeline
-   * - ``qf_symbol_timing.sv``
-     - 84.1 %
-     - 99.0 %
-     - The correction and frequency clamps, part of the histogram restart
-   * - ``qf_cr_lock.sv``
-     - 93.3 %
-     - 90.3 %
-     - Carrier lock loss and its counter
-   * - ``qf_carrier_recovery.sv``
-     - 92.9 %
-     - 96.7 %
-     - Saturation of the derotated output
+     - 79.2 %
+     - 88.8 %
+   * - ``qf_selftest_carrier.sv``
+     - 80.0 %
+     - 94.4 %
+   * - ``qf_safety_monitor.sv``
+     - 87.5 %
+     - 100 %
+   * - ``qf_mon_timer.sv``
+     - 100 %
+     - 75.0 %
 
 .. list-table:: Cover points not hit
    :header-rows: 1
 
    * - Point
      - Reason
-   * - ``c_adc_strobe_early``, ``c_adc_stuck_bit``
-     - No top-level test drives an early strobe or a stuck bit. ``unit-frontend_fault`` covers both
-       at the unit.
-   * - ``c_carrier_lock_loss``
-     - No test loses carrier lock, at the unit or at the top
-   * - ``c_framer_sync_two_errors``
-     - No test in the run starts a capture on a sync word with two bit errors
+   * - ``c_adc_stuck_bit``
+     - No top-level test drives a stuck bit. ``unit-frontend_fault`` covers it at the unit.
    * - ``c_irq_clear_meets_set``
      - No top-level write to IRQ_STATUS meets an event. ``unit-apb_regs`` covers it at the unit.
    * - ``c_passage_one_profile``
@@ -556,5 +543,5 @@ without a record).
      - 65,536 records are out of reach of top-level simulation
 
 ``make coverage`` therefore fails on the cover points, and the lines and branches pass.
-
-Not run for this plan: ``make targets``, ``make formal`` and ``make mutants``.
+``make formal`` and ``make mutants-ci`` run in ``make ci``. ``make targets`` was run part by part
+with the figures in the README.

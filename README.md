@@ -107,11 +107,14 @@ make ci
 It runs `make lint` (Verilator `-Wall` and slang on the shipped build), `make elab`
 (the whole design read by synthesis, which refuses latches, loops, undriven and multiply
 driven nets), `make test` (every unit and top-level test, fixed seeds, assertions on,
-random initial state) and `make mutants-ci` (the planted test bugs of the units whose own
-tests pass). Each step ends with a line `N passed, N failed`. The targets of the
+random initial state), `make mutants-ci` (every planted test bug of the table, each in a copy
+of the committed tree against the test that must catch it) and `make formal` (the proofs in
+`formal/`). Each step ends with a line `N passed, N failed`. The targets of the
 specification are measured by `make targets`, which is not part of `make ci` (see the
-known-issues list). `make coverage`, `make formal`, `make synth` and `make pnr` run the
-other sign-off steps. The tools and their versions are listed in `tools/README.rst`.
+known-issues list). `make coverage`, `make synth` and `make pnr` run the other sign-off steps.
+`make coverage` runs the whole suite a second time with coverage counters and is not yet part
+of `make ci` (see the known-issues list). The tools and their versions are listed in
+`tools/README.rst`.
 
 ## Measured results
 
@@ -139,7 +142,8 @@ come from separate runs during development, as noted, and are not repeated by `m
 | Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | 0.150% RMS over 100 passages (25 parts) | `make top-targets_centre.0` to `.24` |
 | Self-test modulator in-band SNR, 3 to 5 MHz | order-2 shaping | 70.6 dB at amplitude 4,096 and 86.0 dB at 24,575, within 0.1 dB of the prediction | `make unit-dsm` |
 | Formal proofs | | bank hold proved by induction; record order, record stream and vote agreement hold to bounded depths 16, 24 and 40 | `make formal` |
-| Full-design synthesis, slow corner | 320 MHz | 242,882 cells, +124 ps estimated slack | `make synth` |
+| Full-design synthesis, slow corner | 320 MHz | 243,592 cells, +130 ps estimated slack after layout, +39.6 ps on ideal clocks | `make synth` |
+| Line and branch coverage | 90% | 97.8% and 97.3%, 34 of 40 cover points hit (five test-plan points not hit) | `make coverage` |
 | Layout unit by unit, WC and BC corners | no violation, no negative slack | routed with no DRC and positive setup and hold on the seven units run: five earlier, and the injector (+746/+33 ps WC) and the monitor (+544/+29 ps WC) now; the other units of `make pnr` were not rerun | `make pnr-unit` |
 
 The layout runs unit by unit from one configuration and one constraint file, because the full
