@@ -142,6 +142,7 @@ come from separate runs during development, as noted, and are not repeated by `m
 | Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | 0.150% RMS over 100 passages (25 parts) | `make top-targets_centre.0` to `.24` |
 | Self-test modulator in-band SNR, 3 to 5 MHz | order-2 shaping | 70.6 dB at amplitude 4,096 and 86.0 dB at 24,575, within 0.1 dB of the prediction | `make unit-dsm` |
 | Formal proofs | | bank hold proved by induction; record order, record stream and vote agreement hold to bounded depths 16, 24 and 40 | `make formal` |
+| Planted test bugs | 30, at most two waived | 38 rows: 30 killed, 4 proved equivalent, 1 waived, 3 open (listed) | `make mutants-ci` |
 | Full-design synthesis, slow corner | 320 MHz | 243,592 cells, +130 ps estimated slack after layout, +39.6 ps on ideal clocks | `make synth` |
 | Line and branch coverage | 90% | 97.8% and 97.3%, 34 of 40 cover points hit (five test-plan points not hit) | `make coverage` |
 | Layout unit by unit, WC and BC corners | no violation, no negative slack | routed with no DRC and positive setup and hold on the seven units run: five earlier, and the injector (+746/+33 ps WC) and the monitor (+544/+29 ps WC) now; the other units of `make pnr` were not rerun | `make pnr-unit` |
