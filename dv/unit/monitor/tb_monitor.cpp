@@ -262,6 +262,19 @@ class Bench {
 };
 
 // Step until the model's fault word has all of the given bits, returning the cycle it first reads so
+// Drive one record on the stream with TREADY high, a word per cycle, TLAST on the last
+void send_record(Bench& bench, const std::vector<uint64_t>& words) {
+  for (size_t i = 0; i < words.size(); ++i) {
+    bench.in().tvalid = true;
+    bench.in().tready = true;
+    bench.in().tdata = words[i];
+    bench.in().tlast = i + 1 == words.size();
+    bench.step();
+  }
+  bench.in().tvalid = false;
+  bench.in().tlast = false;
+}
+
 bool run_until_fault(Bench& bench, uint32_t bits, uint64_t max_cycles, uint64_t* at = nullptr) {
   for (uint64_t i = 0; i < max_cycles; ++i) {
     if ((bench.expected().fault & bits) == bits) {
@@ -566,28 +579,13 @@ void test_watchdog(Bench& bench) {
   const uint64_t restart = start + kBit;
   const uint64_t end = restart + kBit;
   bench.run(end - 2 - bench.cycle());
-  const std::array<uint64_t, 3> words = {uint64_t(mon::kRecTelegram) << 60, 5, 6};
-  for (size_t i = 0; i < words.size(); ++i) {
-    bench.in().tvalid = true;
-    bench.in().tready = true;
-    bench.in().tdata = words[i];
-    bench.in().tlast = i + 1 == words.size();
-    bench.step();
-  }
-  bench.in().tvalid = false;
-  bench.in().tlast = false;
+  send_record(bench, {uint64_t(mon::kRecTelegram) << 60, 5, 6});
   bench.run(kBit - 10);
   checker.check(bench.expected().fault == 0, "record ending at the expiry cycle tripped the watchdog");
 
   // A passage record does not feed it
   bench.run(5);
-  bench.in().tvalid = true;
-  bench.in().tready = true;
-  bench.in().tdata = uint64_t(3) << 60;
-  bench.in().tlast = true;
-  bench.step();
-  bench.in().tvalid = false;
-  bench.in().tlast = false;
+  send_record(bench, {uint64_t(3) << 60});
   checker.check(run_until_fault(bench, 1u << mon::kWatchdog, 100), "passage record fed the watchdog");
   bench.in().passage_active = false;
   bench.in().chan_open = 0;
@@ -773,18 +771,7 @@ void test_watchdog_tail(Bench& bench) {
     bench.in().passage_active = false;
     bench.in().chan_open = 0;
   };
-  auto record = [&bench](unsigned type) {
-    const std::array<uint64_t, 2> words = {uint64_t(type) << 60, 9};
-    for (size_t i = 0; i < words.size(); ++i) {
-      bench.in().tvalid = true;
-      bench.in().tready = true;
-      bench.in().tdata = words[i];
-      bench.in().tlast = i + 1 == words.size();
-      bench.step();
-    }
-    bench.in().tvalid = false;
-    bench.in().tlast = false;
-  };
+  auto record = [&bench](unsigned type) { send_record(bench, {uint64_t(type) << 60, 9}); };
 
   // A short passage with no record
   uint64_t start = bench.cycle();
