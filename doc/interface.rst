@@ -1338,6 +1338,9 @@ last accepted pulse.
   loop sets integral = clamp(integral - ((e·2^s) >>> ki_shift)) and
   d = clamp(integral - ((e·2^s) >>> kp_shift)), both clamps at ±4,294,967. It runs for each good
   pulse, and with e = 0 for each seed and re-seed. The time is never stepped.
+- A good pulse whose edge is sampled in cycle j updates the integral only if ``pps_enable`` is
+  still set in cycle j + 16. Clearing it earlier drops the pulse. While ``pps_enable`` is clear,
+  d holds, and the seed after it is set again makes d equal to the integral.
 - ``holdover`` is set, with ``ev_pps_fault``, when no pulse has been accepted (good, seeding or
   re-seeding) for N + floor(N/2) cycles. It rises in cycle j + 14 + N + floor(N/2), where j
   belongs to the last accepted pulse. d then holds. The next good pulse or a re-seed clears it.

@@ -1,5 +1,6 @@
 // Time base testbench
 
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <deque>
@@ -21,6 +22,8 @@ constexpr uint64_t kPulseHigh = 64;
 constexpr double kTwo32 = 4294967296.0;
 constexpr int32_t kIncrementLimit = 4294967;
 constexpr uint64_t kCounterReset = 0x00000002FFFFE000ull;
+// A good pulse sampled in cycle j updates the integral only if the enable is still set in cycle j + 16
+constexpr uint64_t kIntegralKept = 17;
 
 struct PpsRecord {
   uint64_t start;
@@ -207,6 +210,7 @@ class Bench {
   void set_pps_width(uint64_t width) { pps_width_ = width; }
   void set_nominal(uint32_t nominal) { nominal_ = nominal; }
   uint64_t step_errors() const { return step_errors_; }
+  const std::vector<PpsRecord>& pps_records() const { return pps_records_; }
 
  private:
   Vtb_timebase_top& dut_;
@@ -368,6 +372,55 @@ int main(int argc, char** argv) {
   bench.progress("disabled: %u outliers, increment held at %d", dut.outlier_count_o, held_increment);
   checker.check(bench.odo_outstanding() <= 2, "odometer: %zu pulses not reported", bench.odo_outstanding());
   bench.progress("odometer: %u pulses, count %u", bench.odo_pulses(), dut.odo_count_o);
+
+  // Clear the enable while a good pulse is in flight, then seed again
+  // After the seed d equals the integral, which holds the cut pulse's update only if the enable
+  // was still set in the update cycle.
+  {
+    constexpr int kp = 2;
+    constexpr int ki = 6;
+    constexpr int scale = 17;
+    auto clamp = [](int64_t value) {
+      return std::max<int64_t>(-kIncrementLimit, std::min<int64_t>(kIncrementLimit, value));
+    };
+    for (uint64_t cut = 0; cut <= kIntegralKept + 3; ++cut) {
+      bench.configure(true, kNominal, kp, ki);
+      bench.reset(3);
+      uint64_t first = bench.cycle() + 300;
+      uint64_t second = first + kNominal + 7;
+      uint64_t third = second + kNominal + 3;
+      bench.schedule_one(first);
+      bench.schedule_one(second);
+      bench.schedule_one(third);
+      bench.run_until(second + 100);
+      const auto& records = bench.pps_records();
+      if (!checker.check(records.size() == 2, "cut %llu: %zu pulses recorded", Bench::ull(cut), records.size())) break;
+      int64_t error = static_cast<int64_t>(records[1].stamp - records[0].stamp) - kNominal;
+      int64_t integral_before = clamp(-((error << scale) >> ki));
+      int64_t increment = clamp(integral_before - ((error << scale) >> kp));
+      checker.check(static_cast<int32_t>(dut.increment_o) == increment, "cut %llu: d %d after the good pulse, expected %lld",
+                    Bench::ull(cut), static_cast<int32_t>(dut.increment_o), static_cast<long long>(increment));
+
+      bench.run_until(third + cut);
+      bench.configure(false, kNominal, kp, ki);
+      bench.run_until(third + cut + 40);
+      bench.configure(true, kNominal, kp, ki);
+      uint64_t seed = third + 3000;
+      bench.schedule_one(seed);
+      bench.run_until(seed + 100);
+      if (!checker.check(records.size() == 4, "cut %llu: %zu pulses recorded", Bench::ull(cut), records.size())) break;
+      error += static_cast<int64_t>(records[2].stamp - records[1].stamp) - kNominal;
+      int64_t integral_after = clamp(integral_before - ((error << scale) >> ki));
+      int64_t expected = cut >= kIntegralKept ? integral_after : integral_before;
+      checker.check(static_cast<int32_t>(dut.increment_o) == expected,
+                    "cut %llu cycles after the edge: d %d after the seed, expected %lld (integral %lld before the "
+                    "pulse, %lld after it)",
+                    Bench::ull(cut), static_cast<int32_t>(dut.increment_o), static_cast<long long>(expected),
+                    static_cast<long long>(integral_before), static_cast<long long>(integral_after));
+      bench.progress("enable cleared %llu cycles after a good edge: d %d after the next seed", Bench::ull(cut),
+                     static_cast<int32_t>(dut.increment_o));
+    }
+  }
 
   // Reset in mid-traffic, then lock to a fast 1PPS
   bench.configure(true, kNominal, 2, 6);
