@@ -66,8 +66,6 @@ These rows of the planted test bugs survive every test and are neither waived no
 
    * - Row
      - State
-   * - ``M14``
-     - Not equivalent. In the 1PPS discipline the widened condition writes a pending integral one cycle later when ``pps_enable`` falls in the cycle in which an accepted pulse updates the integral, and a bounded search shows the difference on the increment after the next seed pulse. The specification does not yet say which behaviour is wanted there, so no directed test has been written.
    * - ``M18``
      - In the filter, the first-word flag set at reset travels with an idle slot and is read only for pair slots. A k-induction proof from reset passed, but the check that the same proof fails on a killed row of that file did not finish, so the proof is not counted.
    * - ``M32``
