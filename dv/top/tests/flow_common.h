@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "../../../sw/qf_regs.h"
+#include "Vqf_top.h"
 #include "harness/harness.h"
 #include "stim/stim.h"
 #include "tlm/qf_tlm.h"
@@ -396,6 +397,17 @@ inline void run(Harness& tb, uint64_t cycles, const char* what) {
 }
 
 inline uint64_t ns_to_cycle(double ns) { return static_cast<uint64_t>(std::ceil(ns / kTickNs)); }
+
+// Step until the stream has been idle for 2,000 cycles
+inline void drain(Harness& tb, uint64_t max_cycles) {
+  uint64_t idle = 0;
+  tb.step_until(
+      [&] {
+        idle = tb.dut().tvalid_o ? 0 : idle + 1;
+        return idle > 2000;
+      },
+      max_cycles);
+}
 
 inline unsigned popcount(unsigned value) { return static_cast<unsigned>(__builtin_popcount(value)); }
 

@@ -35,17 +35,6 @@ std::vector<tlm::Odometer> odometers_at(const std::vector<uint64_t>& pulses,
   return out;
 }
 
-// Step until the stream is idle and the buffer empty
-void drain(Harness& tb, uint64_t max_cycles) {
-  uint64_t idle = 0;
-  tb.step_until(
-      [&] {
-        idle = tb.dut().tvalid_o ? 0 : idle + 1;
-        return idle > 2000;
-      },
-      max_cycles);
-}
-
 struct Outcome {
   std::vector<Record> records;
   tlm::Prediction prediction;

@@ -31,17 +31,6 @@ flow::Scene transponder(Harness& tb, double start_ns, int telegrams) {
   return scene;
 }
 
-// Step until the stream has been idle for a while
-void drain(Harness& tb, uint64_t max_cycles) {
-  uint64_t idle = 0;
-  tb.step_until(
-      [&] {
-        idle = tb.dut().tvalid_o ? 0 : idle + 1;
-        return idle > 2000;
-      },
-      max_cycles);
-}
-
 struct Run {
   uint64_t end_cycle = 0;
   std::vector<Record> records;
@@ -76,7 +65,7 @@ Run run_selftest(Harness& tb, const tlm::SelfTestConfig& config, flow::Invariant
   checker.check(after >= int64_t(kSettleCycles) - 2 && after <= int64_t(kSettleCycles) + 6,
                 "active fell %lld cycles after the last DAC cycle, expected %llu", static_cast<long long>(after),
                 ull(kSettleCycles));
-  drain(tb, 200000);
+  flow::drain(tb, 200000);
   run.records = flow::collect(tb, invariants);
   return run;
 }
@@ -264,7 +253,7 @@ QF_TEST(selftest_abort) {
 
   // Run the transponder to its end
   flow::run(tb, flow::ns_to_cycle(scene.generator->field_off_ns()) + kDrainCycles - tb.cycle(), "transponder");
-  drain(tb, 400000);
+  flow::drain(tb, 400000);
   report_framers(tb, "after the transponder");
   std::vector<Record> records = flow::collect(tb, invariants);
 
@@ -305,7 +294,7 @@ QF_TEST(selftest_abort) {
                      "retry sent from cycle %llu, expected from %llu", ull(first), ull(earliest));
   wait_end(tb, send_cycles(config) + kSettleCycles + 100000);
   check_waveform(tb, config, tb.coupler().stats(), true);
-  drain(tb, 200000);
+  flow::drain(tb, 200000);
   const std::vector<Record> retried = flow::collect(tb, invariants);
   const size_t retry_copies = check_selftest_records(tb, retried, injected, 7);
   tb.checker().check(retry_copies == size_t(config.copies()), "%zu self-test records from the retry, %d copies sent",
@@ -367,7 +356,7 @@ QF_TEST(selftest_passage_wait) {
   const uint64_t end = wait_end(tb, send_cycles(config) + kSettleCycles + 100000);
   tb.checker().progress("self-test ended in cycle %llu", ull(end));
   check_waveform(tb, config, tb.coupler().stats(), true);
-  drain(tb, 200000);
+  flow::drain(tb, 200000);
   const std::vector<Record> records = flow::collect(tb, invariants);
   tb.checker().check(check_selftest_records(tb, records, injected, 7) == 1, "one self-test record expected");
 
@@ -432,7 +421,7 @@ QF_TEST(selftest_reset) {
                      ull(earliest_send(reset_config.quiet_time)));
   wait_end(tb, send_cycles(reset_config) + kSettleCycles + 100000);
   check_waveform(tb, reset_config, tb.coupler().stats(), true);
-  drain(tb, 200000);
+  flow::drain(tb, 200000);
   const std::vector<Record> records = flow::collect(tb, invariants);
   const size_t copies = check_selftest_records(tb, records, tlm::selftest_telegram(reset_config), 7);
   tb.checker().check(copies == size_t(reset_config.copies()), "%zu self-test records after the reset", copies);
@@ -480,7 +469,7 @@ QF_TEST(selftest_interval) {
     ++want.pass;
     check_results(tb, want, "after the interval's self-test");
   }
-  drain(tb, 200000);
+  flow::drain(tb, 200000);
   const std::vector<Record> records = flow::collect(tb, invariants);
   const tlm::Telegram injected = tlm::selftest_telegram(config);
   tb.checker().check(check_selftest_records(tb, records, injected, 7) == 2, "one self-test record per self-test");
@@ -534,7 +523,7 @@ QF_TEST(selftest_request_during) {
 
   wait_end(tb, send_cycles(config) + kSettleCycles + 100000);
   check_waveform(tb, config, tb.coupler().stats(), true);
-  drain(tb, 200000);
+  flow::drain(tb, 200000);
   const std::vector<Record> records = flow::collect(tb, invariants);
   tb.checker().check(check_selftest_records(tb, records, tlm::selftest_telegram(config), 7) == 2,
                      "one self-test record per self-test");
@@ -592,7 +581,7 @@ QF_TEST(selftest_blocked) {
                      "first DAC cycle %llu, expected from %llu", ull(first), ull(earliest));
   wait_end(tb, send_cycles(config) + kSettleCycles + 100000);
   check_waveform(tb, config, tb.coupler().stats(), true);
-  drain(tb, 200000);
+  flow::drain(tb, 200000);
   const std::vector<Record> records = flow::collect(tb, invariants);
   const unsigned members = disable ? 0x3 : 0x7;
   tb.checker().check(check_selftest_records(tb, records, tlm::selftest_telegram(config), members) == 1,
