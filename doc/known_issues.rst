@@ -66,8 +66,6 @@ These rows of the planted test bugs survive every test and are neither waived no
 
    * - Row
      - State
-   * - ``M18``
-     - In the filter, the first-word flag set at reset travels with an idle slot and is read only for pair slots. A k-induction proof from reset passed, but the check that the same proof fails on a killed row of that file did not finish, so the proof is not counted.
    * - ``M32``
      - In the safety monitor the fault changes the reset value of the watchdog's flag of the previous cycle's passage state. The flag is rewritten in the first cycle after reset before it is read, so the fault is believed equivalent, but no proof has been run.
 

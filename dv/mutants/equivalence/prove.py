@@ -22,7 +22,15 @@ CONTROLS = {
         "old": "stopped_q <= 1'b0;",
         "new": "stopped_q <= 1'b1;",
     },
-    "M18": "M28",
+    # The killed row of the filter (M28) changes saturation, which a bounded search reaches only
+    # through the multipliers and did not finish, so an inverted output valid stands in.
+    "M18": {
+        "id": "M18-control",
+        "file": "rtl/frontend/qf_fe_fir.sv",
+        "line": "336",
+        "old": "out_valid_q <= scaled_q;",
+        "new": "out_valid_q <= !scaled_q;",
+    },
 }
 
 
