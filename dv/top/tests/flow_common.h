@@ -398,6 +398,16 @@ inline void run(Harness& tb, uint64_t cycles, const char* what) {
 
 inline uint64_t ns_to_cycle(double ns) { return static_cast<uint64_t>(std::ceil(ns / kTickNs)); }
 
+// Bit period of a transponder whose carrier is off by offset_hz
+inline double bit_period_ns(double offset_hz) {
+  return stim::kCarrierCyclesPerBit / (stim::kCarrierHz + offset_hz) * 1e9;
+}
+
+// Run to an absolute cycle, if it is still ahead
+inline void run_until(Harness& tb, uint64_t cycle, const char* what) {
+  if (cycle > tb.cycle()) run(tb, cycle - tb.cycle(), what);
+}
+
 // Step until the stream has been idle for 2,000 cycles
 inline void drain(Harness& tb, uint64_t max_cycles) {
   uint64_t idle = 0;

@@ -11,8 +11,6 @@ namespace {
 
 constexpr uint64_t kDrainCycles = 40000;
 
-double bit_period_ns(double offset_hz) { return stim::kCarrierCyclesPerBit / (stim::kCarrierHz + offset_hz) * 1e9; }
-
 // End the field a few bits after the CRC of the given telegram
 void end_after(Scene& scene, int telegrams) {
   const int64_t bits = (scene.setup.preamble ? stim::kPreambleBits : 0) + int64_t(telegrams) * stim::kTelegramBits + 4;

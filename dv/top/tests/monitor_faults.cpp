@@ -15,10 +15,6 @@ constexpr uint64_t kDrainCycles = 40000;
 // entry threshold, and clips fewer than one sample in a window
 constexpr double kNoiseSigma = 500.0;
 
-void run_until(Harness& tb, uint64_t cycle, const char* what) {
-  if (cycle > tb.cycle()) flow::run(tb, cycle - tb.cycle(), what);
-}
-
 // Telegram records against the model, each matched to its vote
 void compare_records(Harness& tb, const flow::Scene& scene, const std::vector<Record>& records,
                      const std::vector<const tlm::VoteResult*>& expected) {
@@ -54,7 +50,7 @@ QF_TEST(monitor_frozen) {
   tb.checker().progress("frozen channel %d, safe mask %08X", frozen, cfg.safe_mask);
 
   // Run the field out and collect the records
-  run_until(tb, flow::ns_to_cycle(scene.generator->field_off_ns()) + kDrainCycles, "frozen");
+  flow::run_until(tb, flow::ns_to_cycle(scene.generator->field_off_ns()) + kDrainCycles, "frozen");
   std::vector<Record> records = flow::collect(tb, invariants);
   const tlm::Prediction prediction = scene.predict();
   const auto accepted = prediction.accepted();
@@ -189,7 +185,7 @@ QF_TEST(monitor_silent) {
   scene.decide_all(scene.generator->field_off_ns());
   scene.silence(silent);
 
-  run_until(tb, flow::ns_to_cycle(scene.generator->field_off_ns()) + kDrainCycles, "silent");
+  flow::run_until(tb, flow::ns_to_cycle(scene.generator->field_off_ns()) + kDrainCycles, "silent");
   std::vector<Record> records = flow::collect(tb, invariants);
   const tlm::Prediction prediction = scene.predict();
   compare_records(tb, scene, records, prediction.accepted());
@@ -316,7 +312,7 @@ QF_TEST(monitor_content) {
   tb.checker().check(fault == mon::chan_bit(odd, mon::kContent), "FAULT %08X after the first telegram, expected %08X",
                      fault, mon::chan_bit(odd, mon::kContent));
 
-  run_until(tb, flow::ns_to_cycle(scene.generator->field_off_ns()) + kDrainCycles, "content");
+  flow::run_until(tb, flow::ns_to_cycle(scene.generator->field_off_ns()) + kDrainCycles, "content");
   std::vector<Record> records = {record};
   for (Record& r : flow::collect(tb, invariants)) records.push_back(std::move(r));
   compare_records(tb, scene, records, {first[0], later[1], later[2]});

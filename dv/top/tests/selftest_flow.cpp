@@ -19,15 +19,13 @@ uint64_t earliest_send(uint16_t quiet_time) {
   return uint64_t(quiet_time) * kEnvelopeCycles + 1 + kPrepareCycles + kLatInject;
 }
 
-double bit_period_ns(double offset_hz) { return stim::kCarrierCyclesPerBit / (stim::kCarrierHz + offset_hz) * 1e9; }
-
 // A transponder field from the given time, for the given number of telegrams
 flow::Scene transponder(Harness& tb, double start_ns, int telegrams) {
   flow::Scene scene = flow::Scene::clean(tb.rng(), 0.0, 2);
   scene.setup.start_ns = start_ns;
   for (int c = 0; c < kChannels; ++c) scene.setup.channel[c].amplitude = kRealAmplitude + 40.0 * c;
   const int64_t bits = stim::kPreambleBits + int64_t(telegrams) * stim::kTelegramBits + 4;
-  scene.setup.field_off_ns = start_ns + bits * bit_period_ns(0.0);
+  scene.setup.field_off_ns = start_ns + bits * flow::bit_period_ns(0.0);
   return scene;
 }
 
