@@ -123,7 +123,20 @@ REGISTERS = [
         ("LOCK_HOLD", 23, 16, RW, "st.lock_hold", "Windows below the threshold to declare lock (cfg.st.lock_hold)"),
         ("GEAR_HOLD", 31, 24, RW, "st.gear_hold", "Locked windows before the tracking gains apply (cfg.st.gear_hold)"),
     ]),
-    ("VOTE_CFG", 0x170, 0, [
+    ("ST_ACQUIRE", 0x16C, 0, [
+        ("ACQUIRE_THRESH", 7, 0, RW, "st.acquire_thresh", "Reversal estimate magnitude, in 1/256 of full scale, at which its bit phase is handed to the loop (cfg.st.acquire_thresh)"),
+        ("ACQUIRE_SHIFT", 11, 8, RW, "st.acquire_shift", "Leak of the reversal sum, 2^-n per sample (cfg.st.acquire_shift)"),
+    ]),
+    ("ST_EXIT", 0x170, 0, [
+        ("EXIT_WINDOW_LOG2", 3, 0, RW, "st.exit_window_log2", "Exit window, log2 of bits, counted from lock entry (cfg.st.exit_window_log2)"),
+        ("EXIT_FAR", 15, 8, RW, "st.exit_far", "A measured crossing further than this from the boundary is far, in 1/16 sample (cfg.st.exit_far)"),
+        ("EXIT_HOLD", 23, 16, RW, "st.exit_hold", "Bad exit windows in a row that drop timing lock, 0 acts as 1 (cfg.st.exit_hold)"),
+    ]),
+    ("ST_EXIT_THRESH", 0x174, 0, [
+        ("EXIT_THRESH", 15, 0, RW, "st.exit_thresh", "Far crossings per exit window at or above which the window reads bad (cfg.st.exit_thresh)"),
+        ("REACQUIRE_THRESH", 31, 16, RW, "st.reacquire_thresh", "Quality at or above which a bad window with no good one before it restarts acquisition while unlocked (cfg.st.reacquire_thresh)"),
+    ]),
+    ("VOTE_CFG", 0x17C, 0, [
         ("WINDOW_CYCLES", 15, 0, RW, "vote.window_cycles", "Group window in cycles (cfg.vote.window_cycles)"),
         ("JOIN_TOLERANCE", 31, 16, RW, "vote.join_tolerance", "Join tolerance in ticks (cfg.vote.join_tolerance)"),
     ]),
@@ -165,6 +178,10 @@ REGISTERS = [
     ("INJ_SEED", 0x1B0, 0, [
         ("VALUE", 30, 0, RW, "inj.prbs_seed", "Data PRBS seed, zero acts as all ones (cfg.inj.prbs_seed)"),
     ]),
+    ("INJ_RAMP", 0x1B4, 0, [
+        ("RAMP_STEP", 11, 0, RW, "inj.ramp_step", "Cycles between two steps of the DAC offset ramp, 0 switches the offset in one cycle (cfg.inj.ramp_step)"),
+        ("ABORT_HOLD", 23, 16, RW, "inj.abort_hold", "Envelope samples in a row above the entry threshold that abort a self-test, 0 acts as 1 (cfg.inj.abort_hold)"),
+    ]),
     ("MON_LIMIT", 0x1C0, 0, [
         ("ADC", 7, 0, RW, "mon.adc_limit", "ADC fault level that latches the channel's ADC fault, 0 off (cfg.mon.adc_limit)"),
         ("LOCK", 15, 8, RW, "mon.lock_limit", "Lock-loss level that latches a fault, 0 off (cfg.mon.lock_limit)"),
@@ -172,7 +189,8 @@ REGISTERS = [
         ("MISSING", 31, 24, RW, "mon.missing_limit", "Missing-copy level that latches a fault, 0 off (cfg.mon.missing_limit)"),
     ]),
     ("MON_LEAK", 0x1C4, 0, [
-        ("PERIOD", 15, 0, RW, "mon.leak_period", "Bit periods between two decrements of every health level (cfg.mon.leak_period)"),
+        ("PERIOD", 15, 0, RW, "mon.leak_period", "Bit periods between two decrements of every health level, used while TELEGRAMS is 0 (cfg.mon.leak_period)"),
+        ("TELEGRAMS", 23, 16, RW, "mon.leak_telegrams", "Good telegrams of a channel per decrement of its health levels, 0 for the time leak (cfg.mon.leak_telegrams)"),
     ]),
     ("MON_WATCHDOG", 0x1C8, 0, [
         ("TIME", 23, 0, RW, "mon.watchdog_time", "Bit periods allowed between telegram records during a passage (cfg.mon.watchdog_time)"),
@@ -287,6 +305,7 @@ REGISTERS = [
         ("LAST_ABORTED", 6, 6, RO, None, "The last self-test was aborted (status.inj.last_aborted)"),
         ("EV_DONE", 7, 7, RO, None, "Self-test result event, one cycle (status.inj.ev_done)"),
         ("EV_ABORT", 8, 8, RO, None, "Self-test abort event, one cycle (status.inj.ev_abort)"),
+        ("EV_ABORT_TELEGRAM", 9, 9, RO, None, "The abort event was caused by an accepted real telegram alone, one cycle (status.inj.ev_abort_telegram)"),
         ("LAST_PASS", 18, 16, RO, None, "Channels that passed the last completed self-test (status.inj.last_pass)"),
         ("LAST_FAIL", 22, 20, RO, None, "Channels that failed the last completed self-test (status.inj.last_fail)"),
     ]),

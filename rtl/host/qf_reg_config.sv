@@ -29,7 +29,10 @@ module qf_reg_config #(
   localparam logic [11:0] AddrStGain = 12'h160;
   localparam logic [11:0] AddrStWindow = 12'h164;
   localparam logic [11:0] AddrStLock = 12'h168;
-  localparam logic [11:0] AddrVoteCfg = 12'h170;
+  localparam logic [11:0] AddrStAcquire = 12'h16C;
+  localparam logic [11:0] AddrStExit = 12'h170;
+  localparam logic [11:0] AddrStExitThresh = 12'h174;
+  localparam logic [11:0] AddrVoteCfg = 12'h17C;
   localparam logic [11:0] AddrPassEntryThresh = 12'h180;
   localparam logic [11:0] AddrPassExitThresh = 12'h184;
   localparam logic [11:0] AddrPassHold = 12'h188;
@@ -41,6 +44,7 @@ module qf_reg_config #(
   localparam logic [11:0] AddrInjAmplitude = 12'h1A8;
   localparam logic [11:0] AddrInjFreq = 12'h1AC;
   localparam logic [11:0] AddrInjSeed = 12'h1B0;
+  localparam logic [11:0] AddrInjRamp = 12'h1B4;
   localparam logic [11:0] AddrMonLimit = 12'h1C0;
   localparam logic [11:0] AddrMonLeak = 12'h1C4;
   localparam logic [11:0] AddrMonWatchdog = 12'h1C8;
@@ -100,6 +104,19 @@ module qf_reg_config #(
         image_o[23:16] = shadow_i.st.lock_hold;
         image_o[31:24] = shadow_i.st.gear_hold;
       end
+      AddrStAcquire: begin
+        image_o[7:0]  = shadow_i.st.acquire_thresh;
+        image_o[11:8] = shadow_i.st.acquire_shift;
+      end
+      AddrStExit: begin
+        image_o[3:0]   = shadow_i.st.exit_window_log2;
+        image_o[15:8]  = shadow_i.st.exit_far;
+        image_o[23:16] = shadow_i.st.exit_hold;
+      end
+      AddrStExitThresh: begin
+        image_o[15:0]  = shadow_i.st.exit_thresh;
+        image_o[31:16] = shadow_i.st.reacquire_thresh;
+      end
       AddrVoteCfg: begin
         image_o[15:0]  = shadow_i.vote.window_cycles;
         image_o[31:16] = shadow_i.vote.join_tolerance;
@@ -126,13 +143,20 @@ module qf_reg_config #(
       AddrInjAmplitude:     image_o[15:0] = shadow_i.inj.amplitude;
       AddrInjFreq:          image_o = shadow_i.inj.freq_word;
       AddrInjSeed:          image_o[PrbsWidth-1:0] = shadow_i.inj.prbs_seed;
+      AddrInjRamp: begin
+        image_o[11:0]  = shadow_i.inj.ramp_step;
+        image_o[23:16] = shadow_i.inj.abort_hold;
+      end
       AddrMonLimit: begin
         image_o[7:0]   = shadow_i.mon.adc_limit;
         image_o[15:8]  = shadow_i.mon.lock_limit;
         image_o[23:16] = shadow_i.mon.crc_limit;
         image_o[31:24] = shadow_i.mon.missing_limit;
       end
-      AddrMonLeak:          image_o[15:0] = shadow_i.mon.leak_period;
+      AddrMonLeak: begin
+        image_o[15:0]  = shadow_i.mon.leak_period;
+        image_o[23:16] = shadow_i.mon.leak_telegrams;
+      end
       AddrMonWatchdog:      image_o[23:0] = shadow_i.mon.watchdog_time;
       AddrMonSpread:        image_o = shadow_i.mon.spread_limit;
       AddrMonOverdue:       image_o = shadow_i.mon.overdue_time;
@@ -212,6 +236,19 @@ module qf_reg_config #(
           shadow_o.st.lock_hold   = merged[23:16];
           shadow_o.st.gear_hold   = merged[31:24];
         end
+        AddrStAcquire: begin
+          shadow_o.st.acquire_thresh = merged[7:0];
+          shadow_o.st.acquire_shift  = merged[11:8];
+        end
+        AddrStExit: begin
+          shadow_o.st.exit_window_log2 = merged[3:0];
+          shadow_o.st.exit_far         = merged[15:8];
+          shadow_o.st.exit_hold        = merged[23:16];
+        end
+        AddrStExitThresh: begin
+          shadow_o.st.exit_thresh      = merged[15:0];
+          shadow_o.st.reacquire_thresh = merged[31:16];
+        end
         AddrVoteCfg: begin
           shadow_o.vote.window_cycles  = merged[15:0];
           shadow_o.vote.join_tolerance = merged[31:16];
@@ -238,13 +275,20 @@ module qf_reg_config #(
         AddrInjAmplitude:     shadow_o.inj.amplitude = merged[15:0];
         AddrInjFreq:          shadow_o.inj.freq_word = merged;
         AddrInjSeed:          shadow_o.inj.prbs_seed = merged[PrbsWidth-1:0];
+        AddrInjRamp: begin
+          shadow_o.inj.ramp_step  = merged[11:0];
+          shadow_o.inj.abort_hold = merged[23:16];
+        end
         AddrMonLimit: begin
           shadow_o.mon.adc_limit     = merged[7:0];
           shadow_o.mon.lock_limit    = merged[15:8];
           shadow_o.mon.crc_limit     = merged[23:16];
           shadow_o.mon.missing_limit = merged[31:24];
         end
-        AddrMonLeak:          shadow_o.mon.leak_period = merged[15:0];
+        AddrMonLeak: begin
+          shadow_o.mon.leak_period    = merged[15:0];
+          shadow_o.mon.leak_telegrams = merged[23:16];
+        end
         AddrMonWatchdog:      shadow_o.mon.watchdog_time = merged[23:0];
         AddrMonSpread:        shadow_o.mon.spread_limit = merged;
         AddrMonOverdue:       shadow_o.mon.overdue_time = merged;

@@ -89,6 +89,7 @@ module qf_reg_status #(
         image_o[6]     = status_i.inj.last_aborted;
         image_o[7]     = status_i.inj.ev_done;
         image_o[8]     = status_i.inj.ev_abort;
+        image_o[9]     = status_i.inj.ev_abort_telegram;
         image_o[18:16] = status_i.inj.last_pass;
         image_o[22:20] = status_i.inj.last_fail;
       end

@@ -131,6 +131,13 @@ package qf_pkg;
     logic [15:0] lock_thresh;
     logic [7:0]  lock_hold;
     logic [7:0]  gear_hold;
+    logic [3:0]  acquire_shift;
+    logic [7:0]  acquire_thresh;
+    logic [3:0]  exit_window_log2;
+    logic [7:0]  exit_far;
+    logic [15:0] exit_thresh;
+    logic [7:0]  exit_hold;
+    logic [15:0] reacquire_thresh;
   } qf_st_cfg_t;
 
   typedef struct packed {
@@ -161,6 +168,8 @@ package qf_pkg;
     logic [15:0]          amplitude;
     logic [31:0]          freq_word;
     logic [PrbsWidth-1:0] prbs_seed;
+    logic [11:0]          ramp_step;
+    logic [7:0]           abort_hold;
   } qf_inj_cfg_t;
 
   typedef struct packed {
@@ -173,6 +182,7 @@ package qf_pkg;
     logic [31:0]           spread_limit;
     logic [31:0]           overdue_time;
     logic [FaultWidth-1:0] safe_mask;
+    logic [7:0]            leak_telegrams;
   } qf_mon_cfg_t;
 
   typedef struct packed {
@@ -226,7 +236,14 @@ package qf_pkg;
           quality_window_log2: 4'd4,
           lock_thresh: 16'h0100,
           lock_hold: 8'd2,
-          gear_hold: 8'd16
+          gear_hold: 8'd16,
+          acquire_shift: 4'd8,
+          acquire_thresh: 8'd48,
+          exit_window_log2: 4'd8,
+          exit_far: 8'd16,
+          exit_thresh: 16'd180,
+          exit_hold: 8'd1,
+          reacquire_thresh: 16'h0100
       },
       vote: '{window_cycles: 16'd3840, join_tolerance: 16'd2880},
       pass: '{
@@ -244,12 +261,14 @@ package qf_pkg;
       },
       inj: '{
           interval: 32'd0,
-          quiet_time: 16'd1024,
+          quiet_time: 16'd3072,
           repeat_count: 4'd4,
           header_low: 12'h000,
           amplitude: 16'h1000,
           freq_word: 32'd53_687_091,
-          prbs_seed: 31'h7FFF_FFFF
+          prbs_seed: 31'h7FFF_FFFF,
+          ramp_step: 12'd0,
+          abort_hold: 8'd2
       },
       mon: '{
           adc_limit: 8'd1,
@@ -260,7 +279,8 @@ package qf_pkg;
           watchdog_time: 24'd3072,
           spread_limit: 32'd3_200_000,
           overdue_time: 32'd0,
-          safe_mask: 32'h0900_0000
+          safe_mask: 32'h0900_0000,
+          leak_telegrams: 8'd1
       }
   };
 
@@ -489,6 +509,7 @@ package qf_pkg;
     logic [15:0]   abort_count;
     logic          ev_done;
     logic          ev_abort;
+    logic          ev_abort_telegram;
   } qf_inj_status_t;
 
   typedef struct packed {

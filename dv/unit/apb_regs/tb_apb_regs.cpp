@@ -15,8 +15,8 @@
 
 namespace {
 
-constexpr int kCfgBits = 907;
-constexpr int kStatusBits = 1241;
+constexpr int kCfgBits = 999;
+constexpr int kStatusBits = 1242;
 constexpr int kStatusWords = (kStatusBits + 31) / 32;
 constexpr uint32_t kStatusTopMask = (1u << (kStatusBits - 32 * (kStatusWords - 1))) - 1u;
 constexpr int kChannels = 3;
@@ -82,6 +82,13 @@ std::vector<Field> cfg_fields() {
   list.push_back(QF_FIELD(ST_LOCK, LOCK_THRESH, QF_ST_LOCK_OFFSET, 16));
   list.push_back(QF_FIELD(ST_LOCK, LOCK_HOLD, QF_ST_LOCK_OFFSET, 8));
   list.push_back(QF_FIELD(ST_LOCK, GEAR_HOLD, QF_ST_LOCK_OFFSET, 8));
+  list.push_back(QF_FIELD(ST_ACQUIRE, ACQUIRE_SHIFT, QF_ST_ACQUIRE_OFFSET, 4));
+  list.push_back(QF_FIELD(ST_ACQUIRE, ACQUIRE_THRESH, QF_ST_ACQUIRE_OFFSET, 8));
+  list.push_back(QF_FIELD(ST_EXIT, EXIT_WINDOW_LOG2, QF_ST_EXIT_OFFSET, 4));
+  list.push_back(QF_FIELD(ST_EXIT, EXIT_FAR, QF_ST_EXIT_OFFSET, 8));
+  list.push_back(QF_FIELD(ST_EXIT_THRESH, EXIT_THRESH, QF_ST_EXIT_THRESH_OFFSET, 16));
+  list.push_back(QF_FIELD(ST_EXIT, EXIT_HOLD, QF_ST_EXIT_OFFSET, 8));
+  list.push_back(QF_FIELD(ST_EXIT_THRESH, REACQUIRE_THRESH, QF_ST_EXIT_THRESH_OFFSET, 16));
   list.push_back(QF_FIELD(VOTE_CFG, WINDOW_CYCLES, QF_VOTE_CFG_OFFSET, 16));
   list.push_back(QF_FIELD(VOTE_CFG, JOIN_TOLERANCE, QF_VOTE_CFG_OFFSET, 16));
   list.push_back(QF_FIELD(PASS_ENTRY_THRESH, VALUE, QF_PASS_ENTRY_THRESH_OFFSET, 32));
@@ -100,6 +107,8 @@ std::vector<Field> cfg_fields() {
   list.push_back(QF_FIELD(INJ_AMPLITUDE, VALUE, QF_INJ_AMPLITUDE_OFFSET, 16));
   list.push_back(QF_FIELD(INJ_FREQ, VALUE, QF_INJ_FREQ_OFFSET, 32));
   list.push_back(QF_FIELD(INJ_SEED, VALUE, QF_INJ_SEED_OFFSET, 31));
+  list.push_back(QF_FIELD(INJ_RAMP, RAMP_STEP, QF_INJ_RAMP_OFFSET, 12));
+  list.push_back(QF_FIELD(INJ_RAMP, ABORT_HOLD, QF_INJ_RAMP_OFFSET, 8));
   list.push_back(QF_FIELD(MON_LIMIT, ADC, QF_MON_LIMIT_OFFSET, 8));
   list.push_back(QF_FIELD(MON_LIMIT, LOCK, QF_MON_LIMIT_OFFSET, 8));
   list.push_back(QF_FIELD(MON_LIMIT, CRC, QF_MON_LIMIT_OFFSET, 8));
@@ -109,6 +118,7 @@ std::vector<Field> cfg_fields() {
   list.push_back(QF_FIELD(MON_SPREAD, LIMIT, QF_MON_SPREAD_OFFSET, 32));
   list.push_back(QF_FIELD(MON_OVERDUE, TIME, QF_MON_OVERDUE_OFFSET, 32));
   list.push_back(QF_FIELD(MON_SAFE_MASK, MASK, QF_MON_SAFE_MASK_OFFSET, 32));
+  list.push_back(QF_FIELD(MON_LEAK, TELEGRAMS, QF_MON_LEAK_OFFSET, 8));
   return list;
 }
 
@@ -184,6 +194,7 @@ std::vector<Field> status_fields() {
   list.push_back(QF_LIVE(INJ_ABORT, COUNT, QF_INJ_ABORT_OFFSET, 16));
   list.push_back(QF_LIVE(INJ_STATUS, EV_DONE, QF_INJ_STATUS_OFFSET, 1));
   list.push_back(QF_LIVE(INJ_STATUS, EV_ABORT, QF_INJ_STATUS_OFFSET, 1));
+  list.push_back(QF_LIVE(INJ_STATUS, EV_ABORT_TELEGRAM, QF_INJ_STATUS_OFFSET, 1));
   list.push_back(QF_LIVE(FAULT, BLOCK, QF_FAULT_OFFSET, 8));
   list.push_back(QF_LIVE(FAULT, CHAN2, QF_FAULT_OFFSET, 8));
   list.push_back(QF_LIVE(FAULT, CHAN1, QF_FAULT_OFFSET, 8));
