@@ -52,6 +52,18 @@ void CarrierModel::reset() {
   lock_loss_count_ = 0;
 }
 
+void CarrierModel::restart() {
+  freq_ = 0.0;
+  lock_count_ = 0;
+  lock_sum_ = 0.0;
+  enter_run_ = 0;
+  exit_run_ = 0;
+  held_windows_ = 0;
+  lock_ = false;
+  tracking_ = false;
+  lock_metric_ = 0.0;
+}
+
 CarrierOutput CarrierModel::step(Complex sample) {
   CarrierOutput out;
 

@@ -53,6 +53,9 @@ class CarrierModel {
   explicit CarrierModel(const CarrierSettings& settings) : settings_(settings) {}
 
   void reset();
+  // Return to acquisition as the restart input does. The integrator, the lock window and the
+  // lock state clear, and the NCO phase and the lock-loss count stay.
+  void restart();
   CarrierOutput step(Complex sample);
 
   bool lock() const { return lock_; }

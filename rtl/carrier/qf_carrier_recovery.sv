@@ -8,6 +8,7 @@ module qf_carrier_recovery #(
 ) (
     input  logic    clk_i,
     input  logic    rst_ni,
+    input  logic    restart_i,
     input  cfg_t    cfg_i,
     input  iq_t     iq_i,
     input  logic    bit_strobe_i,
@@ -50,6 +51,9 @@ module qf_carrier_recovery #(
 
   logic                           detect_done;
   logic signed [  AngleWidth-1:0] doubled_error;
+  logic                           restart_q;
+  logic                           discard_q;
+  logic                           error_valid;
   logic                           rotate_done;
   logic signed [ RotateWidth-1:0] rotate_x;
   logic signed [ RotateWidth-1:0] rotate_y;
@@ -142,6 +146,29 @@ module qf_carrier_recovery #(
       .angle_o(doubled_error)
   );
 
+  // Register the restart, which clears state in all three blocks
+  // The clears act one cycle later so that the port drives two flops and not the whole fan-out.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= 1'b0;
+    end else begin
+      restart_q <= restart_i;
+    end
+  end
+
+  // Keep errors of samples from before a restart out of the loop and the lock detector
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      discard_q <= 1'b0;
+    end else if (restart_i) begin
+      discard_q <= 1'b1;
+    end else if (iq_i.valid) begin
+      discard_q <= 1'b0;
+    end
+  end
+
+  assign error_valid = detect_done && !discard_q;
+
   // Steer the NCO
   assign kp_shift = tracking ? cfg_i.kp_trk_shift : cfg_i.kp_acq_shift;
   assign ki_shift = tracking ? cfg_i.ki_trk_shift : cfg_i.ki_acq_shift;
@@ -151,10 +178,11 @@ module qf_carrier_recovery #(
   ) u_loop (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .restart_i    (restart_q),
       .kp_shift_i   (kp_shift),
       .ki_shift_i   (ki_shift),
       .freq_clamp_i (cfg_i.freq_clamp),
-      .error_valid_i(detect_done),
+      .error_valid_i(error_valid),
       .error_i      (doubled_error),
       .phase_o      (nco_phase),
       .freq_o       (nco_freq),
@@ -166,13 +194,14 @@ module qf_carrier_recovery #(
   ) u_lock (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .restart_i          (restart_q),
       .lock_window_log2_i (cfg_i.lock_window_log2),
       .lock_enter_thresh_i(cfg_i.lock_enter_thresh),
       .lock_exit_thresh_i (cfg_i.lock_exit_thresh),
       .lock_enter_hold_i  (cfg_i.lock_enter_hold),
       .lock_exit_hold_i   (cfg_i.lock_exit_hold),
       .gear_hold_i        (cfg_i.gear_hold),
-      .error_valid_i      (detect_done),
+      .error_valid_i      (error_valid),
       .error_i            (doubled_error),
       .lock_o             (lock),
       .tracking_o         (tracking),
@@ -261,6 +290,7 @@ module qf_carrier_recovery #(
   ) u_slip (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .restart_i     (restart_q),
       .window_log2_i (cfg_i.slip_window_log2),
       .thresh_i      (cfg_i.slip_thresh),
       .snr_floor_i   (cfg_i.slip_snr_floor),
@@ -326,6 +356,10 @@ module qf_carrier_recovery #(
   a_sample_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       iq_i.valid |-> sample_gap_q > GapWidth'(GapLimit));
+
+  // A restart leaves no update of an earlier sample to land after it
+  a_restart_drains :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_q |=> !loop_busy);
 
   a_loop_done_before_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni) iq_i.valid |-> !loop_busy && !detect_done);

@@ -5,6 +5,7 @@ module qf_cr_lock #(
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
+    input  logic                         restart_i,
     input  logic        [           3:0] lock_window_log2_i,
     input  logic        [          15:0] lock_enter_thresh_i,
     input  logic        [          15:0] lock_exit_thresh_i,
@@ -68,8 +69,8 @@ module qf_cr_lock #(
       index_valid_q <= 1'b0;
       cos_valid_q   <= 1'b0;
     end else begin
-      index_valid_q <= error_valid_i;
-      cos_valid_q   <= index_valid_q;
+      index_valid_q <= error_valid_i && !restart_i;
+      cos_valid_q   <= index_valid_q && !restart_i;
     end
   end
 
@@ -102,6 +103,10 @@ module qf_cr_lock #(
       cos_sum_q <= '0;
       lock_total_valid_q <= 1'b0;
       lock_total_q <= '0;
+    end else if (restart_i) begin
+      lock_count_q <= '0;
+      cos_sum_q <= '0;
+      lock_total_valid_q <= 1'b0;
     end else begin
       lock_total_valid_q <= 1'b0;
       if (cos_valid_q) begin
@@ -120,6 +125,9 @@ module qf_cr_lock #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      lock_average_valid_q <= 1'b0;
+      lock_average_q <= '0;
+    end else if (restart_i) begin
       lock_average_valid_q <= 1'b0;
       lock_average_q <= '0;
     end else begin
@@ -144,6 +152,14 @@ module qf_cr_lock #(
       exit_run_q <= '0;
       held_windows_q <= '0;
       lock_loss_count_q <= '0;
+      ev_lock_loss_q <= 1'b0;
+    end else if (restart_i) begin
+      // Drop lock without a loss event, because the signal has changed rather than faded
+      lock_q <= 1'b0;
+      tracking_q <= 1'b0;
+      enter_run_q <= '0;
+      exit_run_q <= '0;
+      held_windows_q <= '0;
       ev_lock_loss_q <= 1'b0;
     end else begin
       ev_lock_loss_q <= 1'b0;
@@ -190,5 +206,13 @@ module qf_cr_lock #(
 
   a_loss_drops_lock :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ev_lock_loss_q |-> !lock_q && !tracking_q);
+
+  // Restart starts a new window and counts no loss
+  a_restart_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restart_i |=> !lock_q && !tracking_q && !ev_lock_loss_q && lock_count_q == '0 && lock_average_q == '0);
+
+  a_restart_not_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_i |=> $stable(lock_loss_count_q));
 
 endmodule

@@ -5,6 +5,7 @@ module qf_cr_loop #(
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
+    input  logic                         restart_i,
     input  logic        [           4:0] kp_shift_i,
     input  logic        [           4:0] ki_shift_i,
     input  logic        [          31:0] freq_clamp_i,
@@ -54,8 +55,14 @@ module qf_cr_loop #(
   end
 
   // Apply the gear's shifts
+  // A restart drops the update in flight, because its sum holds the old integrator.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      scale_valid_q <= 1'b0;
+      sum_valid_q   <= 1'b0;
+      clamp_valid_q <= 1'b0;
+      step_valid_q  <= 1'b0;
+    end else if (restart_i) begin
       scale_valid_q <= 1'b0;
       sum_valid_q   <= 1'b0;
       clamp_valid_q <= 1'b0;
@@ -87,6 +94,8 @@ module qf_cr_loop #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       freq_q <= '0;
+    end else if (restart_i) begin
+      freq_q <= '0;
     end else if (sum_valid_q) begin
       if (freq_sum_q > clamp_high_q) begin
         freq_q <= FreqWidth'(clamp_high_q);
@@ -111,10 +120,11 @@ module qf_cr_loop #(
   end
 
   // Advance the NCO with one extra bit above the doubled phase
+  // Keep the phase over a restart to avoid a step of the reference under the symbol timing.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= '0;
-    end else if (step_valid_q) begin
+    end else if (step_valid_q && !restart_i) begin
       phase_q <= phase_q + $unsigned(step_q);
     end
   end
@@ -127,5 +137,13 @@ module qf_cr_loop #(
   a_freq_clamped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       clamp_valid_q |-> (SumWidth'(freq_q) <= clamp_high_q) && (SumWidth'(freq_q) >= clamp_low_q));
+
+  // Restart clears the integrator and the update in flight
+  a_restart_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restart_i |=> freq_q == '0 && !scale_valid_q && !sum_valid_q && !clamp_valid_q && !step_valid_q);
+
+  a_restart_keeps_phase :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_i |=> $stable(phase_q));
 
 endmodule

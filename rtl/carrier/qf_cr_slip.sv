@@ -6,6 +6,7 @@ module qf_cr_slip #(
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
+    input  logic                          restart_i,
     input  logic        [            3:0] window_log2_i,
     input  logic        [            7:0] thresh_i,
     input  logic        [            7:0] snr_floor_i,
@@ -156,6 +157,18 @@ module qf_cr_slip #(
         held_re_q[q] <= '0;
         held_im_q[q] <= '0;
       end
+    end else if (restart_i) begin
+      count_q <= '0;
+      started_q <= 1'b0;
+      bit_armed_q <= 1'b0;
+      held_count_q <= '0;
+      held_armed_q <= 1'b0;
+      for (int q = 0; q < Quarters; q++) begin
+        sum_re_q[q]  <= '0;
+        sum_im_q[q]  <= '0;
+        held_re_q[q] <= '0;
+        held_im_q[q] <= '0;
+      end
     end else if (valid_d3_q) begin
       if (close_bit) begin
         held_count_q <= count_q;
@@ -188,6 +201,8 @@ module qf_cr_slip #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_sum_q <= '0;
+    end else if (restart_i) begin
+      error_sum_q <= '0;
     end else if (close_bit) begin
       error_sum_q <= error_valid_i ? ErrorSumWidth'(error_i) : '0;
     end else if (error_valid_i) begin
@@ -207,6 +222,9 @@ module qf_cr_slip #(
     if (!rst_ni) begin
       noise_acc_q <= '0;
       level_acc_q <= '0;
+    end else if (restart_i) begin
+      noise_acc_q <= '0;
+      level_acc_q <= '0;
     end else if (valid_d3_q) begin
       noise_acc_q <= noise_acc_q - MeanWidth'(noise_mean_q) + MeanWidth'(imag_magnitude);
       level_acc_q <= level_acc_q - MeanWidth'(level_mean_q) + MeanWidth'(real_magnitude);
@@ -216,6 +234,11 @@ module qf_cr_slip #(
   // Scale the threshold and check the Eb/N0 floor, both in sixteenths of the mean |Im|
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      noise_mean_q <= '0;
+      level_mean_q <= '0;
+      snr_ok_q <= 1'b0;
+      limit_q <= '0;
+    end else if (restart_i) begin
       noise_mean_q <= '0;
       level_mean_q <= '0;
       snr_ok_q <= 1'b0;
@@ -232,6 +255,10 @@ module qf_cr_slip #(
   // Widen the threshold by the square root of each side's length (sqrt 3, 7 and 11 in Q.6)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      limit_one_q   <= '0;
+      limit_two_q   <= '0;
+      limit_three_q <= '0;
+    end else if (restart_i) begin
       limit_one_q   <= '0;
       limit_two_q   <= '0;
       limit_three_q <= '0;
@@ -265,6 +292,10 @@ module qf_cr_slip #(
       quarter_q <= '0;
       product_valid_q <= 1'b0;
       slip_count_q <= '0;
+      ev_slip_q <= 1'b0;
+    end else if (restart_i) begin
+      state_q <= TestIdle;
+      product_valid_q <= 1'b0;
       ev_slip_q <= 1'b0;
     end else begin
       ev_slip_q <= 1'b0;
@@ -389,6 +420,15 @@ module qf_cr_slip #(
 
   a_test_before_next_bit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) close_bit |-> state_q == TestIdle);
+
+  // Restart drops the bit under test and starts the means afresh
+  a_restart_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      restart_i |=> state_q == TestIdle && !ev_slip_q && !started_q && !held_armed_q && noise_acc_q == '0
+      && level_acc_q == '0);
+
+  a_restart_not_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restart_i |=> $stable(slip_count_q));
 
   a_slip_after_test :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ev_slip_q |-> $past(

@@ -49,6 +49,7 @@ class Bench {
     apply_slip(qf::slip_reset_settings());
     dut_->bit_strobe_i = 0;
     dut_->bit_lock_i = 1;
+    dut_->restart_i = 0;
     dut_->clk_i = 0;
     dut_->rst_ni = 0;
     dut_->iq_valid_i = 0;
@@ -78,6 +79,8 @@ class Bench {
   }
 
   void tick() {
+    dut_->restart_i = cycle_ >= restart_begin_ && cycle_ < restart_end_;
+    dut_->eval();
     context_->timeInc(1);
     dut_->clk_i = 1;
     dut_->eval();
@@ -97,6 +100,28 @@ class Bench {
     dut_->eval();
     expected_losses_ = 0;
     expected_slips_ = 0;
+    restart_begin_ = 0;
+    restart_end_ = 0;
+  }
+
+  // Hold restart_i high for a number of cycles, starting a number of cycles from now
+  void schedule_restart(int from, int cycles) {
+    restart_begin_ = cycle_ + static_cast<uint64_t>(from);
+    restart_end_ = restart_begin_ + static_cast<uint64_t>(cycles);
+  }
+
+  // Restart between two samples, with the input idle, and wait the cycle in which the clears
+  // land; returns the event pulses seen meanwhile
+  int pulse_restart(int cycles) {
+    schedule_restart(0, cycles);
+    int events = 0;
+    for (int n = 0; n <= cycles; ++n) {
+      tick();
+      events += dut_->ev_lock_loss_o + dut_->ev_slip_o;
+      expected_losses_ += dut_->ev_lock_loss_o;
+      expected_slips_ += dut_->ev_slip_o;
+    }
+    return events;
   }
 
   // Send one sample and run one sample period, checking the output timing and values. A sample
@@ -187,6 +212,8 @@ class Bench {
   uint64_t samples_ = 0;
   uint64_t expected_losses_ = 0;
   uint64_t expected_slips_ = 0;
+  uint64_t restart_begin_ = 0;
+  uint64_t restart_end_ = 0;
   double max_rotation_error_ = 0.0;
   uint64_t rotation_checks_ = 0;
 };
@@ -634,6 +661,227 @@ void test_reset(Bench& bench, qf::Checker& checker, int rounds) {
   }
 }
 
+// Phase step in 16-bit reference units, wrapped to half a turn either way
+int phase_step(uint16_t from, uint16_t to) { return static_cast<int16_t>(static_cast<uint16_t>(to - from)); }
+
+// Restart while tracking one field, then acquire a second field at the opposite offset. The
+// restart comes between two samples, while a sample is in flight, held over a self-test's
+// preparation time (961 cycles), or in the last cycle before a sample, which is then used.
+void test_restart(Bench& bench, qf::Checker& checker, int trials) {
+  const qf::CarrierSettings settings = qf::carrier_reset_settings();
+  const char* const kinds[] = {"between samples", "sample in flight", "held", "just before a sample"};
+  constexpr int kHeldCycles = 961;
+  std::vector<double> rtl_bits;
+  std::vector<double> model_bits;
+  int agree = 0;
+  double worst_metric = 0.0;
+  for (int trial = 0; trial < trials; ++trial) {
+    const int kind = trial % 4;
+    const double old_offset = ((trial / 4) % 2) ? -5000.0 : 5000.0;
+    qf::SourceSettings old_settings;
+    old_settings.ebn0_db = 12.0;
+    old_settings.offset_hz = old_offset;
+    old_settings.amplitude = kAmplitude;
+    old_settings.seed = 300 + static_cast<uint64_t>(trial);
+    qf::BasebandSource old_field(old_settings);
+    qf::SourceSettings new_settings;
+    new_settings.ebn0_db = 10.0;
+    new_settings.offset_hz = -old_offset;
+    new_settings.amplitude = kAmplitude;
+    new_settings.phase_rad = 2.0 * kPi * std::fmod(0.3 + trial * 0.618034, 1.0);
+    new_settings.seed = 900 + static_cast<uint64_t>(trial);
+    qf::BasebandSource new_field(new_settings);
+    qf::CarrierModel model(settings);
+    model.reset();
+    bench.reset();
+    auto quantized = [](qf::Complex sample) {
+      return qf::Complex(quantize(sample.real()), quantize(sample.imag()));
+    };
+
+    // Track the first field for 40 bits
+    SampleResult out;
+    int n = 0;
+    for (; n < 400 * qf::kSamplesPerBit && !out.tracking; ++n) {
+      qf::Complex sample = old_field.next();
+      out = bench.push(sample);
+      model.step(quantized(sample));
+    }
+    if (!checker.check(out.tracking, "restart trial %d: first field not tracked", trial)) continue;
+    for (n = 0; n < 40 * qf::kSamplesPerBit; ++n) {
+      qf::Complex sample = old_field.next();
+      out = bench.push(sample);
+      model.step(quantized(sample));
+    }
+    Vtb_carrier_top& dut = bench.dut();
+    const uint16_t losses = dut.lock_loss_count_o;
+    const uint16_t slips = dut.slip_count_o;
+    int32_t freq_before = static_cast<int32_t>(dut.freq_estimate_o);
+    uint16_t phase_before = out.phase;
+
+    // Restart in one of the four ways
+    int events = 0;
+    std::vector<uint16_t> dropped_phases;
+    if (kind == 0) {
+      events += bench.pulse_restart(1);
+    } else if (kind == 1) {
+      bench.schedule_restart((trial / 4 * 5) % 16, 1);
+      SampleResult dropped = bench.push(new_field.next());
+      events += dropped.lock_losses + dropped.slips;
+      dropped_phases.push_back(dropped.phase);
+    } else if (kind == 2) {
+      bench.schedule_restart(5, kHeldCycles);
+      for (int cycles = 0; cycles < kHeldCycles + 5; cycles += kCyclesPerSample) {
+        SampleResult dropped = bench.push(new_field.next());
+        events += dropped.lock_losses + dropped.slips;
+        dropped_phases.push_back(dropped.phase);
+        checker.check(!dut.lock_o && !dut.tracking_o && dut.freq_estimate_o == 0,
+                      "restart trial %d: lock %d tracking %d frequency %d while restart is held", trial, dut.lock_o,
+                      dut.tracking_o, static_cast<int32_t>(dut.freq_estimate_o));
+      }
+    } else {
+      // Let one more old sample complete its update and restart in its last cycle. The clears
+      // then land as the next sample arrives.
+      bench.schedule_restart(kCyclesPerSample - 1, 1);
+      qf::Complex sample = old_field.next();
+      out = bench.push(sample);
+      model.step(quantized(sample));
+      events += out.lock_losses + out.slips;
+      freq_before = static_cast<int32_t>(dut.freq_estimate_o);
+      phase_before = out.phase;
+    }
+    model.restart();
+    if (kind != 3) {
+      checker.check(!dut.lock_o && !dut.tracking_o && dut.lock_metric_o == 0 && dut.freq_estimate_o == 0,
+                    "restart trial %d: after the restart lock %d tracking %d metric %d frequency %d, expected all 0",
+                    trial, dut.lock_o, dut.tracking_o, static_cast<int16_t>(dut.lock_metric_o),
+                    static_cast<int32_t>(dut.freq_estimate_o));
+    }
+
+    // Check the kept NCO phase on the first sample used. A dropped update leaves the phase
+    // exactly as it was. A completed one has moved it by the old frequency and by at most 128
+    // units of proportional term.
+    qf::Complex sample = new_field.next();
+    SampleResult first = bench.push(sample);
+    events += first.lock_losses + first.slips;
+    checker.check(!first.lock && !first.tracking && dut.lock_metric_o == 0,
+                  "restart trial %d: after the first sample lock %d tracking %d metric %d, expected all 0", trial,
+                  first.lock, first.tracking, static_cast<int16_t>(dut.lock_metric_o));
+    checker.check(events == 0 && dut.lock_loss_count_o == losses && dut.slip_count_o == slips,
+                  "restart trial %d: %d events, lock losses %u to %u, slips %u to %u", trial, events, losses,
+                  dut.lock_loss_count_o, slips, dut.slip_count_o);
+    if (dropped_phases.empty()) {
+      const double expected = phase_before + freq_before / 131072.0;
+      const double miss = std::remainder(first.phase - expected, 65536.0);
+      checker.check(std::fabs(miss) <= 130.0, "restart trial %d: first phase %u, expected %.0f from the kept NCO",
+                    trial, first.phase, expected);
+    } else {
+      for (uint16_t phase : dropped_phases)
+        checker.check(phase == first.phase, "restart trial %d: phase %u during the restart, %u after it", trial,
+                      phase, first.phase);
+    }
+    model.set_phase_cycles(2.0 * (first.phase + 0.5) / 65536.0);
+    model.step(quantized(sample));
+
+    // Check the first update. It starts from an empty integrator with the acquisition gains, and
+    // the next phase step is then the integrator's value times 1 + 2^(ki - kp).
+    const int32_t freq_first = static_cast<int32_t>(dut.freq_estimate_o);
+    sample = new_field.next();
+    SampleResult second = bench.push(sample);
+    model.step(quantized(sample));
+    const double gain = 1.0 + std::ldexp(1.0, settings.ki_acq_shift - settings.kp_acq_shift);
+    const double expected_step = freq_first * gain / 131072.0;
+    const int step = phase_step(first.phase, second.phase);
+    checker.check(freq_first % (1 << (12 - settings.ki_acq_shift)) == 0 && std::fabs(step - expected_step) <= 1.0,
+                  "restart trial %d: first frequency %d and phase step %d, expected %.1f with acquisition gains", trial,
+                  freq_first, step, expected_step);
+
+    // Check that the lock window starts with the first sample used
+    const int window = qf::kSamplesPerBit << settings.lock_window_log2;
+    for (n = 2; n < window - 1; ++n) {
+      sample = new_field.next();
+      bench.push(sample);
+      model.step(quantized(sample));
+    }
+    checker.check(dut.lock_metric_o == 0, "restart trial %d: metric %d before the first window ends", trial,
+                  static_cast<int16_t>(dut.lock_metric_o));
+    sample = new_field.next();
+    bench.push(sample);
+    qf::CarrierOutput reference = model.step(quantized(sample));
+    const double metric = static_cast<int16_t>(dut.lock_metric_o) / 32768.0;
+    checker.check(reference.window_end && dut.lock_metric_o != 0,
+                  "restart trial %d: first window ends after %d samples in the model %d, metric %.3f", trial,
+                  window, reference.window_end, metric);
+    const double model_metric = reference.lock_metric;
+    worst_metric = std::max(worst_metric, std::fabs(metric - model_metric));
+
+    // Time the lock on the new field from the restart
+    double rtl_lock = dut.lock_o ? window / double(qf::kSamplesPerBit) : -1.0;
+    double model_lock = reference.lock ? rtl_lock : -1.0;
+    for (n = window; n < 200 * qf::kSamplesPerBit && (rtl_lock < 0 || model_lock < 0); ++n) {
+      sample = new_field.next();
+      SampleResult result = bench.push(sample);
+      reference = model.step(quantized(sample));
+      if (result.lock && rtl_lock < 0) rtl_lock = (n + 1.0) / qf::kSamplesPerBit;
+      if (reference.lock && model_lock < 0) model_lock = (n + 1.0) / qf::kSamplesPerBit;
+    }
+    if (rtl_lock < 0) rtl_lock = 1e6;
+    if (model_lock < 0) model_lock = 1e6;
+    rtl_bits.push_back(rtl_lock);
+    model_bits.push_back(model_lock);
+    agree += std::fabs(rtl_lock - model_lock) <= 17.0;
+    checker.progress("restart trial %d %s, %+.0f Hz to %+.0f Hz: first window metric %.3f (model %.3f), lock after "
+                     "%.1f bits (model %.1f)",
+                     trial, kinds[kind], old_offset, -old_offset, metric, model_metric, rtl_lock,
+                     model_lock);
+    checker.check(dut.lock_loss_count_o == losses, "restart trial %d: lock losses %u to %u while acquiring", trial,
+                  losses, dut.lock_loss_count_o);
+    bench.check_counters();
+  }
+  double within = 0;
+  for (double bits : rtl_bits) within += bits <= kRequiredLockBits;
+  const int count = static_cast<int>(rtl_bits.size());
+  checker.progress("restart: lock within 96 bits in %.0f of %d, mean %.1f bits (model %.1f), within one window of "
+                   "the model in %d, largest first-window metric difference %.3f",
+                   within, count, mean(rtl_bits), mean(model_bits), agree, worst_metric);
+  checker.check(count == trials && within >= 0.95 * trials, "lock within 96 bits of the restart in %.0f of %d",
+                within, trials);
+  checker.check(agree >= 0.8 * trials, "lock time after the restart agrees with the model in %d of %d", agree,
+                trials);
+  // Allow for the cosine table and the error rounding, since the model starts from the hardware's phase
+  checker.check(worst_metric <= 0.02, "first-window metric differs from the model by %.3f", worst_metric);
+}
+
+// A restart drops the bit under test, and the slip flag works again once the loop tracks
+void test_restart_slip(Bench& bench, qf::Checker& checker) {
+  qf::SourceSettings source_settings;
+  source_settings.offset_hz = 3000.0;
+  source_settings.amplitude = kAmplitude;
+  source_settings.noise_on = false;
+  SlipRun run(bench, source_settings);
+
+  // Step the carrier by 150 degrees at sample 7 of a bit, then run on to just past the next strobe
+  auto step_at_seven = [&run]() {
+    long skip = (7 - static_cast<long>(run.source().samples()) % qf::kSamplesPerBit + 32) % qf::kSamplesPerBit;
+    run.run(skip);
+    run.source().step_phase(150.0 * kPi / 180.0);
+    return run.run(qf::kSamplesPerBit + 3);
+  };
+  const char* const phases[] = {"before the restart", "across a restart", "after the restart"};
+  for (int phase = 0; phase < 3; ++phase) {
+    if (!checker.check(run.acquire(400), "restart slip: no tracking %s", phases[phase])) return;
+    run.run(40 * qf::kSamplesPerBit);
+    const uint16_t slips = bench.dut().slip_count_o;
+    int flags = step_at_seven();
+    if (phase == 1) flags += bench.pulse_restart(1);
+    flags += run.run(3 * qf::kSamplesPerBit);
+    const int counted = bench.dut().slip_count_o - slips;
+    checker.progress("restart slip: 150 deg step %s raised %d flags, slip count +%d", phases[phase], flags, counted);
+    checker.check(flags == (phase == 1 ? 0 : 1) && counted == flags, "150 deg step %s raised %d flags, count +%d",
+                  phases[phase], flags, counted);
+  }
+  bench.check_counters();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -658,6 +906,9 @@ int main(int argc, char** argv) {
     test_wrap(bench, checker, qf::plusarg(argc, argv, "bits", 3000));
   } else if (test == "reset") {
     test_reset(bench, checker, qf::plusarg(argc, argv, "rounds", 6));
+  } else if (test == "restart") {
+    test_restart(bench, checker, qf::plusarg(argc, argv, "trials", 32));
+    test_restart_slip(bench, checker);
   } else {
     checker.check(false, "unknown test %s", test.c_str());
   }

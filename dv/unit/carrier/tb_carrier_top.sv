@@ -5,6 +5,7 @@ module tb_carrier_top
 (
     input  logic        clk_i,
     input  logic        rst_ni,
+    input  logic        restart_i,
     input  logic [ 4:0] kp_acq_shift_i,
     input  logic [ 4:0] ki_acq_shift_i,
     input  logic [ 4:0] kp_trk_shift_i,
@@ -65,6 +66,7 @@ module tb_carrier_top
   qf_carrier_recovery u_dut (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .restart_i   (restart_i),
       .cfg_i       (cfg),
       .iq_i        (iq),
       .bit_strobe_i(bit_strobe_i),

@@ -1,4 +1,4 @@
-CARRIER_TESTS := lock step slip loss wrap reset
+CARRIER_TESTS := lock step slip loss wrap reset restart
 UNIT_TESTS += $(addprefix carrier_,$(CARRIER_TESTS))
 
 $(foreach t,$(CARRIER_TESTS),$(eval carrier_$(t)_TOP := tb_carrier_top))
@@ -13,6 +13,7 @@ carrier_slip_ARGS := +test=slip +trials=25
 carrier_loss_ARGS := +test=loss +bits=10000
 carrier_wrap_ARGS := +test=wrap +bits=3000
 carrier_reset_ARGS := +test=reset +rounds=6
+carrier_restart_ARGS := +test=restart +trials=32
 
 # Loop settings study on the double-precision model
 .PHONY: carrier-model
