@@ -16,8 +16,9 @@ and closes on thresholds with hysteresis and reports the centroid of the profile
      - Mean of I² + Q² over 16 samples, stamped with the first sample's time
    * - ``qf_passage_chan``
      - Thresholds, hold counts, stop limit, profile sums and the channel events
-   * - ``qf_passage_divider``
-     - Non-restoring shift-subtract divider, one quotient bit per cycle
+   * - ``qf_divider``
+     - Non-restoring shift-subtract divider, one quotient bit per cycle, shared with the symbol
+       timing (``rtl/common``)
    * - ``qf_passage_fusion``
      - Majority entry, membership, stop and exit rules, record queue
    * - ``qf_passage_fuse_time``

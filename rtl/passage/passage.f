@@ -1,5 +1,4 @@
 rtl/passage/qf_passage_envelope.sv
-rtl/passage/qf_passage_divider.sv
 rtl/passage/qf_passage_chan.sv
 rtl/passage/qf_passage_fuse_time.sv
 rtl/passage/qf_passage_fusion.sv

@@ -317,7 +317,7 @@ module qf_passage_chan
   assign divide_start = finish && !finish_empty;
 
   // The centre index is count - moment / weight, since the moment sums the running weight
-  qf_passage_divider #(
+  qf_divider #(
       .DividendWidth(DividendWidth),
       .DivisorWidth (WeightSumWidth),
       .QuotientWidth(QuotientWidth)

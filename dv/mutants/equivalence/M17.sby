@@ -15,9 +15,9 @@ control: depth 40
 smtbmc bitwuzla
 
 [script]
-proof: read_slang @ORIGINAL@/qf_pkg.sv @ORIGINAL@/qf_passage_envelope.sv @ORIGINAL@/qf_passage_divider.sv @ORIGINAL@/qf_passage_chan.sv @MUTANT@/qf_passage_chan.sv M17_miter.sv --top M17_miter
-search: read_slang -D OUTPUTS_ONLY @ORIGINAL@/qf_pkg.sv @ORIGINAL@/qf_passage_envelope.sv @ORIGINAL@/qf_passage_divider.sv @ORIGINAL@/qf_passage_chan.sv @MUTANT@/qf_passage_chan.sv M17_miter.sv --top M17_miter
-control: read_slang -D OUTPUTS_ONLY @ORIGINAL@/qf_pkg.sv @ORIGINAL@/qf_passage_envelope.sv @ORIGINAL@/qf_passage_divider.sv @ORIGINAL@/qf_passage_chan.sv @CONTROL@/qf_passage_chan.sv M17_miter.sv --top M17_miter
+proof: read_slang @ORIGINAL@/qf_pkg.sv @ORIGINAL@/qf_passage_envelope.sv @ORIGINAL@/qf_divider.sv @ORIGINAL@/qf_passage_chan.sv @MUTANT@/qf_passage_chan.sv M17_miter.sv --top M17_miter
+search: read_slang -D OUTPUTS_ONLY @ORIGINAL@/qf_pkg.sv @ORIGINAL@/qf_passage_envelope.sv @ORIGINAL@/qf_divider.sv @ORIGINAL@/qf_passage_chan.sv @MUTANT@/qf_passage_chan.sv M17_miter.sv --top M17_miter
+control: read_slang -D OUTPUTS_ONLY @ORIGINAL@/qf_pkg.sv @ORIGINAL@/qf_passage_envelope.sv @ORIGINAL@/qf_divider.sv @ORIGINAL@/qf_passage_chan.sv @CONTROL@/qf_passage_chan.sv M17_miter.sv --top M17_miter
 prep -top M17_miter
 
 [files]

@@ -1,6 +1,6 @@
 // Shift-subtract divider
 
-module qf_passage_divider #(
+module qf_divider #(
     parameter int unsigned DividendWidth = 86,
     parameter int unsigned DivisorWidth  = 56,
     parameter int unsigned QuotientWidth = 31
@@ -40,7 +40,7 @@ module qf_passage_divider #(
 
   // The remainder is (high_q + carry_q) * 2^LowWidth + low_q. The carry out of the lower part is
   // kept in carry_q and added into the upper part one step later, so that no carry chain spans
-  // the whole 57 bits in one cycle. high_q has a guard bit for the pending carry.
+  // the whole remainder in one cycle. high_q has a guard bit for the pending carry.
 
   // Take the sign of the remainder with the pending carry
   assign negative = high_q[HighWidth-1] && !(high_q == '1 && carry_q);
