@@ -3,8 +3,9 @@ Symbol timing
 
 The symbol timing unit (``qf_symbol_timing``, one per channel) finds the bit boundaries in the
 derotated baseband from the carrier recovery, integrates each bit into a soft value and stamps
-the boundary that opens it. The boundary is first placed to about a sixteenth of a sample by
-zero crossings and a timing loop. The stamp is then refined by the recovered carrier phase,
+the boundary that opens it. The bit phase is acquired from the reversals of the carrier, which
+show whatever the carrier phase, so acquisition runs while the carrier loop pulls in. The
+boundary is then placed to about a sixteenth of a sample by zero crossings and a timing loop. The stamp is then refined by the recovered carrier phase,
 because every boundary lies on a positive-going zero crossing of the transponder's carrier.
 The refinement is a constant multiply and a wrap, with no search.
 
@@ -17,16 +18,20 @@ Structure
    * - Module
      - Function
    * - ``qf_symbol_timing``
-     - Sample schedule, crossing detection and division, bit phase and loop, histogram,
+     - Sample schedule, crossing detection and division, bit phase and loop, handover,
        integrate-and-dump, bit output
+   * - ``qf_st_acquire``
+     - Reversal detector, reversal sum against the bit phase, its angle and length
    * - ``qf_st_phase``
      - Carrier phase of the sample before the anchor, from the window's mean reference and
-       residual angle, smoothed across bits with the mean reference step
+       residual angle, smoothed across bits with the mean reference step. The residual angle is
+       divided by the shared ``qf_divider``.
    * - ``qf_st_refine``
      - Delay and crossing-offset terms from the channel configuration, averaged boundary
        phase, candidate choice and stamp
    * - ``qf_st_quality``
-     - Quality windows, serial divider for the mean, lock, gear and lock-loss count
+     - Quality windows and their mean through the shared ``qf_divider``, lock entry and exit,
+       gear and lock-loss count
 
 Every ``ref_i.valid`` starts a fixed schedule of 17 cycles, one register stage per step, so
 no step holds more than one adder. Samples must therefore arrive at least 18 cycles apart
@@ -49,7 +54,7 @@ no step holds more than one adder. Samples must therefore arrive at least 18 cyc
    * - 11 to 16
      - Gains, frequency integrator and clamp, correction and clamp, advance
    * - 17
-     - Bit phase update, strobe for the next sample, histogram and reacquisition
+     - Bit phase update, strobe for the next sample, handover and reacquisition
 
 Bit phase and crossings
 -----------------------
@@ -71,15 +76,58 @@ bit phase at sample n read as a signed value and ``f`` the crossing fraction. Po
 Acquisition and loop
 --------------------
 
-After reset, and whenever the lock detector asks for it, the unit collects a 16-bin histogram
-of the positions of the first ``hist_crossings`` crossings within the free-running bit phase
-(bins one sample wide). The peak is tracked as each bin is written, so no search is needed.
-When the last crossing has been counted, the bit phase is shifted so that the crossing that
-last raised the peak lands on the boundary. A shift of one sample or more drops the bit that was
-running at the shift, because its length and stamp belong to neither phase. A smaller shift
-moves the strobe by at most one sample, as the loop does, so the running bit is kept. A
-reacquisition that finds the phase where it was therefore loses no bit. A ``hist_crossings`` of
-zero skips the histogram.
+Acquisition does not use the crossings. Before the carrier loop has pulled in, the derotated
+real part crosses zero wherever the reference happens to lie, and a histogram of those crossings
+could not start before carrier lock (about 42 bits after onset at 10 dB). ``qf_st_acquire``
+instead marks reversals with the sign of ``Re{x[n]·conj(x[n-8])}``, the product of samples
+half a bit apart. The product is negative for the half bit after each reversal whatever the
+carrier phase, and the slowly moving derotation turns it by very little over eight samples. The
+sign, taken as ±1, is summed against the bit phase as a complex phasor with a leak of
+2^-``acquire_shift`` per sample. Over the preamble the sum points a quarter bit past the
+boundary. Over random data it keeps that direction at about half the length, because only the
+ones reverse.
+
+The unit works once per sample, in its own 14 steps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after ``ref_i.valid``
+     - Work
+   * - 0
+     - Delay line of eight samples, CORDIC loaded with the sum as it stood before this sample
+   * - 1 and 2
+     - ``i[n]·i[n-8]`` and ``q[n]·q[n-8]`` on one shared multiplier
+   * - 3 to 6
+     - Sign of the sum of products, leak, phasor from a 17-entry quarter-wave table, new sum
+   * - 1 to 12
+     - Twelve CORDIC steps, one shift-add per step
+   * - 13 and 14
+     - Length scaled by 0.6074 with shifts, threshold test, boundary position and agreement
+
+While the unit is in acquisition the bit phase runs free at 16 units per sample. When the
+length of the sum reaches ``acquire_thresh`` (in 1/256 of full scale), the symbol timing takes
+the boundary position, the angle less a quarter bit, in the step-16 advance of that sample.
+A shift of one sample or more drops the bit that was running at the
+shift, because its length and stamp belong to neither phase. A smaller shift moves the strobe
+by at most one sample, as the loop does, so the running bit is kept. At the handover the sum is
+set to its length on the imaginary axis, which is the same vector seen from the new bit phase.
+
+The sum keeps running after the handover, against the loop's bit phase. A reacquisition (a bad
+first window, a lock loss or ``restart_i``) therefore takes the estimate at the next sample when
+the sum is still long enough, and the shift is then small, so no bit is lost. ``restart_i``
+also clears the sum, because the next field comes from another source. On noise alone the sum
+stays short, so the unit stays in acquisition and forms no quality window. A
+``hist_crossings`` of zero skips acquisition.
+
+The reset values were chosen with ``make timing-acquisition-study`` (see Acquisition time). A
+leak of 2^-8 averages over about 16 bits, and the threshold of 48 (0.1875 of full scale) lies
+below the length that random data gives at 10 dB, so a reacquisition inside a telegram also
+ends. A first choice of 2^-7 and 0.375 met the preamble equally well, but inside a telegram at
+10 dB half of the channels took 100 bits or more to hand over, and after a lock loss the unit
+could have stayed in acquisition for the rest of the passage. With the reset values the
+handover comes 9.0 bits after onset in half of the channels and within 12.8 bits in 95%. On
+noise alone the length passed the threshold 3 times in 540,000 bits, and no lock followed.
 
 From then on the second-order loop runs on every crossing within ±``window_half`` of the
 expected boundary. The proportional term is ``e >> kp_shift`` units, applied once. The
@@ -88,7 +136,7 @@ so it absorbs the ±1250 ppm bit-rate offset (0.02 units per sample) with no ste
 phase error. It is clamped to ±0.064 units per sample (4000 ppm), so noise alone cannot walk
 it away. The acquisition gains apply until lock has been held for ``gear_hold`` bits, and
 the tracking gains apply after that until lock is lost. Note that the window applies from the
-moment the histogram sets the phase, not only once locked, because a false crossing far from
+moment of the handover, not only once locked, because a false crossing far from
 the boundary would otherwise throw the loop by up to 15 units at 10 dB.
 
 Soft bit
@@ -103,84 +151,208 @@ Quality and lock
 ----------------
 
 Every crossing within ±2·``window_half`` of the expected boundary enters the quality window,
-which is 2^``quality_window_log2`` bits long and starts when the histogram sets the phase.
-At its end a serial divider (17 cycles) forms ``quality = floor(16 · Σ|e| / N)``, the mean
-absolute crossing error in 1/256-sample units, saturated to 0xFFFF. A window with no crossing
-reads as 0xFFFF. The wider quality window keeps a lost loop visible. With a narrow loop window
+which is 2^``quality_window_log2`` bits long and starts at the handover.
+At its end the shared ``qf_divider`` (16 steps, 18 cycles in all) forms
+``quality = floor(16 · Σ|e| / N)``, the mean absolute crossing error in 1/256-sample units. A
+quotient that would not fit in 16 bits, and a window with no crossing, read as 0xFFFF, and the
+divider then runs on 0 / 1 so that the latency is the same. The wider quality window keeps a lost loop visible. With a narrow loop window
 a lost loop would still see small errors from noise crossings.
 
-A window is good when ``quality < lock_thresh``. Lock is declared after ``lock_hold`` good
-windows in a row, and dropped after ``2 · lock_hold`` bad windows in a row. At 12 dB about one
-locked window in forty reads 256 or more (median 126, 99th percentile 280 over 9,790 locked
-windows in ``unit-timing_chain_slip``), and with an exit hold of two windows the loop lost lock
-about once in 24,000 bits although its phase was right. Each such loss restarted the histogram,
-which dropped a bit, and the telegram in flight failed its CRC. While unlocked, a bad
-window that follows another bad window (or the histogram) restarts the histogram and clears
-the frequency integrator, and so does a lock loss. A bad window that follows a good one only
-resets the count of good windows. At 10 dB about one window in eight reads bad although the
-phase is right (in ``unit-timing_chain_lock`` with ``+quality=1``, locked windows gave a
-median quality of 185 with 10% above 268, and noise alone 385), and restarting the histogram
-on such a window cost a whole acquisition. A lock loss also pulses ``ev_lock_loss`` and
-increments ``lock_loss_count`` (saturating).
+Lock is declared after ``lock_hold`` good windows in a row, a window being good when
+``quality < lock_thresh``. While unlocked, a bad window that follows another bad window (or the
+handover) returns the unit to acquisition and clears the frequency integrator, unless its quality
+is below ``reacquire_thresh``. A bad window that follows a good one only resets the count of good
+windows. At 10 dB about one window in eight reads bad although the phase is right, and restarting
+the histogram on such a window cost a whole acquisition. ``reacquire_thresh`` is reset to the lock
+threshold, which keeps that rule as it was. A value of 448 left the histogram on a phase taken
+from noise before carrier lock and cut the 10 dB acquisition of ``unit-timing_chain_lock`` from 97
+to 63 of 100 passages.
+
+Once locked, the quality windows no longer decide. At 6.2 dB the mean crossing error of a
+locked window (median about 320) overlaps that of noise (about 388), so any exit on a few bad
+windows loses lock several times per telegram, as the earlier rule of ``2 · lock_hold`` bad
+windows did. The count of far crossings separates the two far better, because a locked loop
+at 6.2 dB has both fewer crossings in the span and more of them near the boundary. The unit
+counts the measured crossings with ``|e| > exit_far`` over exit windows of
+2^``exit_window_log2`` bits that start with the lock, and drops lock after ``exit_hold`` bad exit
+windows in a row, a window being bad when it holds ``exit_thresh`` or more far crossings. The
+count needs one counter and one compare, and the divider stays with the quality windows. A lock
+loss pulses ``ev_lock_loss``, increments ``lock_loss_count`` (saturating) and returns the unit to
+acquisition.
 
 Lock margin
 ~~~~~~~~~~~
 
-The threshold and holds were checked against the double-precision loop model, which forms the
-quality windows as the RTL does (crossings within ±3 samples, mean \|e\| in 1/256 sample over
-16 bits) with the RTL's loop gains. ``make timing-lock-study`` runs 20 passages of three
-channels over 2,000 bits at each level, ±5 kHz at random, and keeps the windows from the
-twelfth on while the model holds lock. Noise alone is run with the histogram free to fire on
-noise crossings, as it does in the RTL.
+The thresholds come from the double-precision loop model run with the front end's own
+decimation filter, the RTL's loop gains and the RTL's lock decision, so that every loss
+restarts the histogram as it does in the RTL. ``make timing-lock-study`` runs 20 passages of
+three channels over 2,000 bits at 6.2, 10 and 12 dB with ±5 kHz at random, four passages at
+each of +5 and -5 kHz over the 26,000 bits of a loss-target part, and noise alone. Noise alone
+is run once with the histogram free to restart, for false locks, and once with it never
+restarted, for the far count of a loop that chases noise. A window is on track when the loop's
+boundary is within 0.75 sample of the true one.
+
+.. list-table:: Far crossings (beyond one sample) per exit window of 256 bits
+   :header-rows: 1
+
+   * - Input
+     - Exit windows
+     - Mean
+     - Sigma
+     - Worst
+     - Margin to 180
+   * - 6.2 dB on track
+     - 795
+     - 118.6
+     - 12.2
+     - 165
+     - 5.0 sigma
+   * - 10 dB on track
+     - 360
+     - 40.8
+     - 6.7
+     - 60
+     - 20.9 sigma
+   * - Noise alone
+     - 420
+     - 230.7
+     - 12.9
+     - 198 (least)
+     - 3.9 sigma
+
+With an exit threshold of 180 a loop on track at 6.2 dB is five standard deviations from a
+false exit in any one window, and noise alone is 3.9 below it. A noise window that reads good
+only delays the drop by one exit window. The study measured the drop at most 441 bits after the
+field ended (bound 512). In the loss-target parts of the model every lock loss came with the
+loop more than 0.75 sample off the true boundary (4 losses in 519,244 locked bits), so the exit
+rule itself caused none. The far count does not see a loop that has walked off track while the
+signal is present, because the crossings in the span are then few. Such a walk ends in a bit
+slip, and it is the main loss at 6.2 dB today (see below). The model's loop walks more often than
+the RTL's, and the smaller integral gain in tracking (``ki_trk_shift`` 14) that halved the walks
+in the model made the RTL far worse (bit error rate 13% at +5 kHz in ``unit-timing_chain_hold``),
+so the model is not used to choose loop gains.
+
+The entry rule is unchanged, so acquisition at 10 dB is as before. It is the weak part at
+6.2 dB. Two good windows in a row are rare there (88% of windows on track read bad), so the
+first lock came after a median of 1,911 bits in the model and after 800 to 3,500 bits in
+``unit-timing_chain_hold``, and the first telegrams of a loss-target part are lost.
+
+.. list-table:: Loss target with this rule (``make top-targets_loss.0`` to ``.8``, then ``make targets-total``)
+   :header-rows: 1
+
+   * - Channel
+     - Pb
+     - Copies lost
+     - Copies with a bit slip
+   * - 0
+     - 1.90·10⁻² (959 / 50,592)
+     - 3 of 54
+     - 2
+   * - 1
+     - 1.29·10⁻² (652 / 50,592)
+     - 2 of 53
+     - 1
+   * - 2
+     - 4.18·10⁻² (2,114 / 50,592)
+     - 4 of 55
+     - 6
+
+No part lost timing lock, every channel reached its 50,592 bits, and the target is still missed.
+Nine of the 153 counted copies carry 106 to 480 bit errors each, because the tracking loop
+walked off and slipped a bit while locked. The other 144 copies give 806 errors in 142,848 bits
+(5.6·10⁻³). With the reversal-sum acquisition and its assist, lock comes within the first
+telegram. With the crossing histogram alone, one to 13 telegrams per part were lost before the
+first lock, and the same kind of slip was seen.
+
+Two remedies for the walk were tried and not kept. Tracking gains of 3/13, 5/13 and 4/14
+(``kp_trk_shift``/``ki_trk_shift``) in place of 4/13 gave no consistent gain in
+``unit-timing_chain_hold``. Taking the bit phase again from the reversal sum, without a lock loss
+and without clearing the bit-rate integrator, whenever the mean window quality over an exit
+window reached 360, cut the error rate of a 50,000-bit chain run from 2.7·10⁻² to 6.6·10⁻³
+(+5 kHz) and from 2.3·10⁻² to 9.2·10⁻³ (-5 kHz), but the loss target still had nine slipped
+copies (2.6·10⁻², 1.4·10⁻² and 2.8·10⁻² on the three channels).
+
+Acquisition time
+----------------
+
+``make timing-acquisition-study`` runs the loops in double precision from field onset: the
+project's stimulus generator, the bit-true front-end model, the carrier loop model with the
+hardware's lock windows, and the symbol timing model of ``dv/model/timing_model.cpp``. The
+passages are drawn as the top-level acquisition target draws them (three channels, onset 20 to
+22 µs after reset, the default anti-alias path), 100 at each of -5, 0 and +5 kHz at 10 dB, and
+each channel is decoded differentially and searched for the sync word as the framer does. The
+same 300 passages run with three acquisitions: the crossing histogram that this design
+replaces, the reversal estimate, and the reversal estimate with the lock assist described
+below.
 
 .. list-table::
    :header-rows: 1
 
-   * - Input
-     - Windows
-     - Median
-     - 90%
-     - 99%
-     - Reads bad (≥ 256)
-     - Four bad in a row
-   * - 12 dB
-     - 6,612
-     - 112
-     - 165
-     - 223
-     - 0.32%
-     - never
-   * - 10 dB
-     - 6,595
-     - 142
-     - 216
-     - 294
-     - 3.28%
-     - never
-   * - 6.2 dB
-     - 3,028
-     - 280
-     - 445
-     - 0xFFFF (no crossing)
-     - 59.3%
-     - 201 times
-   * - Noise alone
-     - 6,774
-     - 382
-     - 1% at 225, 10% at 298
-     -
-     - 97.0%
-     - two good in a row 3 times
+   * - Acquisition
+     - Handover, median and 95%
+     - Timing lock, 95%
+     - Both locks within 96 bits
+     - Three channels, locks alone
+     - All three within 96 bits, channels and passages
+   * - Crossing histogram
+     - none
+     - 83.6 bits
+     - 864 of 900 (96.0%)
+     - 88.5%
+     - 854 (94.9%), 257 of 300
+   * - Reversal estimate
+     - 9.0 and 12.8 bits
+     - 57.6 bits
+     - 889 of 900 (98.8%)
+     - 96.4%
+     - 881 (97.9%), 281 of 300
+   * - Reversal estimate and lock assist
+     - 9.0 and 12.8 bits
+     - 38.6 bits
+     - 900 of 900 (100%)
+     - 100%
+     - 891 (99.0%), 291 of 300
 
-At 10 and 12 dB the threshold of 256 holds lock with margin. The ninety-ninth percentile at
-10 dB is 294, but four bad windows in a row never occurred. On noise alone two good windows in
-a row occur about once in 2,300 windows, so timing lock can be declared on noise between
-passages. Thresholds of 224, 288 and 320 gave 0, 30 and 159 false entries on the same noise
-windows against 314, 129 and 84 false exits at 6.2 dB, so 256 is kept. At 6.2 dB the metric
-does not separate a locked loop from noise, so lock is lost and regained within a passage and
-the requirement of no lock loss in the 6.2 dB loss run is not met.
-Note that the RTL reads higher than the model, with a median of 185 at 10 dB in
-``unit-timing_chain_lock``.
+The model takes the lock entry and reacquisition rules of the RTL, including
+``reacquire_thresh``, which keeps the unit out of acquisition after a bad window that reads
+below it. Its exit rule is still two bad windows in a row, which seldom acts within the first
+96 bits. The carrier locks at 38.0 bits in 95% of the channels in the model, against 43.7 bits
+in the RTL chain. In 8 to 10 channels of each run the model's carrier loop lost the phase for a
+few bits inside the sync word, so the sync was missed although both loops had locked. That
+happens equally with every acquisition, and the RTL runs show no such miss, so the
+three-channel share on the two locks is the figure that the acquisition must raise to 95%.
+
+The reversal estimate alone leaves little margin (96.4% on the locks, 93.7% of the passages
+with the model's sync misses). At 10 dB about one quality window in eight reads bad with the
+phase right, so two good windows in a row still take 32 to 64 bits after the handover. The lock
+assist therefore declares lock on a single good window while the reversal estimate agrees with
+the loop (the ``agree`` output of ``qf_st_acquire``, asserted while the sum is at least
+``acquire_thresh`` long and its boundary lies within one sample of the loop's). The rule is
+part of ``qf_st_quality``. On noise alone the study ran 270 channels of 2,000 bits with 3
+handovers and no timing lock.
+
+At the top level ``make top-targets_acquisition.0`` to ``.7`` acquired 200 of 200 passages
+(every channel of every passage). Per part the 95th percentile of timing lock lay between 27.9
+and 41.9 bits and that of carrier lock between 37.9 and 38.1 bits.
+
+The study also enters 300 passages inside a telegram, with no preamble, and runs 300 bits. Only
+the locks are judged there, because the first sync is not on air.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Acquisition
+     - Both locks within 96 bits
+     - Timing lock, median and 95%
+   * - Crossing histogram
+     - 623 of 900 (69.2%), some channels not within 300 bits
+     - 76.6 and 189.6 bits
+   * - Reversal estimate
+     - 720 of 900 (80.0%)
+     - 62.6 and 142.6 bits
+   * - Reversal estimate and lock assist
+     - 869 of 900 (96.6%)
+     - 46.6 and 92.6 bits
 
 Boundary stamp
 --------------
@@ -238,8 +410,8 @@ modulo 16. A step of ``G`` by more than a quarter period between two bits is rea
 ``2^10`` removes the half unit by which the truncated bit phase ``p`` overstates the estimate.
 The average ``a`` of ``v`` is a growing mean, ``a += (v - a) · 2^-k`` with ``k`` the largest
 power of two not above the number of bits since the restart, so it is the plain mean of the
-first bits and settles to a gain of 1/128 after 128 bits. It restarts when the histogram sets
-the phase and when ``analog_delay``, ``phase_delay`` or ``crossing_offset`` changes, because the
+first bits and settles to a gain of 1/128 after 128 bits. It restarts at the handover and
+when ``analog_delay``, ``phase_delay`` or ``crossing_offset`` changes, because the
 grid then moves under it.
 
 The estimate is then moved onto the average, ``c' = c + (a - v)``, with the move limited to two
@@ -260,19 +432,21 @@ lie clear of both the reversal at the anchor and the one a bit earlier. It adds 
 (all modulo 2^15):
 
 * the mean reference phase of the window,
-* the mean residual angle ``Σ q·sgn(i) / Σ |i|``, scaled by 10430 (65536/2π) and formed by a
-  12-step shift-subtract division, which is the carrier's own phase against the reference,
+* the mean residual angle ``Σ q·sgn(i) / Σ |i|``, scaled by 10430 (65536/2π) and divided by
+  ``qf_divider`` in 12 cycles, which is the carrier's own phase against the reference,
 * 13/32 of the mean reference step per bit (see below), which carries the estimate from the
   window centre, 6.5 samples back, to the sample before the anchor.
 
-The residual is clamped to ±4095 units (22.5°). One sample is exactly π of carrier, so the
-grid modulo one sample is the same for every sample.
+The residual is clamped to ±4095 units (22.5°). A quotient of 4096 or more, or an empty window,
+is detected before the divide, and the divider is then given 4095 over one, so that the clamped
+value comes out with the usual latency. One sample is exactly π of carrier, so the grid modulo
+one sample is the same for every sample.
 
 Eight samples are too few at 12 dB. Their estimate scatters by about 3 ticks RMS. The estimate
 is therefore smoothed across bits. From one anchor to the next the smoothed phase advances by
 the mean step of the window's reference phase, and each new eight-sample estimate then pulls it
 a quarter of the way (``TrackShift`` = 2). The mean step is a growing mean over up to 32 bits,
-restarted at each histogram so that the carrier loop's pull-in is forgotten by the time timing
+restarted at each handover so that the carrier loop's pull-in is forgotten by the time timing
 lock is declared. The first estimate after reset is taken as it is.
 
 Note that neither the prediction nor the carry to the anchor uses a single reference sample or
@@ -306,10 +480,14 @@ Ports
      - in
      - logic
      - Clock and active-low asynchronous reset
+   * - ``restart_i``
+     - in
+     - logic
+     - Return to acquisition with the reversal sum cleared, when the input changes source
    * - ``cfg_i``
      - in
      - ``qf_st_cfg_t``
-     - Loop, window, histogram, quality and lock settings
+     - Loop, window, acquisition, quality and lock settings
    * - ``chan_cfg_i``
      - in
      - ``qf_chan_cfg_t``
@@ -321,7 +499,7 @@ Ports
    * - ``ref_i``
      - in
      - ``ref_t`` (``qf_ref_iq_t``)
-     - Derotated sample and reference phase (``q`` is not used)
+     - Derotated sample and reference phase
    * - ``bit_o``
      - out
      - ``bit_t`` (``qf_bit_t``)
@@ -335,11 +513,12 @@ Measured results
 ----------------
 
 The chain figures come from ``make unit-timing_chain_clean``, ``unit-timing_chain_noise``,
-``unit-timing_chain_lock``, ``unit-timing_chain_slip`` and ``unit-timing_chain_winding``
-(seed 1), run with the default simulator. That testbench drives ADC samples from the
-project's stimulus generator (analog path in continuous time, noise as the specification
+``unit-timing_chain_lock``, ``unit-timing_chain_slip``, ``unit-timing_chain_winding`` and
+``unit-timing_chain_winding_exact`` (seed 1), run with the default simulator. That testbench
+drives ADC samples from the project's stimulus generator (analog path in continuous time, noise as the specification
 defines it, amplitude 700 codes) through ``qf_chan_frontend``, ``qf_carrier_recovery``,
-``qf_symbol_timing`` and ``qf_event_comp`` with the reset configuration. The pure delay is 57
+``qf_symbol_timing`` and ``qf_event_comp`` with the reset configuration, except that the
+winding cases set ``step_shift`` to 2 as the winding path requires. The pure delay is 57
 ticks (``analog_delay`` = ``phase_delay`` = 57). Every stamp output while timing lock is
 asserted is compared with the true antenna-plane boundary. The harness prints every quality
 window when it is run with ``+quality=1``.
@@ -352,36 +531,53 @@ window when it is run with ``+quality=1``.
      - Result
    * - Noise-free, pure delay, 10 positions over one ADC sample, 0 and ±5 kHz
      - within 1 tick
-     - worst 0.61 tick over 4,668 stamps
+     - worst 0.78 tick over 5,340 stamps
    * - 12 dB, ±5 kHz, 1,500 boundaries each, from bit 100
      - 25 ns RMS
      - 3.74 and 3.86 ns RMS, worst 12.9 ns, no stamp beyond 20 ticks
    * - 12 dB, six passages of 4,000 bits (±273 Hz, ±5 kHz and two at random)
      - no candidate error over at least 20,000 locked stamps
-     - none over 23,664 locked stamps. The averaged boundary phase lay 2.61 ticks RMS and
-       at worst 10.85 ticks from the boundary, against the 20-tick limit. The raw crossing
-       estimate was beyond 20 ticks twice. No lock loss and no dropped bit.
-   * - 10 dB from field onset, 100 passages, ±5 kHz at random
-     - carrier lock, timing lock and sync within 96 bits in 95%
-     - 97 of 100, 95th percentile 88.8 bits (carrier lock 42.8, timing lock 74.8). In the three
-       misses timing lock was not declared within 110 bits, although the sync was correct.
-   * - Tuned winding (τg = 102 ticks, τp = 0, ``crossing_offset`` = 30), noise-free, 0 and
-       ±5 kHz, 4 positions
+     - none over 23,861 locked stamps. The averaged boundary phase lay 2.61 ticks RMS and
+       at worst 16.90 ticks from the boundary (at bit 37.7, while the carrier loop pulled in),
+       against the 20-tick limit. The raw crossing estimate was beyond 20 ticks twice. No lock
+       loss and no dropped bit.
+   * - 10 dB from field onset, 300 passages (``+passages=300``), ±5 kHz at random
+     - carrier lock, timing lock and sync within 96 bits, three-channel equivalent (the
+       share cubed) of 95%
+     - 300 of 300, 95th percentile 88.8 bits (carrier lock 43.7, timing lock 29.8). The
+       suite runs 160 passages to stay within four minutes, and they gave 160 of 160.
+   * - Tuned winding (τg = 102 ticks, τp = 0, ``crossing_offset`` = 30, ``step_shift`` 2),
+       noise-free, 0 and ±5 kHz, 4 positions
      - within 1 tick
-     - worst 0.65 tick over 1,673 stamps, but no lock at 0 Hz position 0 (fails)
+     - worst 0.92 tick over 2,136 stamps
    * - Tuned winding, 12 dB, ±5 kHz, 700 boundaries each, from bit 100
      - 25 ns RMS, lock held
-     - no timing lock at +5 kHz. At -5 kHz lock from bit 265, 432 locked stamps at 15.1 ns RMS
-       with 6 beyond 20 ticks and one lock loss (fails)
+     - lock held for 699 of 700 boundaries at both offsets. +5 kHz: 4.12 ns RMS, worst 12.5 ns.
+       -5 kHz: 40.45 ns RMS with 73 stamps beyond 20 ticks (fails)
+   * - Low-pass and Q = 4 winding (``analog_delay`` 115, ``phase_delay`` 13,
+       ``crossing_offset`` 31, ``step_shift`` 2), noise-free, 40 positions one tick apart over
+       an IQ sample at 0 Hz and 5 at ±5 kHz, every stamp from the first sync bit, locked or not
+     - within 1 tick, lock at every position
+     - lock at all 50 positions, 0 Hz exact over 5,720 stamps, ±5 kHz worst 0.67 tick
 
-In the winding case at 0 Hz and the first stimulus position the carrier recovery never locks.
-At 12 dB the winding slows every reversal to a time constant of 2.5 samples. The step across a
-true crossing is then about a third of the amplitude, close to the step threshold of half the
-running amplitude, and the slow slope lets noise move the crossing further. The quality
-windows read about 300, so lock comes late or not at all, and while locked at -5 kHz the
-crossing estimate lay 8.4 ticks RMS from the boundary. A ``step_shift`` of 2, tried with
-``+step_shift=2``, gave lock at both offsets, but the crossing estimate scattered by 21 and 26
-ticks RMS and the stamps by 55 and 68 ns RMS, so the reset value stays.
+At 12 dB the winding slows every reversal to a time constant of 2.5 samples, and the slow slope
+lets noise move the crossing. At -5 kHz the crossing estimate lay 17.7 ticks RMS from the
+boundary with a mean of -4.8 ticks, and 73 of the 699 locked stamps took a neighbouring
+candidate. At +5 kHz it lay 11.2 ticks RMS from the boundary and no stamp took a wrong
+candidate.
+
+The winding path is run with ``step_shift`` = 2, as the interface specification requires for
+it. At 0 Hz every reversal meets the sample grid at the same place, so the step across its zero
+crossing is the same in every bit. With ``step_shift`` = 1 that step falls below the crossing
+threshold at some places (480 against 510 at the failing top-level position), and then no
+crossing is counted in any bit. The loop gets no error and no quality window can be good, so
+timing lock never comes, at 6 of the 40 positions of the sweep above (65.6 to 81.3 ns). The
+bits still decode on a clean input, and their stamps reach the framer unlocked, up to 40 ticks
+off. With the histogram acquisition of the previous design the histogram never filled either,
+the strobe ran free and the stamps sat whole samples off. That was the 200.5-tick sync stamp
+at position 15 of ``make top-targets_stamp_winding_exact.1`` on channels 1 and 2. The smallest
+step through a Q = 4 winding is about a third of the running mean of \|``ref_i.i``\|, and a
+``step_shift`` of 2 puts the threshold at a quarter.
 
 ``make unit-timing_reset`` and ``unit-timing_reset_offset`` drive the unit alone and rotate
 the reference against the carrier. The recorded reference jitter comes from ``make
@@ -405,13 +601,17 @@ units (65,536 per turn).
      - 0.30 and 0.75, and no stamp beyond 1 tick during the walk
 
 ``make unit-timing`` drives the unit alone with the carrier loop stand-in of
-``dv/model/timing_model.cpp``. All of its noise-free cases pass (worst 0.61 tick at ±5 kHz,
-0.38 tick over the sub-sample sweep). They include envelopes delayed apart from the group
+``dv/model/timing_model.cpp``. All of its noise-free cases pass (worst 0.64 tick at ±5 kHz,
+0.83 tick over the sub-sample sweep). They include envelopes delayed apart from the group
 delay with a matching ``crossing_offset`` (71 against 102 ticks, 185 against 330, 113 against
 40), the same winding without the offset, whose stamps move exactly one candidate early, and
 offsets of 32,767 and -32,768 ticks, which move the stamps by 32,760 and -32,760 ticks. At
-10 dB 19 of 20 passages acquire within 96 bits. Its 12 dB case gives 3.92 and 4.06 ns RMS with
-a worst stamp of 14.6 ns, against 6.9 ns in the model.
+10 dB 20 of 20 passages acquire within 96 bits (median 26 bits, slowest 32). Its 12 dB case
+gives 3.93 and 4.06 ns RMS with a worst stamp of 14.6 ns, against 6.9 ns in the model. A
+``restart_i`` at bit 180, held for one cycle and for 130 cycles, drops lock without a lock-loss
+event, and lock returns 38 and 33 bits later with every locked stamp within 0.60 tick. The
+sub-sample sweep read 0.38 tick at worst while timing lock came after carrier lock. Lock now
+comes while the carrier loop is still pulling in, and the first locked stamps are less exact.
 
 Envelope crossing and group delay
 ---------------------------------

@@ -125,7 +125,13 @@ double TimingModel::refine(double phase_rad, double centre_time, double coarse_u
   return centre_time + kTicksPerSample * candidate;
 }
 
-bool TimingModel::step(double real, double phase_rad, double centre_time, ModelBit* bit) {
+bool TimingModel::reversal_agrees() const {
+  double position = std::fmod(std::arg(reversal_sum_) * 128.0 / kPi - 64.0 + 768.0, 256.0);
+  if (position >= 128.0) position -= 256.0;
+  return std::abs(reversal_sum_) >= config_.acquire_thresh && std::fabs(position) <= config_.assist_align;
+}
+
+bool TimingModel::step(double real, double imag, double phase_rad, double centre_time, ModelBit* bit) {
   bool emitted = false;
   for (int index = 3; index > 0; --index) phase_history_[index] = phase_history_[index - 1];
   phase_history_[0] = phase_rad;
@@ -166,8 +172,45 @@ bool TimingModel::step(double real, double phase_rad, double centre_time, ModelB
   double advance = 16.0;
   bool jump = false;
 
-  // Histogram the first crossings, then set the phase to the peak bin
-  if (hist_mode_) {
+  // Mark reversals half a bit apart and sum their sign against the bit phase. The sum points a
+  // quarter bit after the boundary, because the product is negative for the half bit after it.
+  std::complex<double> delayed = delay_line_[7];
+  for (int index = 7; index > 0; --index) delay_line_[index] = delay_line_[index - 1];
+  delay_line_[0] = std::complex<double>(real, imag);
+  if (delay_fill_ < 8) {
+    ++delay_fill_;
+  } else {
+    double product = real * delayed.real() + imag * delayed.imag();
+    double sign = product < 0.0 ? 1.0 : -1.0;
+    double theta = 2.0 * kPi * phase_ / 256.0;
+    reversal_sum_ += (sign * std::polar(1.0, theta) - reversal_sum_) * std::ldexp(1.0, -config_.acquire_shift);
+  }
+
+  // Decide on the sum as it stood before this sample, as the hardware does
+  std::complex<double> settled = reversal_last_;
+  reversal_last_ = reversal_sum_;
+  bool reversal_ready = std::abs(settled) >= config_.acquire_thresh;
+
+  // Hand over the reversal estimate once it is long enough, or histogram the first crossings
+  if (hist_mode_ && config_.reversal_acquire) {
+    if (config_.hist_crossings == 0) {
+      hist_mode_ = false;
+    } else if (reversal_ready) {
+      // Hand the estimate to the loop and turn the sum to the new bit phase
+      double position = std::fmod(std::arg(settled) * 128.0 / kPi - 64.0 + 512.0, 256.0);
+      double magnitude = std::abs(settled);
+      bool small = position < 16.0 || position > 240.0;
+      advance = std::fmod(16.0 - position + 256.0, 256.0);
+      jump = !small;
+      hist_mode_ = false;
+      ++handovers_;
+      reversal_sum_ = std::complex<double>(0.0, magnitude);
+      reversal_last_ = reversal_sum_;
+      if (jump) start_valid_ = false;
+      window_bits_ = window_crossings_ = 0;
+      window_sum_ = 0.0;
+    }
+  } else if (hist_mode_) {
     if (config_.hist_crossings == 0) {
       hist_mode_ = false;
     } else if (crossing) {
@@ -218,13 +261,13 @@ bool TimingModel::step(double real, double phase_rad, double centre_time, ModelB
     bool reacquire = false;
     if (!lock_) {
       if (good) {
-        if (++good_ >= hold) lock_ = true, good_ = 0, bad_ = 0;
+        if (++good_ >= hold || (config_.lock_assist && reversal_agrees())) lock_ = true, good_ = 0, bad_ = 0;
       } else {
-        reacquire = good_ == 0;
+        reacquire = good_ == 0 && quality_ >= config_.reacquire_thresh;
         good_ = 0;
       }
     } else if (!good) {
-      if (++bad_ >= hold) lock_ = false, bad_ = 0, good_ = 0, reacquire = true;
+      if (++bad_ >= 2 * hold) lock_ = false, bad_ = 0, good_ = 0, reacquire = true;
     } else {
       bad_ = 0;
     }

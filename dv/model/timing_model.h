@@ -85,9 +85,15 @@ struct TimingModelConfig {
   int step_shift = 1;
   int window_half = 24;
   int hist_crossings = 16;
+  bool reversal_acquire = true;  // acquire from the reversal detector, else from the crossing histogram
+  int acquire_shift = 8;
+  double acquire_thresh = 0.1875;  // of the reversal sum's full scale
+  bool lock_assist = true;  // one good window declares lock while the reversal estimate agrees
+  double assist_align = 16.0;
   int quality_window_log2 = 4;
   int lock_thresh = 256;
   int lock_hold = 2;
+  int reacquire_thresh = 0x100;
   int gear_hold = 16;
   double analog_delay = 0.0;
   double phase_delay = 0.0;
@@ -108,13 +114,17 @@ class TimingModel {
   explicit TimingModel(const TimingModelConfig& config) : config_(config) {}
 
   // Take one derotated sample; returns true with a bit when one is dumped
-  bool step(double real, double phase_rad, double centre_time, ModelBit* bit);
+  bool step(double real, double imag, double phase_rad, double centre_time, ModelBit* bit);
 
   bool lock() const { return lock_; }
   double quality() const { return quality_; }
   double coarse_time() const { return coarse_time_; }
+  bool acquiring() const { return hist_mode_; }
+  double reversal_magnitude() const { return std::abs(reversal_sum_); }
+  int handovers() const { return handovers_; }
 
  private:
+  bool reversal_agrees() const;
   double refine(double phase_rad, double centre_time, double coarse_units) const;
 
   TimingModelConfig config_;
@@ -143,6 +153,11 @@ class TimingModel {
   int gear_ = 0;
   double coarse_time_ = 0.0;
   double phase_history_[4] = {};
+  std::complex<double> delay_line_[8] = {};
+  int delay_fill_ = 0;
+  std::complex<double> reversal_sum_ = 0.0;
+  std::complex<double> reversal_last_ = 0.0;
+  int handovers_ = 0;
 };
 
 }  // namespace qf

@@ -24,8 +24,7 @@ module qf_st_phase
   localparam int unsigned SumWidth = IqWidth + 4;
   localparam int unsigned ScaledWidth = SumWidth + 14;
   localparam int unsigned QuotientWidth = 12;
-  localparam int unsigned DivideSteps = QuotientWidth;
-  localparam int unsigned DivStepWidth = $clog2(DivideSteps + 1);
+  localparam int unsigned HeadWidth = ScaledWidth - QuotientWidth;
   localparam logic [QuotientWidth-1:0] QuotientMax = '1;
   localparam int unsigned TrackShift = 2;
   localparam int unsigned StepCountMax = 32;
@@ -50,14 +49,16 @@ module qf_st_phase
   logic [GridWidth-1:0] centre_q;
   logic [GridWidth-1:0] extension_q;
 
-  logic divide_busy_q;
-  logic [DivStepWidth-1:0] divide_step_q;
-  logic [ScaledWidth-1:0] remainder_q;
+  logic [ScaledWidth-1:0] dividend_q;
   logic [SumWidth-1:0] divisor_q;
+  logic overflow;
+  logic [ScaledWidth-1:0] divide_dividend;
+  logic [SumWidth-1:0] divide_divisor;
+  logic divide_busy;
+  logic divide_done;
   logic [QuotientWidth-1:0] quotient_q;
   logic [GridWidth-1:0] extrapolated_q;
   logic negative_hold_q;
-  logic done_q;
   logic done_out_q;
   logic [GridWidth-1:0] result_q;
 
@@ -73,9 +74,6 @@ module qf_st_phase
   logic signed [GridWidth-1:0] innovation_q;
   logic [GridWidth-1:0] track_q;
 
-  logic [ScaledWidth-1:0] divisor_shifted_q;
-  logic [DivStepWidth-1:0] divide_step_d;
-  logic [SumWidth-1:0] divisor_d;
   logic [SumWidth-1:0] quad_abs;
 
   // Keep the recent samples folded onto the positive real axis
@@ -140,57 +138,36 @@ module qf_st_phase
     end
   end
 
-  // Divide by the magnitude sum, shift and subtract
-  // The shifted divisor is registered from the next step and divisor, so that the variable shift
-  // stays out of the compare and subtract of the following cycle.
-  always_comb begin
-    divide_step_d = divide_step_q;
-    if (stage_q[2]) begin
-      divide_step_d = DivStepWidth'(DivideSteps);
-    end else if (divide_busy_q && divide_step_q != '0) begin
-      divide_step_d = divide_step_q - 1'b1;
-    end
-  end
-
-  assign divisor_d = stage_q[2] ? magnitude_sum_q : divisor_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      divide_busy_q <= 1'b0;
-      divide_step_q <= '0;
-      divisor_shifted_q <= '0;
-      done_q <= 1'b0;
-    end else begin
-      done_q <= 1'b0;
-      divide_step_q <= divide_step_d;
-      divisor_shifted_q <= ScaledWidth'(divisor_d) << divide_step_d;
-      if (stage_q[2]) begin
-        divide_busy_q <= 1'b1;
-      end else if (divide_busy_q && divide_step_q == '0) begin
-        divide_busy_q <= 1'b0;
-        done_q <= 1'b1;
-      end
-    end
-  end
-
-  // The first step only tests for overflow and saturates the quotient.
+  // Hold the operands of the divide
   always_ff @(posedge clk_i) begin
     if (stage_q[2]) begin
-      remainder_q <= scaled_high_q + scaled_low_q;
+      dividend_q <= scaled_high_q + scaled_low_q;
       divisor_q <= magnitude_sum_q;
-      quotient_q <= '0;
       negative_hold_q <= negative_q;
-    end else if (divide_busy_q) begin
-      if (divide_step_q == DivStepWidth'(DivideSteps)) begin
-        if (divisor_q == '0 || remainder_q >= divisor_shifted_q) begin
-          quotient_q <= QuotientMax;
-        end
-      end else if (quotient_q != QuotientMax && remainder_q >= divisor_shifted_q) begin
-        remainder_q <= remainder_q - divisor_shifted_q;
-        quotient_q[divide_step_q] <= 1'b1;
-      end
     end
   end
+
+  // Divide by the magnitude sum
+  // A quotient of 4096 or more, or an empty window, saturates. The divider is then given
+  // QuotientMax over one, so that it returns the saturated value with the usual latency.
+  assign overflow = dividend_q[ScaledWidth-1:QuotientWidth] >= HeadWidth'(divisor_q);
+  assign divide_dividend = overflow ? ScaledWidth'(QuotientMax) : dividend_q;
+  assign divide_divisor = overflow ? SumWidth'(1) : divisor_q;
+
+  qf_divider #(
+      .DividendWidth(ScaledWidth),
+      .DivisorWidth (SumWidth),
+      .QuotientWidth(QuotientWidth)
+  ) u_divider (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (stage_q[3]),
+      .dividend_i(divide_dividend),
+      .divisor_i (divide_divisor),
+      .busy_o    (divide_busy),
+      .done_o    (divide_done),
+      .quotient_o(quotient_q)
+  );
 
   // Step the reference from the previous anchor
   always_ff @(posedge clk_i) begin
@@ -246,7 +223,7 @@ module qf_st_phase
 
   // Add the residual to the extrapolated reference
   always_ff @(posedge clk_i) begin
-    if (done_q) begin
+    if (divide_done) begin
       result_q <= negative_hold_q ? extrapolated_q - GridWidth'(quotient_q)
                                   : extrapolated_q + GridWidth'(quotient_q);
     end
@@ -256,7 +233,7 @@ module qf_st_phase
     if (!rst_ni) begin
       done_out_q <= 1'b0;
     end else begin
-      done_out_q <= done_q;
+      done_out_q <= divide_done;
     end
   end
 
@@ -292,6 +269,6 @@ module qf_st_phase
   assign phase_o = track_q;
 
   a_single_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> stage_q == '0 && !divide_busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> stage_q == '0 && !divide_busy);
 
 endmodule

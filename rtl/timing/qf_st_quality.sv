@@ -9,11 +9,13 @@ module qf_st_quality
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
+    input  logic                           restart_i,
     input  qf_st_cfg_t                     cfg_i,
     input  logic                           clear_i,
     input  logic                           crossing_i,
     input  logic          [ErrorWidth-1:0] abs_error_i,
     input  logic                           strobe_i,
+    input  logic                           assist_i,
     output logic                           reacquire_o,
     output qf_st_status_t                  status_o
 );
@@ -25,39 +27,49 @@ module qf_st_quality
   localparam int unsigned BitCountWidth = MaxWindowLog2 + 1;
   localparam int unsigned CrossCountWidth = MaxWindowLog2 + 6;
   localparam int unsigned SumWidth = CrossCountWidth + ErrorWidth;
-  localparam int unsigned RemainderWidth = CrossCountWidth + QualityWidth + 1;
-  localparam int unsigned DivStepWidth = $clog2(QualityWidth + 1);
+  localparam int unsigned DividendWidth = SumWidth + QualityFrac;
+  localparam int unsigned HeadWidth = CrossCountWidth + 1;
   localparam logic [QualityWidth-1:0] QualityMax = '1;
+  localparam int unsigned FarCountWidth = 16;
+  localparam int unsigned ExitHoldWidth = 8;
 
   logic [BitCountWidth-1:0] window_bits_q;
   logic [CrossCountWidth-1:0] window_crossings_q;
   logic [SumWidth-1:0] window_sum_q;
   logic window_end;
 
-  logic divide_busy_q;
-  logic [DivStepWidth-1:0] divide_step_q;
-  logic [RemainderWidth-1:0] remainder_q;
+  logic divide_start_q;
+  logic [DividendWidth-1:0] dividend_q;
   logic [CrossCountWidth-1:0] divisor_q;
-  logic [QualityWidth-1:0] quotient_q;
-  logic quality_valid_q;
+  logic saturate;
+  logic saturate_q;
+  logic divide_busy;
+  logic quality_valid;
+  logic [QualityWidth-1:0] divide_quotient;
+  logic [QualityWidth-1:0] quotient;
 
   logic [QualityWidth-1:0] quality_q;
   logic lock_q;
   logic tracking_q;
   logic [7:0] good_count_q;
-  logic [8:0] bad_count_q;
   logic [7:0] gear_count_q;
+  logic [BitCountWidth-1:0] exit_bits_q;
+  logic [FarCountWidth-1:0] far_count_q;
+  logic [ExitHoldWidth-1:0] exit_bad_q;
   logic [15:0] lock_loss_count_q;
   logic ev_lock_loss_q;
   logic reacquire_q;
 
   logic window_good;
+  logic window_reacquire;
+  logic lock_enter;
   logic lock_drop;
   logic [7:0] hold_target;
-  logic [8:0] exit_target;
-  logic [RemainderWidth-1:0] divisor_shifted_q;
-  logic [DivStepWidth-1:0] divide_step_d;
-  logic [CrossCountWidth-1:0] divisor_d;
+  logic [ExitHoldWidth-1:0] exit_target;
+  logic [BitCountWidth-1:0] exit_length;
+  logic exit_end;
+  logic exit_bad;
+  logic far_crossing;
   logic [BitCountWidth-1:0] window_length;
 
   assign window_length = BitCountWidth'(1) << cfg_i.quality_window_log2;
@@ -85,108 +97,127 @@ module qf_st_quality
   end
 
   // Divide the error sum by the crossing count
-  // The quotient saturates, and a window with no crossing reads as the worst quality.
-  // The shifted divisor is registered from the next step and divisor, so that the variable shift
-  // stays out of the compare and subtract of the following cycle.
-  always_comb begin
-    divide_step_d = divide_step_q;
-    if (window_end && !clear_i) begin
-      divide_step_d = DivStepWidth'(QualityWidth);
-    end else if (divide_busy_q && divide_step_q != '0) begin
-      divide_step_d = divide_step_q - 1'b1;
-    end
-  end
-
-  assign divisor_d = window_end ? window_crossings_q : divisor_q;
-
+  // A quotient that would not fit, and a window with no crossing, read as the worst quality. The
+  // divider then runs on 0 / 1, so that every window's quality comes after the same latency.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      divide_busy_q     <= 1'b0;
-      divide_step_q     <= '0;
-      divisor_shifted_q <= '0;
-      quality_valid_q   <= 1'b0;
+      divide_start_q <= 1'b0;
     end else begin
-      quality_valid_q   <= 1'b0;
-      divide_step_q     <= divide_step_d;
-      divisor_shifted_q <= RemainderWidth'(divisor_d) << divide_step_d;
-      if (window_end && !clear_i) begin
-        divide_busy_q <= 1'b1;
-      end else if (divide_busy_q && divide_step_q == '0) begin
-        divide_busy_q   <= 1'b0;
-        quality_valid_q <= 1'b1;
-      end
+      divide_start_q <= window_end && !clear_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (window_end) begin
-      remainder_q <= RemainderWidth'({window_sum_q, QualityFrac'(0)});
-      divisor_q   <= window_crossings_q;
-      quotient_q  <= '0;
-    end else if (divide_busy_q) begin
-      if (divide_step_q == DivStepWidth'(QualityWidth)) begin
-        if (divisor_q == '0 || remainder_q >= divisor_shifted_q) begin
-          quotient_q <= QualityMax;
-        end
-      end else if (quotient_q != QualityMax) begin
-        if (remainder_q >= divisor_shifted_q) begin
-          remainder_q <= remainder_q - divisor_shifted_q;
-          quotient_q[divide_step_q[DivStepWidth-2:0]] <= 1'b1;
-        end
+      dividend_q <= {window_sum_q, QualityFrac'(0)};
+      divisor_q  <= window_crossings_q;
+    end
+    if (divide_start_q) begin
+      saturate_q <= saturate;
+    end
+  end
+
+  assign saturate = HeadWidth'(dividend_q[DividendWidth-1:QualityWidth]) >= HeadWidth'(divisor_q);
+
+  qf_divider #(
+      .DividendWidth(DividendWidth),
+      .DivisorWidth (CrossCountWidth),
+      .QuotientWidth(QualityWidth)
+  ) u_divider (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (divide_start_q),
+      .dividend_i(saturate ? '0 : dividend_q),
+      .divisor_i (saturate ? CrossCountWidth'(1) : divisor_q),
+      .busy_o    (divide_busy),
+      .done_o    (quality_valid),
+      .quotient_o(divide_quotient)
+  );
+
+  assign quotient = saturate_q ? QualityMax : divide_quotient;
+
+  // Enter lock on consecutive good windows
+  assign window_good = quotient < cfg_i.lock_thresh;
+  assign window_reacquire = quotient >= cfg_i.reacquire_thresh;
+  assign hold_target = (cfg_i.lock_hold == '0) ? 8'd1 : cfg_i.lock_hold;
+  assign lock_enter = quality_valid && !lock_q && window_good
+      && (good_count_q + 1'b1 >= hold_target || assist_i);
+
+  // Count far crossings over exit windows while locked
+  // The mean error of a locked window overlaps that of noise at 6.2 dB, while the share of
+  // crossings more than exit_far from the boundary does not, so lock is dropped on that count.
+  assign exit_length = BitCountWidth'(1) << cfg_i.exit_window_log2;
+  assign exit_end = lock_q && strobe_i && (exit_bits_q + 1'b1 >= exit_length);
+  assign far_crossing = crossing_i && (abs_error_i > cfg_i.exit_far);
+  assign exit_bad = far_count_q >= cfg_i.exit_thresh;
+  assign exit_target = (cfg_i.exit_hold == '0) ? ExitHoldWidth'(1) : cfg_i.exit_hold;
+  assign lock_drop = exit_end && exit_bad && (exit_bad_q + 1'b1 >= exit_target);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exit_bits_q <= '0;
+      far_count_q <= '0;
+      exit_bad_q  <= '0;
+    end else if (restart_i || clear_i || !lock_q || exit_end) begin
+      exit_bits_q <= '0;
+      far_count_q <= '0;
+      if (!lock_q || restart_i || lock_drop) begin
+        exit_bad_q <= '0;
+      end else if (exit_end) begin
+        exit_bad_q <= exit_bad ? exit_bad_q + 1'b1 : '0;
+      end
+    end else begin
+      if (strobe_i) begin
+        exit_bits_q <= exit_bits_q + 1'b1;
+      end
+      if (far_crossing && !(&far_count_q)) begin
+        far_count_q <= far_count_q + 1'b1;
       end
     end
   end
 
-  // Decide lock from consecutive windows
-  assign window_good = quotient_q < cfg_i.lock_thresh;
-  assign hold_target = (cfg_i.lock_hold == '0) ? 8'd1 : cfg_i.lock_hold;
-  // Drop lock only after twice the hold in bad windows. At 12 dB about one locked window in forty
-  // reads bad, and two in a row came often enough to break a telegram.
-  assign exit_target = {hold_target, 1'b0};
-  assign lock_drop = quality_valid_q && lock_q && !window_good && (bad_count_q + 1'b1 >= exit_target);
-
+  // Decide lock
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quality_q <= QualityMax;
       lock_q <= 1'b0;
       good_count_q <= '0;
-      bad_count_q <= '0;
       lock_loss_count_q <= '0;
       ev_lock_loss_q <= 1'b0;
       reacquire_q <= 1'b0;
     end else begin
       ev_lock_loss_q <= 1'b0;
       reacquire_q <= 1'b0;
-      if (quality_valid_q) begin
-        quality_q <= quotient_q;
-        if (!lock_q) begin
+      // Drop lock on a restart without counting a loss, because the input changed source
+      if (restart_i) begin
+        quality_q <= QualityMax;
+        lock_q <= 1'b0;
+        good_count_q <= '0;
+      end else begin
+        if (quality_valid) begin
+          quality_q <= quotient;
+        end
+        if (lock_enter) begin
+          lock_q <= 1'b1;
+          good_count_q <= '0;
+        end else if (quality_valid && !lock_q) begin
           if (window_good) begin
             good_count_q <= good_count_q + 1'b1;
-            if (good_count_q + 1'b1 >= hold_target) begin
-              lock_q <= 1'b1;
-              good_count_q <= '0;
-              bad_count_q <= '0;
-            end
           end else begin
-            // Keep the histogram after a single bad window that follows a good one, because at
-            // 10 dB about one window in eight reads bad with the phase right
+            // Keep the histogram after a bad window that follows a good one or reads below the
+            // reacquire threshold
             good_count_q <= '0;
-            reacquire_q  <= good_count_q == '0;
+            reacquire_q  <= good_count_q == '0 && window_reacquire;
           end
-        end else if (!window_good) begin
-          bad_count_q <= bad_count_q + 1'b1;
-          if (lock_drop) begin
-            lock_q <= 1'b0;
-            bad_count_q <= '0;
-            good_count_q <= '0;
-            ev_lock_loss_q <= 1'b1;
-            reacquire_q <= 1'b1;
-            if (!(&lock_loss_count_q)) begin
-              lock_loss_count_q <= lock_loss_count_q + 1'b1;
-            end
+        end
+        if (lock_drop) begin
+          lock_q <= 1'b0;
+          good_count_q <= '0;
+          ev_lock_loss_q <= 1'b1;
+          reacquire_q <= 1'b1;
+          if (!(&lock_loss_count_q)) begin
+            lock_loss_count_q <= lock_loss_count_q + 1'b1;
           end
-        end else begin
-          bad_count_q <= '0;
         end
       end
     end
@@ -197,7 +228,7 @@ module qf_st_quality
     if (!rst_ni) begin
       tracking_q   <= 1'b0;
       gear_count_q <= '0;
-    end else if (!lock_q || lock_drop) begin
+    end else if (!lock_q || lock_drop || restart_i) begin
       tracking_q   <= 1'b0;
       gear_count_q <= '0;
     end else if (!tracking_q) begin
@@ -220,13 +251,19 @@ module qf_st_quality
 
   // Window ends never overlap a division
   a_divider_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) window_end |-> !divide_busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_end |-> !divide_busy && !divide_start_q);
 
   a_tracking_locked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tracking_q |-> lock_q);
 
   a_exit_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_q |-> bad_count_q < exit_target);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_q |-> exit_bad_q < exit_target);
+
+  a_enter_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(lock_enter && lock_drop));
+
+  a_exit_unlocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !lock_q |=> exit_bits_q == '0 && far_count_q == '0);
 
   a_loss_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ev_lock_loss_q |=> !ev_lock_loss_q);

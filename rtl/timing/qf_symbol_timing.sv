@@ -9,6 +9,7 @@ module qf_symbol_timing #(
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
+    input  logic                  restart_i,
     input  qf_pkg::qf_st_cfg_t    cfg_i,
     input  qf_pkg::qf_chan_cfg_t  chan_cfg_i,
     input  qf_pkg::qf_time_t      time_i,
@@ -50,8 +51,6 @@ module qf_symbol_timing #(
   localparam int unsigned LevelShift = 4;
   localparam int unsigned LevelWideWidth = AccWidth - LevelShift;
   localparam logic signed [SoftWidth-1:0] LevelMax = {1'b0, {(SoftWidth - 1) {1'b1}}};
-  localparam int unsigned HistBins = 16;
-  localparam int unsigned HistCountWidth = 6;
 
   // Sample schedule, in cycles after the sample arrives
   localparam logic [StepWidth-1:0] StepSample = 5'd1;
@@ -98,7 +97,6 @@ module qf_symbol_timing #(
   logic [AbsErrorWidth-1:0] abs_error_q;
   logic counted_q;
   logic measured_q;
-  logic hist_event_q;
 
   logic signed [CorrWidth-1:0] prop_q;
   logic signed [CorrWidth-1:0] integ_q;
@@ -110,12 +108,12 @@ module qf_symbol_timing #(
   logic hist_shift_q;
   logic shift_small;
 
-  logic [HistCountWidth-1:0] hist_bins_q[HistBins];
-  logic [HistCountWidth-1:0] hist_next_q;
-  logic [HistCountWidth-1:0] hist_best_q;
-  logic [UnitWidth-1:0] hist_pos_q;
-  logic [HistCountWidth-1:0] hist_total_q;
-  logic hist_fire_q;
+  logic acquire_skip;
+  logic acquire_ready;
+  logic acquire_agree;
+  logic [UnitWidth-1:0] acquire_position;
+  logic acquire_take;
+  logic acquire_handover;
 
   logic signed [AccWidth-1:0] acc_q;
   logic start_valid_q;
@@ -136,6 +134,8 @@ module qf_symbol_timing #(
   logic refine_done;
   qf_time_t refine_stamp;
   logic quality_clear;
+  logic acquired_q;
+  logic refine_acquired_q;
   logic quality_strobe;
   logic reacquire;
   logic signed [LevelWideWidth-1:0] level_wide;
@@ -217,9 +217,8 @@ module qf_symbol_timing #(
   // Compare the crossing with the expected boundary
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      counted_q <= 1'b0;
+      counted_q  <= 1'b0;
       measured_q <= 1'b0;
-      hist_event_q <= 1'b0;
     end else if (step_q == StepWindow) begin
       counted_q <= crossing_q && !hist_mode_q && (error_magnitude(
           error_q
@@ -227,7 +226,6 @@ module qf_symbol_timing #(
       measured_q <= crossing_q && !hist_mode_q && ({1'b0, error_magnitude(
           error_q
       )} <= {cfg_i.window_half, 1'b0});
-      hist_event_q <= crossing_q && hist_mode_q;
     end
   end
 
@@ -295,54 +293,37 @@ module qf_symbol_timing #(
     end
   end
 
-  // Collect the acquisition histogram
-  // The bin count is compared as it is written, so the peak is known without a search.
-  always_ff @(posedge clk_i) begin
-    if (step_q == StepGain) begin
-      hist_next_q <= hist_bins_q[error_q[UnitWidth-1-:4]] + 1'b1;
-    end
-  end
+  // Estimate the bit phase from reversals
+  // The estimate runs from the first sample on, so a reacquisition takes it at once when it is
+  // strong enough.
+  assign acquire_skip = cfg_i.hist_crossings == '0;
+  assign acquire_take = hist_mode_q && (acquire_skip || acquire_ready);
+  assign acquire_handover = step_q == StepPhase && hist_shift_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int bin = 0; bin < HistBins; bin++) begin
-        hist_bins_q[bin] <= '0;
-      end
-      hist_best_q  <= '0;
-      hist_pos_q   <= '0;
-      hist_total_q <= '0;
-      hist_fire_q  <= 1'b0;
-    end else if (step_q == StepPhase && (reacquire_pending_q || hist_fire_q)) begin
-      for (int bin = 0; bin < HistBins; bin++) begin
-        hist_bins_q[bin] <= '0;
-      end
-      hist_best_q  <= '0;
-      hist_total_q <= '0;
-      hist_fire_q  <= 1'b0;
-    end else if (step_q == StepFreqSum && hist_mode_q) begin
-      if (cfg_i.hist_crossings == '0) begin
-        hist_fire_q <= 1'b1;
-      end else if (hist_event_q) begin
-        hist_bins_q[error_q[UnitWidth-1-:4]] <= hist_next_q;
-        hist_total_q <= hist_total_q + 1'b1;
-        if (hist_next_q > hist_best_q) begin
-          hist_best_q <= hist_next_q;
-          hist_pos_q  <= error_q[UnitWidth-1:0];
-        end
-        if (hist_total_q + 1'b1 >= cfg_i.hist_crossings) begin
-          hist_fire_q <= 1'b1;
-        end
-      end
-    end
-  end
+  qf_st_acquire #(
+      .UnitWidth(UnitWidth)
+  ) u_acquire (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .restart_i     (restart_i),
+      .sample_valid_i(ref_i.valid),
+      .sample_i_i    (ref_i.i),
+      .sample_q_i    (ref_i.q),
+      .bit_phase_i   (phase_q[PhaseWidth-1-:UnitWidth]),
+      .handover_i    (acquire_handover),
+      .ready_o       (acquire_ready),
+      .agree_o       (acquire_agree),
+      .position_o    (acquire_position)
+  );
 
   // Advance the bit phase, skipping or repeating a sample as it crosses one
   assign phase_sum = {1'b0, phase_q} + {1'b0, advance_q};
 
-  // A histogram shift of less than one sample moves the strobe by at most one sample, as the
+  // A handover shift of less than one sample moves the strobe by at most one sample, as the
   // loop does, so the running bit is kept. A reacquisition at the right phase then drops no bit.
-  assign shift_small = hist_pos_q < UnitWidth'(UnitsPerSample)
-      || hist_pos_q > UnitWidth'(-UnitsPerSample);
+  assign shift_small = acquire_position < UnitWidth'(UnitsPerSample)
+      || acquire_position > UnitWidth'(-UnitsPerSample);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -350,11 +331,11 @@ module qf_symbol_timing #(
       phase_jump_q <= 1'b0;
       hist_shift_q <= 1'b0;
     end else if (step_q == StepAdvance) begin
-      hist_shift_q <= hist_mode_q && hist_fire_q && cfg_i.hist_crossings != '0;
-      phase_jump_q <= hist_mode_q && hist_fire_q && cfg_i.hist_crossings != '0 && !shift_small;
+      hist_shift_q <= acquire_take && !acquire_skip;
+      phase_jump_q <= acquire_take && !acquire_skip && !shift_small;
       if (hist_mode_q) begin
-        advance_q <= (hist_fire_q && cfg_i.hist_crossings != '0)
-            ? PhaseOne - ({hist_pos_q, PhaseFrac'(0)}) : PhaseOne;
+        advance_q <= (acquire_take && !acquire_skip)
+            ? PhaseOne - ({acquire_position, PhaseFrac'(0)}) : PhaseOne;
       end else begin
         advance_q <= PhaseOne - corr_clamped_q;
       end
@@ -368,7 +349,7 @@ module qf_symbol_timing #(
       hist_mode_q <= 1'b1;
       reacquire_pending_q <= 1'b0;
     end else begin
-      if (reacquire) begin
+      if (reacquire || restart_i) begin
         reacquire_pending_q <= 1'b1;
       end
       if (step_q == StepPhase) begin
@@ -380,8 +361,8 @@ module qf_symbol_timing #(
         end
         if (reacquire_pending_q) begin
           hist_mode_q <= 1'b1;
-          reacquire_pending_q <= reacquire;
-        end else if (hist_fire_q) begin
+          reacquire_pending_q <= reacquire || restart_i;
+        end else if (acquire_take) begin
           hist_mode_q <= 1'b0;
         end
       end
@@ -477,7 +458,24 @@ module qf_symbol_timing #(
       .stamp_o          (refine_stamp)
   );
 
-  // Drop the stamp of a bit that the histogram moved while it was being refined
+  // Hold bits and stamps back until the first handover after reset or a restart
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acquired_q        <= 1'b0;
+      refine_acquired_q <= 1'b0;
+    end else begin
+      if (restart_i) begin
+        acquired_q <= 1'b0;
+      end else if (step_q == StepPhase && acquire_take) begin
+        acquired_q <= 1'b1;
+      end
+      if (refine_start) begin
+        refine_acquired_q <= acquired_q && !restart_i;
+      end
+    end
+  end
+
+  // Drop the stamp of a bit that the handover moved while it was being refined
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_valid_q   <= 1'b0;
@@ -494,7 +492,7 @@ module qf_symbol_timing #(
         start_valid_q   <= 1'b0;
         refine_cancel_q <= refine_busy_q || refine_start;
       end else if (refine_done) begin
-        start_valid_q <= !refine_cancel_q;
+        start_valid_q <= !refine_cancel_q && refine_acquired_q;
       end
     end
   end
@@ -515,10 +513,12 @@ module qf_symbol_timing #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .cfg_i      (cfg_i),
+      .restart_i  (restart_i),
       .clear_i    (quality_clear),
       .crossing_i (step_q == StepGain && measured_q),
       .abs_error_i(abs_error_q),
       .strobe_i   (quality_strobe),
+      .assist_i   (acquire_agree),
       .reacquire_o(reacquire),
       .status_o   (status_o)
   );

@@ -1,3 +1,4 @@
+rtl/timing/qf_st_acquire.sv
 rtl/timing/qf_st_phase.sv
 rtl/timing/qf_st_refine.sv
 rtl/timing/qf_st_quality.sv

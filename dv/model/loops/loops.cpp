@@ -2,9 +2,12 @@
 
 #include "loops/loops.h"
 
+#include "frontend_fir_coef.h"
+
 #include <algorithm>
 #include <cmath>
 #include <numeric>
+#include <utility>
 
 namespace qf::loops {
 
@@ -29,6 +32,11 @@ ChannelLoops::ChannelLoops(const LoopConfig& config) : config_(config) {
     double sinc = x == 0.0 ? 2.0 * cutoff : std::sin(2.0 * kPi * cutoff * x) / (kPi * x);
     double window = 0.42 - 0.5 * std::cos(2.0 * kPi * m / (n - 1)) + 0.08 * std::cos(4.0 * kPi * m / (n - 1));
     taps_.push_back(sinc * window);
+  }
+  if (config_.rtl_fir) {
+    config_.fir_taps = kFirTaps;
+    taps_.assign(kFirTaps, 0.0);
+    for (int m = 0; m < kFirTaps / 2; ++m) taps_[m] = taps_[kFirTaps - 1 - m] = kFirHalf[m];
   }
   double sum = std::accumulate(taps_.begin(), taps_.end(), 0.0);
   for (double& tap : taps_) tap /= sum;
@@ -115,6 +123,9 @@ void ChannelLoops::timing(double real) {
   if (std::abs(error) <= config_.st_quality_span_samples) {
     window_sum_ += std::abs(error);
     ++window_count_;
+    int units = static_cast<int>(std::lround(std::abs(error) * 16.0));
+    window_errors_.push_back(static_cast<uint8_t>(units));
+    if (st_locked_ && units > config_.exit_far) ++rtl_far_;
   }
   if (std::abs(error) > config_.st_window_samples) return;
   int kp = st_tracking_ ? config_.st_kp_trk_shift : config_.st_kp_acq_shift;
@@ -157,10 +168,18 @@ void ChannelLoops::bit_end() {
     QualityWindow window;
     window.value = window_count_ == 0 ? 65535 : std::min(65535, static_cast<int>(256.0 * window_sum_ / window_count_));
     window.locked = st_locked_;
-    quality_windows_.push_back(window);
+    window.end_sample = iq_count_;
+    window.boundary = st_phase_;
+    window.errors.swap(window_errors_);
+    quality_windows_.push_back(std::move(window));
     window_sum_ = 0.0;
     window_count_ = 0;
     window_bits_ = 0;
+    if (config_.rtl_lock) rtl_window(quality_windows_.back().value);
+  }
+  if (config_.rtl_lock) {
+    rtl_bit();
+    return;
   }
   st_phase_ = std::fmod(st_phase_ + st_freq_ + kSamplesPerBit, kSamplesPerBit);
   if (st_error_count_ > 0) st_bit_errors_.push_back(st_error_sum_ / st_error_count_);
@@ -175,6 +194,55 @@ void ChannelLoops::bit_end() {
     st_gear_ = 0;
   }
   if (st_locked_ && !st_tracking_ && ++st_gear_ >= config_.st_gear_hold) st_tracking_ = true;
+}
+
+void ChannelLoops::rtl_window(int value) {
+  if (st_locked_) return;
+
+  if (value < config_.lock_thresh) {
+    if (++rtl_good_ >= std::max(config_.lock_hold, 1)) {
+      st_locked_ = true;
+      rtl_good_ = 0;
+      rtl_exit_bits_ = 0;
+      rtl_far_ = 0;
+      rtl_exit_bad_ = 0;
+      st_gear_ = 0;
+      lock_entries_.push_back(iq_count_);
+    }
+    return;
+  }
+
+  // Keep the histogram after a bad window that follows a good one or reads below the threshold
+  bool restart = rtl_good_ == 0 && value >= config_.reacquire_thresh;
+  rtl_good_ = 0;
+  if (restart) restart_histogram();
+}
+
+void ChannelLoops::rtl_bit() {
+  st_phase_ = std::fmod(st_phase_ + st_freq_ + kSamplesPerBit, kSamplesPerBit);
+  if (!st_locked_) return;
+  if (!st_tracking_ && ++st_gear_ >= config_.st_gear_hold) st_tracking_ = true;
+  if (++rtl_exit_bits_ < config_.exit_window_bits) return;
+  rtl_exit_bad_ = rtl_far_ >= config_.exit_thresh ? rtl_exit_bad_ + 1 : 0;
+  rtl_exit_bits_ = 0;
+  rtl_far_ = 0;
+  if (rtl_exit_bad_ >= std::max(config_.exit_hold, 1)) {
+    st_locked_ = false;
+    st_tracking_ = false;
+    rtl_exit_bad_ = 0;
+    lock_exits_.push_back(iq_count_);
+    restart_histogram();
+  }
+}
+
+void ChannelLoops::restart_histogram() {
+  st_acquired_ = false;
+  first_crossings_.clear();
+  st_freq_ = 0.0;
+  window_sum_ = 0.0;
+  window_count_ = 0;
+  window_bits_ = 0;
+  window_errors_.clear();
 }
 
 }  // namespace qf::loops

@@ -14,6 +14,7 @@ struct LoopConfig {
   int dc_shift = 10;
   int fir_taps = 76;
   double fir_cutoff_hz = 1.25e6;
+  bool rtl_fir = false;  // take the front end's own coefficients instead of the windowed sinc
 
   // Carrier loop on the doubled phase, gains as powers of two per sample
   int cr_kp_acq_shift = 4;
@@ -44,11 +45,25 @@ struct LoopConfig {
   // span, in 1/256 sample, over windows of 16 bits
   double st_quality_span_samples = 3.0;
   bool st_wait_for_carrier = true;
+
+  // Lock decision of the RTL instead of the model's own detector: entry on quality windows, exit
+  // on far crossings per exit window, and a new histogram on each loss
+  bool rtl_lock = false;
+  int lock_thresh = 256;
+  int lock_hold = 2;
+  int reacquire_thresh = 256;
+  int exit_window_bits = 256;
+  int exit_far = 16;  // 1/16 sample
+  int exit_thresh = 180;
+  int exit_hold = 1;
 };
 
 struct QualityWindow {
   int value = 0;      // 1/256 sample, 65535 for a window without a crossing
   bool locked = false;  // model timing lock at the end of the window
+  int64_t end_sample = 0;  // I/Q sample count at the end of the window
+  double boundary = 0.0;   // boundary phase at the end of the window, samples into the bit
+  std::vector<uint8_t> errors;  // |error| of each crossing within the span, in 1/16 sample
 };
 
 // One channel from ADC codes to lock decisions, evaluated once per bit for the detectors
@@ -65,12 +80,18 @@ class ChannelLoops {
   double frequency_hz() const;            // carrier offset estimate
   double boundary_phase() const { return st_phase_; }  // samples into the bit, 0 to 16
   const std::vector<QualityWindow>& quality_windows() const { return quality_windows_; }
+  // I/Q sample counts at which the RTL lock decision declared and dropped lock
+  const std::vector<int64_t>& lock_entries() const { return lock_entries_; }
+  const std::vector<int64_t>& lock_exits() const { return lock_exits_; }
 
  private:
   void iq(std::complex<double> z);
   void carrier(std::complex<double> z);
   void timing(double real);
   void bit_end();
+  void rtl_window(int value);
+  void rtl_bit();
+  void restart_histogram();
 
   LoopConfig config_;
   std::vector<double> taps_;
@@ -106,8 +127,16 @@ class ChannelLoops {
 
   double window_sum_ = 0.0;
   int window_count_ = 0;
+  std::vector<uint8_t> window_errors_;
   int window_bits_ = 0;
   std::vector<QualityWindow> quality_windows_;
+
+  int rtl_good_ = 0;
+  int rtl_exit_bits_ = 0;
+  int rtl_far_ = 0;
+  int rtl_exit_bad_ = 0;
+  std::vector<int64_t> lock_entries_;
+  std::vector<int64_t> lock_exits_;
 };
 
 }  // namespace qf::loops

@@ -29,6 +29,8 @@ struct RunOptions {
   double onset_bits = 4.0;
   long reset_at_bit = -1;
   int reset_cycles = 50;
+  long restart_at_bit = -1;
+  int restart_cycles = 1;
   long settle_bits = 0;
 };
 
@@ -50,6 +52,8 @@ struct RunResult {
   int lock_rises = 0;
   int bits_in_reset = 0;
   bool lock_after_reset = false;
+  bool lock_before_restart = false;
+  bool lock_after_restart = false;
   uint16_t loss_count = 0;
   uint16_t quality = 0;
   std::vector<uint16_t> locked_quality;
@@ -80,6 +84,7 @@ class Bench {
     set_config(qf::TimingModelConfig());
     dut_->clk_i = 0;
     dut_->rst_ni = 0;
+    dut_->restart_i = 0;
     dut_->ref_valid_i = 0;
     dut_->eval();
     chain_.fir_taps = static_cast<int>(dut_->fir_taps_o);
@@ -137,6 +142,10 @@ class Bench {
     bool was_locked = false;
     bool reset_done = options.reset_at_bit < 0;
     bool check_relock = false;
+    bool restart_done = options.restart_at_bit < 0;
+    uint64_t restart_cycle = options.restart_at_bit < 0
+                                 ? 0
+                                 : static_cast<uint64_t>(stimulus.boundary_time(options.restart_at_bit) - time_offset_);
     uint64_t reset_cycle = options.reset_at_bit < 0
                                ? 0
                                : static_cast<uint64_t>(stimulus.boundary_time(options.reset_at_bit) - time_offset_);
@@ -157,6 +166,23 @@ class Bench {
         model = std::make_unique<qf::TimingModel>(model_config);
         result.lock_after_reset = dut_->lock_o;
         reset_done = true;
+        check_relock = true;
+        was_locked = false;
+      }
+
+      // Restart acquisition in mid-traffic, as at the end of a self-test
+      if (!restart_done && cycle_ >= restart_cycle) {
+        result.lock_before_restart = dut_->lock_o;
+        dut_->restart_i = 1;
+        for (int i = 0; i < options.restart_cycles; ++i) {
+          drive_sample(&stimulus, model.get(), first_valid, &sample, nullptr);
+          tick();
+          if (dut_->ev_lock_loss_o) ++result.loss_events;
+        }
+        dut_->restart_i = 0;
+        model = std::make_unique<qf::TimingModel>(model_config);
+        result.lock_after_restart = dut_->lock_o;
+        restart_done = true;
         check_relock = true;
         was_locked = false;
       }
@@ -245,7 +271,7 @@ class Bench {
       dut_->ref_q_i = ref.q;
       dut_->ref_phase_i = ref.phase;
       qf::ModelBit scratch;
-      emitted = model->step(ref.i, ref.phase_rad, ref.centre_time, model_bit ? model_bit : &scratch) &&
+      emitted = model->step(ref.i, ref.q, ref.phase_rad, ref.centre_time, model_bit ? model_bit : &scratch) &&
                 model_bit != nullptr;
       ++*sample;
     }
@@ -429,9 +455,29 @@ int main(int argc, char** argv) {
     bench.check_bits("after reset", result, 181, config.amplitude, &reference, 1.0);
   }
 
-  // Lock loss when the field goes
+  // Restart in mid-traffic, held for one cycle and for several samples
+  for (int cycles : {1, 130}) {
+    auto config = clean_stimulus(6.1, 5000.0, 400, seed + 55 + cycles);
+    qf::TimingStimulus reference(config, chain);
+    RunOptions options;
+    options.restart_at_bit = 180;
+    options.restart_cycles = cycles;
+    RunResult result = bench.run(config, options);
+    checker.progress("restart at bit 180 for %d cycles: relock at bit %ld, loss events %d, loss count %u", cycles,
+                     result.relock_bit, result.loss_events, result.loss_count);
+    checker.check(result.lock_before_restart, "restart for %d cycles: not locked before the restart", cycles);
+    checker.check(!result.lock_after_restart, "restart for %d cycles: lock held through the restart", cycles);
+    checker.check(result.relock_bit > 180 && result.relock_bit <= 180 + 96, "restart for %d cycles: relock at bit %ld",
+                  cycles, result.relock_bit);
+    checker.check(result.loss_events == 0 && result.loss_count == 0,
+                  "restart for %d cycles: loss events %d, loss count %u", cycles, result.loss_events,
+                  result.loss_count);
+    bench.check_bits("after restart", result, 181, config.amplitude, &reference, 1.0);
+  }
+
+  // Lock loss when the field goes, which takes up to two exit windows of 256 bits
   {
-    auto config = clean_stimulus(4.4, 5000.0, 500, seed + 60);
+    auto config = clean_stimulus(4.4, 5000.0, 1000, seed + 60);
     config.noise = true;
     config.eb_n0_db = 20.0;
     config.fade_bit = 200;

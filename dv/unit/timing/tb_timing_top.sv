@@ -5,6 +5,7 @@ module tb_timing_top
 (
     input  logic               clk_i,
     input  logic               rst_ni,
+    input  logic               restart_i,
     input  logic        [ 4:0] kp_acq_shift_i,
     input  logic        [ 4:0] ki_acq_shift_i,
     input  logic        [ 4:0] kp_trk_shift_i,
@@ -57,7 +58,14 @@ module tb_timing_top
           quality_window_log2: quality_window_log2_i,
           lock_thresh: lock_thresh_i,
           lock_hold: lock_hold_i,
-          gear_hold: gear_hold_i
+          gear_hold: gear_hold_i,
+          acquire_shift: CfgReset.st.acquire_shift,
+          acquire_thresh: CfgReset.st.acquire_thresh,
+          exit_window_log2: CfgReset.st.exit_window_log2,
+          exit_far: CfgReset.st.exit_far,
+          exit_thresh: CfgReset.st.exit_thresh,
+          exit_hold: CfgReset.st.exit_hold,
+          reacquire_thresh: CfgReset.st.reacquire_thresh
       };
   assign chan_cfg = '{
           gain: 16'h0100,
@@ -70,6 +78,7 @@ module tb_timing_top
   qf_symbol_timing u_dut (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
+      .restart_i (restart_i),
       .cfg_i     (cfg),
       .chan_cfg_i(chan_cfg),
       .time_i    (time_i),

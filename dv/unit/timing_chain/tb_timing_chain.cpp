@@ -25,9 +25,19 @@ constexpr uint64_t kTimeOffset = 0x0000'1234'5678'9ABCull;
 constexpr double kNoiseFreeTicks = 1.0;
 constexpr double kTargetRmsNs = 25.0;
 constexpr double kAcquisitionBits = 96.0;
+constexpr double kAcquisitionShare = 0.95;
 constexpr int kSyncMaxErrors = 2;
 constexpr double kWindingGroupNs = 102 * kTickNs;
 constexpr int kLatBoundary = 411;
+constexpr double kIqSampleNs = 4 * kAdcSampleNs;
+constexpr double kWindingQuality = 4.0;
+
+// Lock hold at the implementation-loss level. The drop bound is two exit windows of 256 bits, the
+// exit rule's worst case, and the rate is the requirement at 6.2 dB.
+constexpr double kHoldEbn0Db = 6.2;
+constexpr double kHoldDropBits = 512.0;
+constexpr double kHoldRate = 1e-2;
+constexpr double kHoldCoarseTicks = 40.0;
 
 struct Passage {
   double offset_hz = 0.0;
@@ -43,7 +53,9 @@ struct Passage {
   int step_shift = 1;
   double delay_ns = 57 * kTickNs;
   double bits = 200.0;
+  double field_off_ns = -1.0;
   uint64_t seed = 1;
+  const qf::stim::AnalogPath* path = nullptr;  // replaces the pure delay or the winding when set
 };
 
 struct Stamp {
@@ -65,6 +77,7 @@ struct Outcome {
   bool sync_correct = false;
   int st_lock_rises = 0;
   int st_lock_falls = 0;
+  std::vector<double> st_lock_fall_bits;
 };
 
 double rms(const std::vector<double>& values) {
@@ -160,9 +173,11 @@ class Chain {
     setup.telegrams.push_back(stim::random_payload(rng));
     setup.carrier_offset_hz = passage.offset_hz;
     setup.start_ns = passage.start_ns;
+    setup.field_off_ns = passage.field_off_ns;
     setup.seed = rng();
     for (int c = 0; c < 3; ++c) {
       setup.path[c] = passage.winding ? winding_path() : stim::AnalogPath::identity();
+      if (passage.path != nullptr) setup.path[c] = *passage.path;
       setup.channel[c].amplitude = passage.amplitude;
       setup.channel[c].noise = passage.noise;
       setup.channel[c].ebn0_db = passage.ebn0_db;
@@ -206,7 +221,10 @@ class Chain {
         ++outcome.st_lock_rises;
         if (outcome.st_lock_bit < 0.0) outcome.st_lock_bit = bit_now;
       }
-      if (!dut_->st_lock_o && was_locked) ++outcome.st_lock_falls;
+      if (!dut_->st_lock_o && was_locked) {
+        ++outcome.st_lock_falls;
+        outcome.st_lock_fall_bits.push_back(bit_now);
+      }
       was_locked = dut_->st_lock_o;
       if (quality_trace_ && dut_->st_quality_o != last_quality) {
         std::printf("quality bit %.1f value %u timing lock %d carrier lock %d\n", bit_now, dut_->st_quality_o,
@@ -426,8 +444,15 @@ void test_lock(qf::Checker& checker, Chain& chain, int passages) {
                    "sync %.1f, all three %.1f",
                    passages, percentile(cr_bits, 0.95), percentile(st_bits, 0.95), percentile(sync_bits, 0.95),
                    percentile(all_bits, 0.95));
-  checker.check(in_time * 100 >= 95 * passages, "10 dB acquisition: %d of %d passages within %.0f bits", in_time,
-                passages, kAcquisitionBits);
+
+  // Each channel of a passage must acquire, so the share of one channel is taken to the third power
+  double share = static_cast<double>(in_time) / passages;
+  double three_channel = share * share * share;
+  checker.progress("10 dB acquisition: %d of %d passages within %.0f bits (%.2f%%), three-channel equivalent %.1f%%",
+                   in_time, passages, kAcquisitionBits, 100.0 * share, 100.0 * three_channel);
+  checker.check(three_channel >= kAcquisitionShare,
+                "10 dB acquisition: three-channel equivalent %.1f%% (%d of %d passages within %.0f bits), target %.0f%%",
+                100.0 * three_channel, in_time, passages, kAcquisitionBits, 100.0 * kAcquisitionShare);
 }
 
 // Lock losses, dropped or repeated bits and bit errors over long runs at 12 dB
@@ -513,6 +538,146 @@ void test_slip(qf::Checker& checker, Chain& chain, long bits, int runs, uint64_t
   checker.progress("12 dB worst averaged boundary phase %+.2f ticks in run %d at bit %.1f", worst_average,
                    worst_average_run, worst_average_bit);
   checker.check(total_locked >= 20000, "only %ld locked stamps, at least 20,000 needed", total_locked);
+}
+
+// Timing lock held through a long run at 6.2 dB and dropped once the field ends
+void test_hold(qf::Checker& checker, Chain& chain, long bits, long tail) {
+  for (double offset : {5000.0, -5000.0}) {
+    Passage passage;
+    passage.offset_hz = offset;
+    passage.noise = true;
+    passage.ebn0_db = kHoldEbn0Db;
+    passage.amplitude = 250.0;
+    passage.start_ns = 20000.0 + (offset > 0 ? 7.3 : 21.9);
+    passage.seed = offset > 0 ? 81 : 82;
+    passage.bits = static_cast<double>(bits + tail);
+    double period_ns = qf::stim::kCarrierCyclesPerBit / (qf::stim::kCarrierHz + offset) * 1e9;
+    passage.field_off_ns = passage.start_ns + bits * period_ns;
+    checker.progress("%.1f dB %+.0f Hz: %ld bits of signal, then %ld bits of noise alone", kHoldEbn0Db, offset, bits,
+                     tail);
+    Outcome outcome = chain.run(passage);
+
+    // Sort the lock losses into those under signal and the first one after the field ends
+    int losses = 0;
+    double drop_bit = -1.0;
+    for (double bit : outcome.st_lock_fall_bits) {
+      if (bit < static_cast<double>(bits)) {
+        ++losses;
+        checker.progress("%+.0f Hz: timing lock lost at bit %.1f under signal", offset, bit);
+      } else if (drop_bit < 0.0) {
+        drop_bit = bit;
+      }
+    }
+
+    // Decide the bits while locked and score the loop's own boundary
+    long errors = 0;
+    long decided = 0;
+    long coarse_far = 0;
+    long locked = 0;
+    const Stamp* previous = nullptr;
+    for (const Stamp& stamp : outcome.stamps) {
+      if (stamp.boundary >= bits) break;
+      if (stamp.st_lock) {
+        ++locked;
+        coarse_far += std::fabs(stamp.coarse_ticks) > kHoldCoarseTicks;
+        if (previous != nullptr && previous->st_lock && stamp.boundary == previous->boundary + 1 &&
+            stamp.boundary > qf::stim::kPreambleBits) {
+          int decision = (stamp.level < 0) != (previous->level < 0) ? 1 : 0;
+          errors += decision != stamp.sent;
+          ++decided;
+        }
+      }
+      previous = &stamp;
+    }
+    double rate = decided ? static_cast<double>(errors) / decided : 1.0;
+    double drop_after = drop_bit < 0.0 ? -1.0 : drop_bit - static_cast<double>(bits);
+    checker.progress("%+.0f Hz: timing lock at bit %.1f, %d losses under signal, %ld locked boundaries, %ld with the "
+                     "loop's boundary beyond %.0f ticks",
+                     offset, outcome.st_lock_bit, losses, locked, coarse_far, kHoldCoarseTicks);
+    checker.progress("%+.0f Hz: %ld bit errors in %ld locked decisions, rate %.2e (limit %.0e)", offset, errors, decided,
+                     rate, kHoldRate);
+    checker.progress("%+.0f Hz: lock dropped %.1f bits after the field ended (limit %.0f)", offset, drop_after,
+                     kHoldDropBits);
+    // Lock must come within the first half of the signal so that the hold is measured
+    double held = static_cast<double>(bits) - outcome.st_lock_bit;
+    checker.check(outcome.st_lock_bit >= 0.0 && held >= bits / 2.0, "%+.0f Hz: timing lock at bit %.1f, after half of %ld",
+                  offset, outcome.st_lock_bit, bits);
+    checker.check(losses == 0, "%+.0f Hz: %d timing lock losses under signal", offset, losses);
+    checker.check(decided >= held - 64.0, "%+.0f Hz: only %ld locked decisions in the %.0f bits after lock", offset,
+                  decided, held);
+    checker.check(rate <= kHoldRate, "%+.0f Hz: bit error rate %.2e above %.0e", offset, rate, kHoldRate);
+    checker.check(drop_after >= 0.0 && drop_after <= kHoldDropBits,
+                  "%+.0f Hz: lock dropped %.1f bits after the field ended, limit %.0f", offset, drop_after,
+                  kHoldDropBits);
+  }
+}
+
+// Noise-free stamps through the low-pass and the tuned winding at every tick of one IQ sample
+// At zero offset every reversal meets the sample grid in the same place, so a position at which
+// the crossings go unseen stays unseen. Every stamp from the first sync bit on is scored, locked
+// or not, because the framer takes the bits either way.
+void test_winding_exact(qf::Checker& checker, Chain& chain, int positions, double offset_hz) {
+  const qf::stim::AnalogPath path = qf::stim::AnalogPath::butterworth_with_winding(4, 11.0e6, kWindingQuality);
+  double group_ns = path.group_delay_ns(qf::stim::kCarrierHz);
+  double phase_ns = path.phase_delay_ns(qf::stim::kCarrierHz);
+  double crossing_ns = path.crossing_delay_ns(qf::stim::kCarrierHz);
+
+  // Make the phase delay a whole number of ticks, so that its rounding in the configuration
+  // does not bias the stamps
+  double delay_ns = std::ceil(phase_ns / kTickNs) * kTickNs - phase_ns;
+  int analog_delay = static_cast<int>(std::lround((group_ns + delay_ns) / kTickNs));
+  int phase_delay = static_cast<int>(std::lround((phase_ns + delay_ns) / kTickNs));
+  int crossing_offset = static_cast<int>(std::lround((group_ns - crossing_ns) / kTickNs));
+  checker.progress("low-pass and Q = %.0f winding: group delay %.2f, phase delay %.2f, envelope crossing %.2f ticks; "
+                   "analog_delay %d, phase_delay %d, crossing_offset %d",
+                   kWindingQuality, (group_ns + delay_ns) / kTickNs, (phase_ns + delay_ns) / kTickNs,
+                   (crossing_ns + delay_ns) / kTickNs, analog_delay, phase_delay, crossing_offset);
+
+  std::vector<double> all;
+  int failed_positions = 0;
+  for (int step = 0; step < positions; ++step) {
+    Passage passage;
+    passage.path = &path;
+    passage.offset_hz = offset_hz;
+    passage.start_ns = 20000.0 + step * kIqSampleNs / positions;
+    passage.amplitude = 330.0;
+    passage.delay_ns = delay_ns;
+    passage.analog_delay = analog_delay;
+    passage.phase_delay = phase_delay;
+    passage.crossing_offset = crossing_offset;
+    passage.step_shift = winding_step_shift;
+    passage.bits = 200.0;
+    passage.seed = 500 + step;
+    Outcome outcome = chain.run(passage);
+
+    // Score every stamp from the first sync bit on
+    std::vector<double> errors;
+    int over = 0;
+    int unlocked = 0;
+    for (const Stamp& stamp : outcome.stamps) {
+      if (stamp.boundary < qf::stim::kPreambleBits) continue;
+      errors.push_back(stamp.error_ticks);
+      over += std::fabs(stamp.error_ticks) > kNoiseFreeTicks;
+      unlocked += !stamp.st_lock;
+    }
+    std::vector<double> locked = locked_errors(outcome, qf::stim::kPreambleBits);
+    checker.progress("%+.0f Hz position %.3f ns: timing lock bit %.1f, %zu stamps (%d unlocked), mean %+.2f, "
+                     "worst %.2f ticks",
+                     offset_hz, step * kIqSampleNs / positions, outcome.st_lock_bit, errors.size(), unlocked,
+                     mean(errors), max_abs(errors));
+    bool good = outcome.st_lock_bit >= 0.0 && locked.size() > 100 && over == 0 && outcome.st_lock_falls == 0;
+    failed_positions += !good;
+    checker.check(outcome.st_lock_bit >= 0.0 && locked.size() > 100, "%+.0f Hz position %d: %zu locked stamps",
+                  offset_hz, step, locked.size());
+    checker.check(over == 0, "%+.0f Hz position %d: %d of %zu stamps off by more than %.0f tick (worst %.2f)", offset_hz,
+                  step, over, errors.size(), kNoiseFreeTicks, max_abs(errors));
+    checker.check(outcome.st_lock_falls == 0, "%+.0f Hz position %d: %d lock losses", offset_hz, step,
+                  outcome.st_lock_falls);
+    all.insert(all.end(), errors.begin(), errors.end());
+  }
+  checker.progress("%+.0f Hz winding noise-free over %d positions: %zu stamps, mean %+.3f, rms %.3f, worst %.3f ticks, "
+                   "%d positions failed",
+                   offset_hz, positions, all.size(), mean(all), rms(all), max_abs(all), failed_positions);
 }
 
 // Reference phase of the carrier loop at 12 dB against the same passage without noise
@@ -601,6 +766,14 @@ int main(int argc, char** argv) {
                      crossing_ns / path.group_delay_ns(qf::stim::kCarrierHz), winding.crossing_offset);
     test_clean(checker, chain, static_cast<int>(qf::plusarg(argc, argv, "positions", 4)), true);
     test_noise(checker, chain, qf::plusarg(argc, argv, "bits", 800), true);
+  } else if (test == "hold") {
+    test_hold(checker, chain, qf::plusarg(argc, argv, "bits", 20000), qf::plusarg(argc, argv, "tail", 1536));
+  } else if (test == "winding_exact") {
+    winding_step_shift = static_cast<int>(qf::plusarg(argc, argv, "step_shift", 1));
+    checker.progress("winding_exact: step_shift %d", winding_step_shift);
+    int positions = static_cast<int>(qf::plusarg(argc, argv, "positions", 40));
+    for (double offset : {0.0, 5000.0, -5000.0})
+      test_winding_exact(checker, chain, offset == 0.0 ? positions : positions / 8, offset);
   } else if (test == "jitter") {
     record_jitter(checker, chain, qf::plusarg_string(argc, argv, "jitter_file", "reference_jitter.txt"),
                   qf::plusarg(argc, argv, "samples", 8192));

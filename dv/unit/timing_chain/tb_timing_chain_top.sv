@@ -66,6 +66,7 @@ module tb_timing_chain_top
   qf_carrier_recovery u_carrier (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .restart_i   (1'b0),
       .cfg_i       (CfgReset.cr),
       .iq_i        (fe_iq),
       .bit_strobe_i(st_bit.valid),
@@ -77,6 +78,7 @@ module tb_timing_chain_top
   qf_symbol_timing u_timing (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
+      .restart_i (1'b0),
       .cfg_i     (st_cfg),
       .chan_cfg_i(chan_cfg),
       .time_i    (time_i),

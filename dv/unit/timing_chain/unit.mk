@@ -1,4 +1,4 @@
-TIMING_CHAIN_TESTS := clean noise lock winding slip
+TIMING_CHAIN_TESTS := clean noise lock winding slip hold winding_exact
 UNIT_TESTS += $(addprefix timing_chain_,$(TIMING_CHAIN_TESTS))
 
 $(foreach t,$(TIMING_CHAIN_TESTS),$(eval timing_chain_$(t)_TOP := tb_timing_chain_top))
@@ -9,9 +9,11 @@ $(foreach t,$(TIMING_CHAIN_TESTS),$(eval timing_chain_$(t)_DEPS := dv/model/stim
 
 timing_chain_clean_ARGS := +test=clean +positions=10
 timing_chain_noise_ARGS := +test=noise +bits=1600
-timing_chain_lock_ARGS := +test=lock +passages=100
-timing_chain_winding_ARGS := +test=winding +positions=4 +bits=800
+timing_chain_lock_ARGS := +test=lock +passages=160
+timing_chain_winding_ARGS := +test=winding +positions=4 +bits=800 +step_shift=2
+timing_chain_winding_exact_ARGS := +test=winding_exact +positions=40 +step_shift=2
 timing_chain_slip_ARGS := +test=slip +bits=4000 +runs=6
+timing_chain_hold_ARGS := +test=hold +bits=8000 +tail=1024
 
 # Record the carrier loop's reference jitter at 12 dB for the reset testbench's jitter cases
 .PHONY: timing-jitter-record
@@ -30,3 +32,19 @@ $(BUILD)/loops/lock_study: dv/model/loops/loops.cpp dv/model/loops/loops.h dv/mo
 timing-lock-study: $(BUILD)/loops/lock_study
 	@mkdir -p $(BUILD)/logs
 	@$(BUILD)/loops/lock_study 2>&1 | tee $(BUILD)/logs/timing-lock-study.log; test $${PIPESTATUS[0]} -eq 0
+
+# Acquisition time of the loop models from field onset, with each acquisition of the symbol timing
+$(BUILD)/loops/acquisition_study: dv/unit/timing_chain/acquisition_study.cpp dv/model/timing_model.cpp \
+  dv/model/timing_model.h dv/model/carrier_model.cpp dv/model/carrier_model.h dv/model/frontend_model.h \
+  dv/model/stim/stim.cpp dv/model/stim/stim.h
+	@mkdir -p $(BUILD)/loops
+	$(CXX) -O2 -std=c++17 -Wall -I dv/common -I dv/model dv/unit/timing_chain/acquisition_study.cpp \
+	  dv/model/timing_model.cpp dv/model/carrier_model.cpp dv/model/stim/stim.cpp -o $@
+
+.PHONY: timing-acquisition-study
+timing-acquisition-study: $(BUILD)/loops/acquisition_study
+	@mkdir -p $(BUILD)/logs
+	@{ $(BUILD)/loops/acquisition_study +passages=300 && \
+	  $(BUILD)/loops/acquisition_study +passages=300 +bits=300 +preamble=0 +variant=2 && \
+	  $(BUILD)/loops/acquisition_study +passages=90 +bits=2000 +noise_only=1 +variant=2; } 2>&1 \
+	  | tee $(BUILD)/logs/timing-acquisition-study.log; test $${PIPESTATUS[0]} -eq 0

@@ -34,6 +34,7 @@ module tb_timing_reset_top
   qf_symbol_timing u_dut (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
+      .restart_i (1'b0),
       .cfg_i     (cfg),
       .chan_cfg_i(chan_cfg),
       .time_i    (time_i),
