@@ -54,6 +54,8 @@ module qf_safety_monitor #(
   qf_chan_mask_t                                      crc_q;
   qf_chan_mask_t                                      missing_q;
   qf_chan_mask_t                                      content_q;
+  qf_chan_mask_t                                      good_q;
+  logic          [NumChannels-1:0][              7:0] good_count_q;
   qf_chan_mask_t                                      selftest_pass_q;
   qf_chan_mask_t                                      selftest_fail_q;
   logic                                               selftest_passed_q;
@@ -85,6 +87,9 @@ module qf_safety_monitor #(
   logic                                               telegram;
   logic                                               bit_tick;
   logic                                               leak;
+  qf_chan_mask_t                                      good_leak;
+  qf_chan_mask_t                                      chan_leak;
+  qf_chan_mask_t                                      judged;
   logic          [NumChannels-1:0][FaultChanBits-1:0] chan_fire;
   level_t        [NumChannels-1:0]                    level;
   qf_chan_mask_t                                      passage_fire;
@@ -94,6 +99,9 @@ module qf_safety_monitor #(
   logic          [ FaultWidth-1:0]                    fault_d;
   qf_chan_mask_t                                      healthy;
   logic                                               safe_d;
+
+  // Judge a self-test over the channels that are enabled and healthy at its end
+  assign judged = chan_enable_i & healthy;
 
   // Register the channel events with their qualifiers
   always_comb begin
@@ -138,6 +146,7 @@ module qf_safety_monitor #(
       crc_q <= '0;
       missing_q <= '0;
       content_q <= '0;
+      good_q <= '0;
       selftest_pass_q <= '0;
       selftest_fail_q <= '0;
       selftest_passed_q <= 1'b0;
@@ -154,13 +163,17 @@ module qf_safety_monitor #(
             chan_open_i[c] && !(result_i.joined[c] && result_i.crc_ok[c]);
         content_q[c] <= result_i.valid && result_i.accepted && result_i.member[c] &&
             result_i.crc_ok[c] && !result_i.agree[c];
+        good_q[c] <= result_i.valid && result_i.accepted && !result_i.selftest &&
+            result_i.member[c] && result_i.crc_ok[c] && result_i.agree[c];
       end
       selftest_pass_q <= (inj_status_i.ev_done && !inj_status_i.ev_abort) ?
           inj_status_i.last_pass & ~inj_status_i.last_fail : '0;
       selftest_fail_q <= (inj_status_i.ev_done && !inj_status_i.ev_abort) ?
           inj_status_i.last_fail : '0;
       selftest_passed_q <= inj_status_i.ev_done && !inj_status_i.ev_abort &&
-          inj_status_i.last_fail == '0;
+          (inj_status_i.last_fail & judged) == '0 && $countones(
+          inj_status_i.last_pass & judged
+      ) >= 2;
       drop_q <= ev_drop_i;
       strobe_q <= early_strobe;
       outside_q <= selftest_outside_i;
@@ -213,6 +226,28 @@ module qf_safety_monitor #(
     end
   end
 
+  // Step the leak of each channel on its own good telegrams, or on time when that is off
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      good_leak[c] = good_q[c] && ({1'b0, good_count_q[c]} + 9'd1 >= {1'b0, cfg_i.leak_telegrams});
+      chan_leak[c] = (cfg_i.leak_telegrams != '0) ? good_leak[c] : leak;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      good_count_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (cfg_i.leak_telegrams == '0 || good_leak[c]) begin
+          good_count_q[c] <= '0;
+        end else if (good_q[c]) begin
+          good_count_q[c] <= good_count_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
   // Channel health
   for (genvar c = 0; c < NumChannels; c++) begin : g_chan
     qf_mon_health #(
@@ -224,7 +259,7 @@ module qf_safety_monitor #(
         .lock_limit_i   (cfg_i.lock_limit),
         .crc_limit_i    (cfg_i.crc_limit),
         .missing_limit_i(cfg_i.missing_limit),
-        .leak_i         (leak),
+        .leak_i         (chan_leak[c]),
         .adc_i          (adc_q[c]),
         .lock_i         (lock_q[c]),
         .crc_i          (crc_q[c]),
@@ -395,6 +430,20 @@ module qf_safety_monitor #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ev_drop_i && cfg_i.safe_mask[FaultOverflow] ##1 cfg_i.safe_mask[FaultOverflow] ##1
       cfg_i.safe_mask[FaultOverflow] |=> safe_state_o);
+
+  // A good telegram of a channel never counts as one of its failures
+  for (genvar c = 0; c < NumChannels; c++) begin : g_good
+    a_good_not_failed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        good_q[c] |-> !crc_q[c] && !missing_q[c] && !content_q[c]);
+  end
+
+  // A passed self-test has two judged channels that passed
+  a_selftest_passed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inj_status_i.ev_done && !inj_status_i.ev_abort && $countones(
+      inj_status_i.last_pass & judged
+  ) < 2 |=> !selftest_passed_q);
 
   // Bits outside the named faults never set
   a_unused_bits :

@@ -30,7 +30,13 @@ module qf_selftest_injector
   localparam int unsigned LatInject = 4;
   localparam int unsigned PrepareCycles = PayloadBits + 1;
   localparam int unsigned SettleCycles = 20 * CyclesPerBit + LatInject - 1;
-  localparam int unsigned StepWidth = $clog2(SettleCycles);
+  localparam int unsigned StepWidth = 16;
+  localparam int unsigned RampWidth = 3;
+  localparam int unsigned RampLevels = 7;
+  localparam int unsigned RampStepWidth = 12;
+  localparam int unsigned RampSpanWidth = RampStepWidth + 3;
+  localparam int unsigned RampStartStep = PrepareCycles + LatInject - 2;
+  localparam int unsigned HoldWidth = 8;
   localparam int unsigned QuietWidth = 16;
   localparam int unsigned CountWidth = 16;
   localparam int unsigned IntervalWidth = 32;
@@ -39,6 +45,7 @@ module qf_selftest_injector
 
   typedef logic [QuietWidth-1:0] quiet_count_t;
   typedef logic [CountWidth-1:0] count_t;
+  typedef logic [HoldWidth-1:0] hold_t;
 
   function automatic count_t saturate_increment(count_t value);
     return value + count_t'(~&value);
@@ -51,8 +58,9 @@ module qf_selftest_injector
   logic          [    StepWidth-1:0] step_q;
   qf_chan_mask_t                     seen_q;
 
-  // Quiet counts and interval
+  // Quiet counts, field runs and interval
   quiet_count_t  [  NumChannels-1:0] quiet_count_q;
+  hold_t         [  NumChannels-1:0] entry_run_q;
   logic          [BitCycleWidth-1:0] bit_cycle_q;
   logic          [IntervalWidth-1:0] interval_count_q;
   logic                              interval_fired_q;
@@ -66,6 +74,23 @@ module qf_selftest_injector
   count_t                            abort_count_q;
   logic                              ev_done_q;
   logic                              ev_abort_q;
+  logic                              ev_abort_telegram_q;
+
+  // Offset ramp
+  logic          [    StepWidth-1:0] prepare_last_q;
+  logic          [    StepWidth-1:0] settle_last_q;
+  logic                              ramp_up_q;
+  logic                              ramp_down_q;
+  logic          [    RampWidth-1:0] ramp_level_q;
+  logic          [RampStepWidth-1:0] ramp_count_q;
+  logic          [              2:0] end_delay_q;
+  logic                              ramp_enable;
+  logic                              ramp_start_up;
+  logic                              ramp_start_down;
+  logic                              ramp_step_end;
+  logic                              efm_ramp;
+  logic          [RampSpanWidth-1:0] ramp_span;
+  hold_t                             abort_hold;
 
   logic                              active;
   logic                              request;
@@ -95,9 +120,12 @@ module qf_selftest_injector
   assign active = state_q == InjPrepare || state_q == InjSend || state_q == InjSettle;
 
   // Check each channel for field and quiet
+  assign abort_hold = (cfg_i.abort_hold == '0) ? hold_t'(1) : cfg_i.abort_hold;
+
   always_comb begin
     for (int c = 0; c < NumChannels; c++) begin
-      field_seen[c] = chan_enable_i[c] && level_i[c].valid && level_i[c].above_entry;
+      field_seen[c] = chan_enable_i[c] && level_i[c].valid && level_i[c].above_entry
+          && ({1'b0, entry_run_q[c]} + 1'b1 >= {1'b0, abort_hold});
       quiet_channel[c] = !chan_enable_i[c]
           || (quiet_count_q[c] >= cfg_i.quiet_time && quiet_count_q[c] != '0);
     end
@@ -105,7 +133,8 @@ module qf_selftest_injector
 
   // A real telegram accepted below the exit threshold also counts as a field
   assign real_telegram = result_i.valid && result_i.accepted && !result_i.selftest;
-  assign quiet = &quiet_channel;
+  // A self-test with no enabled channel would judge nothing, so it waits for one
+  assign quiet = &quiet_channel && chan_enable_i != '0;
   assign abort = active && (|field_seen || real_telegram);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -117,6 +146,19 @@ module qf_selftest_injector
       for (int c = 0; c < NumChannels; c++) begin
         if (level_i[c].valid) begin
           quiet_count_q[c] <= level_i[c].below_exit ? saturate_increment(quiet_count_q[c]) : '0;
+        end
+      end
+    end
+  end
+
+  // Count envelope samples in a row above the entry threshold
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_run_q <= '0;
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        if (level_i[c].valid) begin
+          entry_run_q[c] <= level_i[c].above_entry ? entry_run_q[c] + hold_t'(~&entry_run_q[c]) : '0;
         end
       end
     end
@@ -152,11 +194,25 @@ module qf_selftest_injector
 
   assign request = request_i || interval_request;
 
+  // Lengthen the preparation and settling by the ramp
+  assign ramp_enable = cfg_i.ramp_step != '0;
+  assign ramp_span = {cfg_i.ramp_step, 3'b000} - RampSpanWidth'(cfg_i.ramp_step);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prepare_last_q <= StepWidth'(PrepareCycles - 1);
+      settle_last_q  <= StepWidth'(SettleCycles - 1);
+    end else begin
+      prepare_last_q <= StepWidth'(PrepareCycles - 1) + StepWidth'(ramp_span);
+      settle_last_q  <= StepWidth'(SettleCycles - 1) + StepWidth'(ramp_span);
+    end
+  end
+
   // Time the preparation and settling
   assign prepare_load = state_q == InjPrepare && step_q == '0;
-  assign prepare_build = state_q == InjPrepare && step_q != '0;
-  assign prepare_done = state_q == InjPrepare && step_q == StepWidth'(PrepareCycles - 1);
-  assign settle_done = state_q == InjSettle && step_q == StepWidth'(SettleCycles - 1);
+  assign prepare_build = state_q == InjPrepare && step_q != '0 && step_q < StepWidth'(PrepareCycles);
+  assign prepare_done = state_q == InjPrepare && step_q == prepare_last_q;
+  assign settle_done = state_q == InjSettle && step_q == settle_last_q;
 
   // Step the sequence
   always_comb begin
@@ -217,14 +273,17 @@ module qf_selftest_injector
       abort_count_q <= '0;
       ev_done_q <= 1'b0;
       ev_abort_q <= 1'b0;
+      ev_abort_telegram_q <= 1'b0;
     end else begin
       ev_done_q <= 1'b0;
       ev_abort_q <= 1'b0;
+      ev_abort_telegram_q <= 1'b0;
       seen_q <= prepare_load ? '0 : seen_next;
       if (abort) begin
         last_aborted_q <= 1'b1;
         abort_count_q <= saturate_increment(abort_count_q);
         ev_abort_q <= 1'b1;
+        ev_abort_telegram_q <= !(|field_seen);
       end else if (settle_done) begin
         last_pass_q <= pass_next;
         last_fail_q <= chan_enable_i & ~seen_next;
@@ -275,13 +334,70 @@ module qf_selftest_injector
       .x_o        (efm_input)
   );
 
+  // Ramp the offset elements on before the first bit and off after the last
+  // The ramp up starts at a fixed step of the preparation, which the ramp lengthens by its own
+  // span, so that its last cycle meets the first modulated cycle. The ramp down starts from the
+  // send end, delayed to the cycle after the last modulated one.
+  assign ramp_start_up = state_q == InjPrepare && step_q == StepWidth'(RampStartStep) && ramp_enable
+      && !abort;
+  assign ramp_start_down = end_delay_q[2] && ramp_enable && !abort;
+  assign ramp_step_end = ramp_count_q == cfg_i.ramp_step - 1'b1;
+  assign efm_ramp = (ramp_up_q || ramp_down_q) && !abort;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      end_delay_q <= '0;
+    end else begin
+      end_delay_q <= abort ? '0 : {end_delay_q[1:0], tx_end};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ramp_up_q <= 1'b0;
+      ramp_down_q <= 1'b0;
+      ramp_level_q <= '0;
+      ramp_count_q <= '0;
+    end else if (abort) begin
+      ramp_up_q <= 1'b0;
+      ramp_down_q <= 1'b0;
+      ramp_level_q <= '0;
+      ramp_count_q <= '0;
+    end else if (ramp_start_up) begin
+      ramp_up_q <= 1'b1;
+      ramp_level_q <= RampWidth'(1);
+      ramp_count_q <= '0;
+    end else if (ramp_start_down) begin
+      ramp_down_q  <= 1'b1;
+      ramp_level_q <= RampWidth'(RampLevels);
+      ramp_count_q <= '0;
+    end else if (ramp_up_q || ramp_down_q) begin
+      if (!ramp_step_end) begin
+        ramp_count_q <= ramp_count_q + 1'b1;
+      end else begin
+        ramp_count_q <= '0;
+        if (ramp_up_q && ramp_level_q == RampWidth'(RampLevels)) begin
+          ramp_up_q <= 1'b0;
+          ramp_level_q <= '0;
+        end else if (ramp_down_q && ramp_level_q == RampWidth'(1)) begin
+          ramp_down_q  <= 1'b0;
+          ramp_level_q <= '0;
+        end else begin
+          ramp_level_q <= ramp_up_q ? ramp_level_q + 1'b1 : ramp_level_q - 1'b1;
+        end
+      end
+    end
+  end
+
   qf_selftest_efm u_efm (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .run_i   (efm_run),
-      .x_i     (efm_input),
-      .enable_o(dac_en_o),
-      .units_o (dac_unit_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .run_i       (efm_run),
+      .x_i         (efm_input),
+      .ramp_i      (efm_ramp),
+      .ramp_level_i(ramp_level_q),
+      .enable_o    (dac_en_o),
+      .units_o     (dac_unit_o)
   );
 
   // Drive the outputs
@@ -300,28 +416,60 @@ module qf_selftest_injector
     status_o.abort_count = abort_count_q;
     status_o.ev_done = ev_done_q;
     status_o.ev_abort = ev_abort_q;
+    status_o.ev_abort_telegram = ev_abort_telegram_q;
   end
 
   // Count cycles for the latency assertion
   logic [31:0] send_cycle_q;
   logic [31:0] dac_cycle_q;
+  logic        modulated_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       send_cycle_q <= '0;
       dac_cycle_q  <= '0;
+      modulated_q  <= 1'b0;
     end else begin
       send_cycle_q <= tx_sending ? send_cycle_q + 1'b1 : '0;
-      dac_cycle_q  <= dac_en_o ? dac_cycle_q + 1'b1 : '0;
+      dac_cycle_q  <= modulated_q ? dac_cycle_q + 1'b1 : '0;
+      modulated_q  <= efm_run;
     end
   end
 
   a_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tx_bit_start && !abort ##1 !abort [* LatInject - 1]
-      |=> dac_en_o && dac_cycle_q == $past(
+      |=> dac_en_o && modulated_q && dac_cycle_q == $past(
       send_cycle_q, LatInject
   ));
+
+  // The ramp meets the modulated cycles on both sides with no gap
+  a_ramp_up_join :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ramp_up_q && !abort ##1 !ramp_up_q && !abort |-> efm_run && $past(
+      ramp_level_q
+  ) == RampWidth'(RampLevels));
+
+  a_ramp_down_join :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ramp_start_down |-> efm_run ##1 !efm_run && efm_ramp);
+
+  a_ramp_down_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ramp_down_q && !abort ##1 !ramp_down_q && !abort |-> $past(
+      ramp_level_q
+  ) == RampWidth'(1));
+
+  a_ramp_in_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ramp_up_q |-> state_q == InjPrepare || state_q == InjSend);
+
+  a_ramp_down_in_settle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ramp_down_q |-> state_q == InjSettle);
+
+  a_no_test_without_channel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == InjQuiet && state_next == InjPrepare |-> chan_enable_i != '0);
 
   a_send_in_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tx_sending |-> state_q == InjSend);
@@ -350,5 +498,8 @@ module qf_selftest_injector
 
   a_events_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ev_done_q && ev_abort_q));
+
+  a_abort_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ev_abort_telegram_q |-> ev_abort_q);
 
 endmodule

@@ -54,6 +54,7 @@ struct MonitorConfig {
   uint32_t spread_limit = 3'200'000;
   uint32_t overdue_time = 0;
   uint32_t safe_mask = 0x0900'0000u;
+  uint8_t leak_telegrams = 1;
 
   uint8_t limit(int count) const {
     const std::array<uint8_t, mon::kCounts> limits = {adc_limit, lock_limit, crc_limit, missing_limit};
@@ -135,6 +136,8 @@ class MonitorModel {
     older_ = registered_;
     cycle_ = 0;
     leak_count_ = 0;
+    good_count_.fill(0);
+    healthy_before_ = 7;
     run_.fill(false);
     seen_ = 0;
     entry_.fill(Stamp{});
@@ -187,6 +190,19 @@ class MonitorModel {
       const uint8_t bit = uint8_t(1u << c);
       const bool open = seen.chan_open & bit;
       const MonitorResult& r = seen.result;
+
+      // Leak on the channel's own good telegrams, or on time while that is off
+      const bool good = r.valid && r.accepted && !r.selftest && (r.member & r.crc_ok & r.agree & bit);
+      bool chan_leak = leak;
+      if (in.cfg.leak_telegrams != 0) {
+        chan_leak = good && good_count_[c] + 1u >= in.cfg.leak_telegrams;
+        if (chan_leak)
+          good_count_[c] = 0;
+        else if (good)
+          ++good_count_[c];
+      } else {
+        good_count_[c] = 0;
+      }
       std::array<bool, mon::kCounts> event{};
       const bool stuck_rise = (seen.stuck_mask[c] & ~before.stuck_mask[c] & mon::kStuckMask) != 0;
       const bool frozen_rise = (seen.frozen & ~before.frozen & bit) != 0;
@@ -200,11 +216,11 @@ class MonitorModel {
         const int old = out_.level[c][k];
         const int e = event[k] ? 1 : 0;
         const uint32_t fault_bit = mon::chan_bit(c, mon::kCountFault[k]);
-        const int d = (leak && old > 0) ? 1 : 0;
+        const int d = (chan_leak && old > 0) ? 1 : 0;
         const uint8_t limit = in.cfg.limit(k);
         if (e && limit != 0 && std::min(mon::kLevelMax, old + e - d) >= limit) fire |= fault_bit;
         const int base = (clear & out_.fault & fault_bit) ? 0 : old;
-        const int d2 = (leak && base > 0) ? 1 : 0;
+        const int d2 = (chan_leak && base > 0) ? 1 : 0;
         level[c][k] = static_cast<uint8_t>(std::min(mon::kLevelMax, base + e - d2));
       }
 
@@ -249,6 +265,7 @@ class MonitorModel {
     next.safe_state = (out_.fault & in.cfg.safe_mask) != 0 || healthy_enabled < 2;
     last_fire_ = fire;
 
+    healthy_before_ = out_.healthy;
     out_ = next;
     older_ = registered_;
     registered_ = in;
@@ -334,7 +351,10 @@ class MonitorModel {
 
   // Overdue timer in update cycles, standing still while the registered passage_active is high
   bool overdue(const MonitorInputs& in, const MonitorInputs& seen) {
-    const bool passed = seen.inj_ev_done && !seen.inj_ev_abort && seen.inj_last_fail == 0;
+    // Judged over the channels enabled and healthy in the cycle of ev_done, two of which must pass
+    const uint8_t judged = seen.chan_enable & healthy_before_ & 7u;
+    const bool passed = seen.inj_ev_done && !seen.inj_ev_abort && (seen.inj_last_fail & judged) == 0 &&
+                        __builtin_popcount(seen.inj_last_pass & judged) >= 2;
     const bool still = seen.passage_active;
     bool expired = false;
     if (in.cfg.overdue_time == 0) {
@@ -411,6 +431,8 @@ class MonitorModel {
   MonitorInputs older_;
   uint64_t cycle_ = 0;
   uint32_t leak_count_ = 0;
+  std::array<uint32_t, mon::kChannels> good_count_{};
+  uint8_t healthy_before_ = 7;
   std::array<bool, mon::kChannels> run_{};
   uint8_t seen_ = 0;
   std::array<Stamp, mon::kChannels> entry_{};

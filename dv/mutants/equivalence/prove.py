@@ -24,6 +24,7 @@ CONTROLS = {
     },
     # The killed row of the filter (M28) changes saturation, which a bounded search reaches only
     # through the multipliers and did not finish, so an inverted output valid stands in.
+    "M32": "M33",
     "M18": {
         "id": "M18-control",
         "file": "rtl/frontend/qf_fe_fir.sv",

@@ -181,6 +181,7 @@ class Bench {
     dut_->crc_limit_i = cfg.crc_limit;
     dut_->missing_limit_i = cfg.missing_limit;
     dut_->leak_period_i = cfg.leak_period;
+    dut_->leak_telegrams_i = cfg.leak_telegrams;
     dut_->watchdog_time_i = cfg.watchdog_time;
     dut_->spread_limit_i = cfg.spread_limit;
     dut_->overdue_time_i = cfg.overdue_time;
@@ -300,6 +301,7 @@ MonitorInputs quiet_inputs() {
   MonitorInputs in;
   in.cfg.safe_mask = 0;
   in.cfg.leak_period = 0;
+  in.cfg.leak_telegrams = 0;
   in.cfg.watchdog_time = 0;
   return in;
 }
@@ -976,6 +978,118 @@ void test_clear_unset(Bench& bench) {
   bench.run(3);
 }
 
+// Passages at 400 km/h with four telegrams each, channel 2 losing three of them and channel 1
+// one. Returns the passage in which channel 2 was first unhealthy, or 0.
+int run_passages(Bench& bench, uint8_t leak_telegrams, int passages) {
+  qf::Checker& checker = bench.checker();
+  bench.in() = quiet_inputs();
+  bench.in().cfg.leak_period = 16;
+  bench.in().cfg.leak_telegrams = leak_telegrams;
+  bench.reset(2);
+  bench.run(100);
+  int masked = 0;
+  for (int passage = 1; passage <= passages; ++passage) {
+    bench.in().passage_active = true;
+    bench.in().chan_open = 7;
+    bench.run(200);
+    for (int telegram = 0; telegram < 4; ++telegram) {
+      qf::tlm::MonitorResult& r = bench.in().result;
+      r.valid = true;
+      r.accepted = true;
+      r.eligible = bench.expected().healthy;
+      r.joined = r.eligible;
+      r.member = r.eligible;
+      r.crc_ok = r.eligible & (telegram == 1 ? 7u : 3u) & (telegram == 3 ? 5u : 7u);
+      r.agree = r.crc_ok;
+      bench.step();
+      bench.run(2000);
+    }
+    bench.in().chan_open = 0;
+    bench.in().passage_active = false;
+    bench.run(60000);
+    const auto& level = bench.expected().level;
+    checker.progress("leak per %u telegrams, passage %d: channel 1 crc %u missing %u, channel 2 crc %u missing %u, "
+                     "healthy %u",
+                     leak_telegrams, passage, level[1][mon::kCountCrc], level[1][mon::kCountMissing],
+                     level[2][mon::kCountCrc], level[2][mon::kCountMissing], bench.expected().healthy);
+    if (masked == 0 && !(bench.expected().healthy & 4u)) masked = passage;
+    checker.check((bench.expected().healthy & 3u) == 3u, "passage %d: channels 0 and 1 masked, healthy %u", passage,
+                  bench.expected().healthy);
+  }
+  return masked;
+}
+
+// A channel that loses three of four telegrams per passage is masked by the telegram leak, while
+// the time leak empties its counts between passages
+void test_leak_passages(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("leak tied to good telegrams over passages at 400 km/h");
+  const int with_telegrams = run_passages(bench, 1, 4);
+  checker.check(with_telegrams == 2, "leak per good telegram: channel 2 first masked in passage %d, expected 2",
+                with_telegrams);
+  checker.check(bench.expected().fault == (mon::chan_bit(2, mon::kCrc) | mon::chan_bit(2, mon::kMissing)),
+                "leak per good telegram: fault %08X, expected the CRC and missing faults of channel 2",
+                bench.expected().fault);
+  const int with_time = run_passages(bench, 0, 4);
+  checker.check(with_time == 0, "time leak: channel 2 masked in passage %d, this rule should never mask it",
+                with_time);
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+}
+
+// A self-test passes over the channels enabled and healthy at its end, so a masked channel that
+// stays enabled and fails every self-test does not hold back the overdue timer
+void test_selftest_masked(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("self-tests with a masked channel that stays enabled");
+  const uint32_t overdue = 1u << mon::kOverdue;
+  bench.in() = quiet_inputs();
+  bench.in().cfg.overdue_time = 4;
+  bench.reset(2);
+  bench.run(10);
+
+  // Mask channel 2 by a content fault
+  qf::tlm::MonitorResult& r = bench.in().result;
+  r.valid = true;
+  r.accepted = true;
+  r.eligible = r.joined = r.member = r.crc_ok = 7;
+  r.agree = 3;
+  bench.run(4);
+  checker.check(bench.expected().healthy == 3, "content fault did not mask channel 2: healthy %u",
+                bench.expected().healthy);
+
+  // Self-tests every three bit periods, channels 0 and 1 pass, channel 2 fails
+  auto finish = [&](uint8_t pass, uint8_t fail) {
+    bench.in().inj_ev_done = true;
+    bench.in().inj_last_pass = pass;
+    bench.in().inj_last_fail = fail;
+    bench.step();
+  };
+  for (int test = 0; test < 8; ++test) {
+    bench.run(3 * kBit);
+    finish(3, 4);
+  }
+  checker.check((bench.expected().fault & overdue) == 0, "overdue fired although channels 0 and 1 passed: fault %08X",
+                bench.expected().fault);
+  checker.check(bench.expected().fault & mon::chan_bit(2, mon::kSelfTest),
+                "the masked channel's self-test failures latched no fault: %08X", bench.expected().fault);
+
+  // One healthy channel passing is not a passed self-test
+  bench.run(kBit);
+  const uint64_t last_pass = bench.cycle() - kBit - 1;
+  for (int test = 0; test < 3; ++test) {
+    finish(1, 6);
+    bench.run(kBit - 1);
+  }
+  uint64_t at = 0;
+  checker.check(run_until_fault(bench, overdue, 2 * kBit, &at), "overdue never fired with one channel passing");
+  checker.check(at == last_pass + 4 * kBit + 2, "overdue read in cycle %llu, last passed self-test in %llu",
+                ull(at), ull(last_pass));
+  bench.in().cfg.overdue_time = 0;
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+}
+
 // Random event streams in phases of random configuration
 void test_random(Bench& bench, std::mt19937_64& rng, uint64_t cycles) {
   qf::Checker& checker = bench.checker();
@@ -1009,6 +1123,7 @@ void test_random(Bench& bench, std::mt19937_64& rng, uint64_t cycles) {
       cfg.missing_limit = static_cast<uint8_t>(below(6));
       if (chance(0.05)) cfg.lock_limit = 255;
       cfg.leak_period = static_cast<uint16_t>(below(5));
+      cfg.leak_telegrams = static_cast<uint8_t>(chance(0.4) ? 0 : 1 + below(3));
       cfg.spread_limit = static_cast<uint32_t>(below(3000));
       // Turn the timers on only at a reset, because the first cycle with a new limit is the open
       // case of test_overdue_on and test_watchdog_on
@@ -1037,10 +1152,10 @@ void test_random(Bench& bench, std::mt19937_64& rng, uint64_t cycles) {
         in.tlast = false;
       }
       checker.progress(
-          "phase of %llu cycles: limits %u %u %u %u leak %u watchdog %u spread %u overdue %u mask %08X "
-          "enable %u",
+          "phase of %llu cycles: limits %u %u %u %u leak %u per %u telegrams, watchdog %u spread %u overdue %u "
+          "mask %08X enable %u",
           ull(phase_end - done), cfg.adc_limit, cfg.lock_limit, cfg.crc_limit, cfg.missing_limit, cfg.leak_period,
-          cfg.watchdog_time, cfg.spread_limit, cfg.overdue_time, cfg.safe_mask, in.chan_enable);
+          cfg.leak_telegrams, cfg.watchdog_time, cfg.spread_limit, cfg.overdue_time, cfg.safe_mask, in.chan_enable);
     }
 
     // Passages with per-channel open windows and stamps
@@ -1165,6 +1280,8 @@ int main(int argc, char** argv) {
       if (open_case == 1) test_overdue_restart(bench);
       if (open_case == 2) test_overdue_on(bench);
       if (open_case == 3) test_watchdog_on(bench);
+      if (open_case == 4) test_leak_passages(bench);
+      if (open_case == 5) test_selftest_masked(bench);
       return checker.finish();
     }
     test_reset(bench);

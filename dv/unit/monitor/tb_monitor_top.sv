@@ -10,6 +10,7 @@ module tb_monitor_top
     input  logic          [               7:0] crc_limit_i,
     input  logic          [               7:0] missing_limit_i,
     input  logic          [              15:0] leak_period_i,
+    input  logic          [               7:0] leak_telegrams_i,
     input  logic          [              23:0] watchdog_time_i,
     input  logic          [              31:0] spread_limit_i,
     input  logic          [              31:0] overdue_time_i,
@@ -80,6 +81,7 @@ module tb_monitor_top
   assign cfg.crc_limit = crc_limit_i;
   assign cfg.missing_limit = missing_limit_i;
   assign cfg.leak_period = leak_period_i;
+  assign cfg.leak_telegrams = leak_telegrams_i;
   assign cfg.watchdog_time = watchdog_time_i;
   assign cfg.spread_limit = spread_limit_i;
   assign cfg.overdue_time = overdue_time_i;

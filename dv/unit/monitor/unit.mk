@@ -6,16 +6,20 @@ monitor_ARGS := +seed=1 +cycles=2000000
 monitor_DEPS := dv/model/tlm/qf_tlm_monitor.h dv/unit/monitor/tb_monitor_top.sv
 
 # Directed cases that the random streams leave out
-UNIT_TESTS += monitor_restart monitor_overdue_on monitor_watchdog_on
+UNIT_TESTS += monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked
 monitor_restart_BIN := monitor
 monitor_restart_ARGS := +open=1
 monitor_overdue_on_BIN := monitor
 monitor_overdue_on_ARGS := +open=2
 monitor_watchdog_on_BIN := monitor
 monitor_watchdog_on_ARGS := +open=3
+monitor_leak_passages_BIN := monitor
+monitor_leak_passages_ARGS := +open=4
+monitor_selftest_masked_BIN := monitor
+monitor_selftest_masked_ARGS := +open=5
 
 # The coverage build makes one binary per test, so each directed case names its sources too
-$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on,$(eval $(t)_TOP := $(monitor_TOP)))
-$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on,$(eval $(t)_FLIST := $(monitor_FLIST)))
-$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on,$(eval $(t)_CPP := $(monitor_CPP)))
-$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on,$(eval $(t)_DEPS := $(monitor_DEPS)))
+$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked,$(eval $(t)_TOP := $(monitor_TOP)))
+$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked,$(eval $(t)_FLIST := $(monitor_FLIST)))
+$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked,$(eval $(t)_CPP := $(monitor_CPP)))
+$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked,$(eval $(t)_DEPS := $(monitor_DEPS)))

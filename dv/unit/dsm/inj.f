@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/selftest/selftest.f
+dv/unit/dsm/tb_inj_top.sv
