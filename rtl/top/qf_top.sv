@@ -69,6 +69,7 @@ module qf_top
   logic selftest_active;
   qf_chan_mask_t chan_healthy;
   logic framer_restart;
+  logic loop_restart;
 
   qf_rec_word_t vote_rec;
   logic vote_rec_ready;
@@ -110,6 +111,7 @@ module qf_top
     qf_carrier_recovery u_carrier (
         .clk_i       (clk_i),
         .rst_ni      (rst_n),
+        .restart_i   (loop_restart),
         .cfg_i       (cfg.cr),
         .iq_i        (fe_iq[c]),
         .bit_strobe_i(st_bit[c].valid),
@@ -121,6 +123,7 @@ module qf_top
     qf_symbol_timing u_timing (
         .clk_i     (clk_i),
         .rst_ni    (rst_n),
+        .restart_i (loop_restart),
         .cfg_i     (cfg.st),
         .chan_cfg_i(cfg.chan[c]),
         .time_i    (time_now),
@@ -266,7 +269,15 @@ module qf_top
   );
 
   // Restart every framer when a self-test ends, so that a real transponder is framed afresh
-  assign framer_restart = status.inj.ev_abort || status.inj.ev_done;
+  // An abort by an accepted real telegram restarts nothing, because the channels already hold that
+  // transponder and its next sync follows at once.
+  assign framer_restart = status.inj.ev_done
+      || (status.inj.ev_abort && !status.inj.ev_abort_telegram);
+
+  // Restart the carrier and timing loops while a self-test builds its telegram and when it ends
+  // A loop still locked to the last field, or falsely to noise, would meet the next preamble with
+  // its tracking gains and could miss the sync.
+  assign loop_restart = framer_restart || status.inj.state == InjPrepare;
 
   // Self-test injector
   qf_selftest_injector u_injector (
