@@ -22,7 +22,10 @@ TOP_TESTS :=
 TARGET_TESTS :=
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/top/top.mk)
-include $(wildcard formal/formal.mk dv/coverage/coverage.mk)
+include $(wildcard formal/formal.mk)
+
+# Gate-level checks of the synthesized netlist, which need the top-level sources above
+-include tools/gate.mk
 
 .PHONY: all ci lint test targets elab coverage mutants mutants-ci synth pnr model clean
 
@@ -44,6 +47,9 @@ $(SIM_BUILD)/unit/$(1)/tb: $$($(2)_CPP) $$($(2)_FLIST) $(RTL_SOURCES) $(wildcard
 endef
 $(foreach b,$(UNIT_BINS),$(eval $(call bin_rules,$(b),$(call bin_owner,$(b)))))
 
+# Coverage builds and runs, which the top-level build below also uses
+include dv/coverage/coverage.mk
+
 define unit_rules
 .PHONY: unit-$(1) build-unit-$(1)
 build-unit-$(1): $(SIM_BUILD)/unit/$(call unit_bin,$(1))/tb
@@ -58,12 +64,23 @@ $(foreach u,$(UNIT_TESTS),$(eval $(call unit_rules,$(u))))
 
 test-units: $(addprefix unit-,$(UNIT_TESTS))
 
-# Top-level tests: dv/top/top.mk sets TOP_CPP, TOP_TESTS and NAME_ARGS for each test
-TOP_BUILD := $(BUILD)/$(TOP_SIM)
-$(TOP_BUILD)/top/tb: $(TOP_CPP) $(RTL_SOURCES) $(wildcard dv/common/*.h dv/top/*/*.h dv/model/*/*.h)
+# Top-level tests: dv/top/top.mk sets TOP_CPP, TOP_TESTS and NAME_ARGS for each test.
+# Within make test they count line, branch and cover-point coverage as they run, so that the
+# coverage step reads their counters instead of running them again. Single tests and target runs
+# use a build without counters in its own folder (TOP_COVERAGE=0).
+TOP_COVERAGE ?= 0
+top_counted := $(filter 1,$(TOP_COVERAGE))
+TOP_BUILD := $(BUILD)/$(TOP_SIM)$(if $(top_counted),-counted)
+TOP_COV_FLAGS = $(if $(top_counted),$(COV_FLAGS))
+TOP_COV_SOURCES = $(if $(top_counted),$(COV_DUMP) $(COV_POINTS) $(TOP_BUILD)/top/coverage_bind.sv)
+top_cov_file = $(if $(top_counted),+verilator+coverage+file+$(COV_DIR)/run/top-$(1)/coverage.dat)
+
+$(TOP_BUILD)/top/tb: $(TOP_CPP) $(RTL_SOURCES) $(wildcard dv/common/*.h dv/top/*/*.h dv/model/*/*.h) \
+  $(if $(top_counted),$(COV_DEPS))
 	@mkdir -p $(TOP_BUILD)/top
-	$(TOP_VERILATE) $(VERILATE_FLAGS) -CFLAGS "-I$(abspath dv/top) -I$(abspath dv/model)" \
-	  --top-module qf_top -f $(SIM_FLIST) $(abspath $(TOP_CPP)) --Mdir $(TOP_BUILD)/top -o tb \
+	$(if $(top_counted),@echo "bind qf_top qf_coverage_dump u_coverage_dump ();" > $(TOP_BUILD)/top/coverage_bind.sv)
+	$(TOP_VERILATE) $(VERILATE_FLAGS) $(TOP_COV_FLAGS) -CFLAGS "-I$(abspath dv/top) -I$(abspath dv/model)" \
+	  --top-module qf_top -f $(SIM_FLIST) $(TOP_COV_SOURCES) $(abspath $(TOP_CPP)) --Mdir $(TOP_BUILD)/top -o tb \
 	  > $(TOP_BUILD)/top/build.log 2>&1 || { tail -40 $(TOP_BUILD)/top/build.log; exit 1; }
 
 build-top: $(TOP_BUILD)/top/tb
@@ -71,20 +88,23 @@ build-top: $(TOP_BUILD)/top/tb
 define top_rules
 .PHONY: top-$(1)
 top-$(1): $(TOP_BUILD)/top/tb
-	@mkdir -p $(BUILD)/logs
+	@mkdir -p $(BUILD)/logs $(if $(top_counted),$(COV_DIR)/run/top-$(1))
 	@echo "== top $(1)"
-	@$(TOP_BUILD)/top/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$$(firstword $$(subst ., ,$(1))) $$($(1)_ARGS) 2>&1 \
-	  | tee $(BUILD)/logs/top-$(1).log; test $$$${PIPESTATUS[0]} -eq 0
+	@$(TOP_BUILD)/top/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$$(firstword $$(subst ., ,$(1))) $$($(1)_ARGS) \
+	  $(call top_cov_file,$(1)) 2>&1 | tee $(BUILD)/logs/top-$(1).log; test $$$${PIPESTATUS[0]} -eq 0
 endef
 $(foreach t,$(TOP_TESTS) $(TARGET_TESTS),$(eval $(call top_rules,$(t))))
 
 test-top: $(addprefix top-,$(TOP_TESTS))
 
-# Run every test, then judge the suite from the closing lines of the logs
-ALL_TEST_TARGETS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
+# Run every test, then judge the suite from the closing lines of the logs. The top-level build
+# and the longest tests go first, so that they do not finish last.
+LONG_TOP_TESTS := monitor_edges
+ALL_TEST_TARGETS := $(addprefix top-,$(filter $(LONG_TOP_TESTS),$(TOP_TESTS)) \
+  $(filter-out $(LONG_TOP_TESTS),$(TOP_TESTS))) $(addprefix unit-,$(UNIT_TESTS))
 test:
-	@rm -rf $(BUILD)/logs
-	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory $(ALL_TEST_TARGETS)
+	@rm -rf $(BUILD)/logs $(COV_DIR)/run/top-*
+	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory TOP_COVERAGE=1 $(ALL_TEST_TARGETS)
 	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(ALL_TEST_TARGETS)
 
 # Measure the stated targets, split into parallel parts
@@ -92,8 +112,8 @@ targets:
 	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory $(addprefix top-,$(TARGET_TESTS))
 	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(addprefix top-,$(TARGET_TESTS))
 
-# The per-landing checks
-ci: lint elab test mutants-ci formal
+# The per-landing checks, in this order, because the coverage step reads the counters of the test step
+ci: lint elab test coverage-units coverage-report mutants-ci formal
 
 # Planted faults: the table is drawn once and rows are only added
 MUTANT_UNITS ?=

@@ -84,7 +84,7 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--runs", required=True)
-    parser.add_argument("--logs", required=True)
+    parser.add_argument("--logs", action="append", required=True)
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--points", action="append", default=[])
     parser.add_argument("--merged", required=True)
@@ -100,7 +100,8 @@ def main():
     files = []
     for name in args.names:
         data = pathlib.Path(args.runs) / name / "coverage.dat"
-        log = pathlib.Path(args.logs) / (name + ".log")
+        logs = [pathlib.Path(folder) / (name + ".log") for folder in args.logs]
+        log = next((path for path in logs if path.exists()), logs[0])
         closing = log.read_text(errors="replace").strip().splitlines()[-1:] if log.exists() else []
         if not data.exists():
             problems.append("%s wrote no coverage file" % name)
