@@ -56,6 +56,16 @@ void set_path(stim::Setup& setup, Path path) {
 
 const char* path_name(Path path) { return path == Path::Winding ? "low-pass and Q = 4 winding" : "low-pass"; }
 
+// Set the crossing threshold that the specification gives for the path, before the delays apply it
+constexpr uint32_t kWindingStepShift = 2;
+
+void set_step_shift(Harness& tb, Path path) {
+  if (path != Path::Winding) return;
+  uint32_t window = tb.apb_read(QF_ST_WINDOW_OFFSET);
+  window = (window & ~QF_ST_WINDOW_STEP_SHIFT_MASK) | (kWindingStepShift << QF_ST_WINDOW_STEP_SHIFT_LSB);
+  tb.checker().check(!tb.apb_write(QF_ST_WINDOW_OFFSET, window), "ST_WINDOW write refused");
+}
+
 // Fused sync stamp within 25 ns RMS at 12 dB, 5 kHz offset and carrier phase noise, 40 telegrams per part
 void run_stamp(Harness& tb, Path path, uint64_t salt) {
   const int telegrams = 40;
@@ -68,6 +78,7 @@ void run_stamp(Harness& tb, Path path, uint64_t salt) {
                         path_name(path), offset, setup.linewidth_hz, telegrams);
 
   tb.reset();
+  set_step_shift(tb, path);
   configure_delays(tb, setup);
   int64_t time_lag = time_offset(tb);
   stim::Generator generator(setup);
@@ -142,6 +153,7 @@ void run_stamp_exact(Harness& tb, Path path, uint64_t salt) {
                           setup.carrier_offset_hz);
 
     tb.reset();
+    set_step_shift(tb, path);
     configure_delays(tb, setup);
     int64_t time_lag = time_offset(tb);
     stim::Generator generator(setup);
