@@ -21,7 +21,7 @@ constexpr uint32_t kPrbsMask = (1u << kPrbsWidth) - 1;
 // Injector settings that shape what is sent
 struct SelfTestConfig {
   uint32_t interval = 0;
-  uint16_t quiet_time = 1024;
+  uint16_t quiet_time = 3072;
   uint8_t repeat_count = 4;
   uint16_t header_low = 0x000;
   uint16_t amplitude = 0x1000;
@@ -64,8 +64,8 @@ inline Bits selftest_air_bits(const SelfTestConfig& config) {
 
 // Waveform of a self-test at the DAC
 
-constexpr uint32_t kFreqWordMin = 53'150'220;
-constexpr uint32_t kFreqWordMax = 54'223'962;
+constexpr uint32_t kFreqWordMin = 53'619'982;
+constexpr uint32_t kFreqWordMax = 53'754'200;
 constexpr int32_t kAmplitudeMax = 24'575;
 
 inline uint32_t clamped_freq(uint32_t word) { return std::clamp(word, kFreqWordMin, kFreqWordMax); }
