@@ -25,12 +25,6 @@ constexpr double kCentreShare = 0.005;
 
 inline unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
 
-double bit_period_ns(double offset_hz) { return stim::kCarrierCyclesPerBit / (stim::kCarrierHz + offset_hz) * 1e9; }
-
-void run_until(Harness& tb, uint64_t cycle, const char* what) {
-  if (cycle > tb.cycle()) flow::run(tb, cycle - tb.cycle(), what);
-}
-
 // Step to a cycle exactly, so that the next APB call starts its setup phase there
 void step_to(Harness& tb, uint64_t cycle) {
   if (!tb.checker().check(cycle >= tb.cycle(), "step to cycle %llu from %llu", ull(cycle), ull(tb.cycle()))) return;
@@ -142,7 +136,7 @@ QF_TEST(cover_stuck_bit) {
                      "IRQ_STATUS 0x%03X, expected ADC_FAULT and FAULT", irq_status);
 
   // Run the field out, with the stuck channel out of every vote decided after the fault
-  run_until(tb, flow::ns_to_cycle(scene.generator->field_off_ns()) + kDrainCycles, "stuck bit");
+  flow::run_until(tb, flow::ns_to_cycle(scene.generator->field_off_ns()) + kDrainCycles, "stuck bit");
   flow::drain(tb, 400000);
   const std::vector<Record> records = flow::collect(tb, invariants);
   scene.decide_all(scene.generator->field_off_ns());
@@ -285,7 +279,7 @@ QF_TEST(cover_one_profile) {
   tb.checker().progress("channel %d alone, contact %.3f ms from cycle %llu", only, scene.generator->contact_ns() * 1e-6,
                         ull(flow::ns_to_cycle(scene.generator->field_on_ns())));
 
-  run_until(tb, flow::ns_to_cycle(scene.generator->field_off_ns()) + kDrainCycles, "passage");
+  flow::run_until(tb, flow::ns_to_cycle(scene.generator->field_off_ns()) + kDrainCycles, "passage");
   flow::drain(tb, 200000);
   const std::vector<Record> records = flow::collect(tb, invariants);
 
@@ -429,7 +423,7 @@ QF_TEST(cover_sources_together) {
   const int silent = 2;
   flow::Scene scene = flow::Scene::clean(tb.rng(), 2000.0);
   montest::end_after(scene, 2);
-  scene.setup.field_off_ns -= bit_period_ns(scene.setup.carrier_offset_hz);
+  scene.setup.field_off_ns -= flow::bit_period_ns(scene.setup.carrier_offset_hz);
   silence_field(scene, silent);
   const long long only = tb.args().value("window", 0);
   if (only > 0) {
@@ -516,7 +510,7 @@ QF_TEST(cover_outlier) {
   const bool configured = tb.args().part == 1;
   const int outlier = configured ? 0 : 2;
   flow::Scene scene = flow::Scene::clean(tb.rng(), 1000.0);
-  const double period = bit_period_ns(scene.setup.carrier_offset_hz);
+  const double period = flow::bit_period_ns(scene.setup.carrier_offset_hz);
   const double skew_ticks = 3360.0;
   montest::end_after(scene, 3);
   if (configured) {
@@ -538,7 +532,7 @@ QF_TEST(cover_outlier) {
   tb.checker().progress("channel %d %s by %.0f ticks", outlier, configured ? "compensated early" : "late on air",
                         configured ? skew_ticks : 5.25 * period / kTickNs);
 
-  run_until(tb, flow::ns_to_cycle(scene.generator->field_off_ns()) + kDrainCycles, "skewed");
+  flow::run_until(tb, flow::ns_to_cycle(scene.generator->field_off_ns()) + kDrainCycles, "skewed");
   flow::drain(tb, 400000);
   const std::vector<Record> records = flow::collect(tb, invariants);
   scene.decide_all(scene.generator->field_off_ns() - (configured ? 0.0 : 6 * period));

@@ -15,7 +15,6 @@ namespace {
 // keeps sending holds every self-test back when its telegrams restart the count
 constexpr uint16_t kLongQuiet = 1536;
 
-
 // Transponder amplitudes below the exit threshold (0x80000, that is |I/Q| = 724 or A = 181 codes),
 // as for a train standing beside a live transponder
 constexpr std::array<double, kChannels> kWeakAmplitude{150.0, 160.0, 170.0};
@@ -26,8 +25,6 @@ constexpr uint16_t kSoftInjection = 2048;
 
 constexpr uint64_t kVoteSlack = 200;  // result to the first stream word, generous
 
-double bit_period_ns(double offset_hz) { return stim::kCarrierCyclesPerBit / (stim::kCarrierHz + offset_hz) * 1e9; }
-
 // A transponder below the exit threshold from start_ns, for the given number of whole telegrams
 // and cut_bits of the next one
 flow::Scene weak_transponder(Harness& tb, double start_ns, int telegrams, int cut_bits) {
@@ -35,7 +32,7 @@ flow::Scene weak_transponder(Harness& tb, double start_ns, int telegrams, int cu
   scene.setup.start_ns = start_ns;
   for (int c = 0; c < kChannels; ++c) scene.setup.channel[c].amplitude = kWeakAmplitude[c];
   const int64_t bits = stim::kPreambleBits + int64_t(telegrams) * stim::kTelegramBits + cut_bits;
-  scene.setup.field_off_ns = start_ns + bits * bit_period_ns(scene.setup.carrier_offset_hz);
+  scene.setup.field_off_ns = start_ns + bits * flow::bit_period_ns(scene.setup.carrier_offset_hz);
   return scene;
 }
 
@@ -409,7 +406,7 @@ QF_TEST(selftest_loop_restart) {
   const uint64_t second_end = second_start + send - 1 + kSettleCycles;
   flow::Scene scene = flow::Scene::clean(tb.rng(), -5000.0 * sign, 2);
   scene.setup.start_ns = double(second_end + 1000) * kTickNs + 0.61;
-  const double period = bit_period_ns(scene.setup.carrier_offset_hz);
+  const double period = flow::bit_period_ns(scene.setup.carrier_offset_hz);
   scene.setup.field_off_ns = scene.setup.start_ns + (stim::kPreambleBits + 3 * stim::kTelegramBits + 4) * period;
   scene.time_offset = time_offset;
   scene.start(tb);
