@@ -102,13 +102,13 @@ Where that test does not yet pass, the known-issues list says so.
    * - SR-6
      - A train stands where a live transponder's field lies below the exit threshold. The quiet condition holds, self-tests collide with the real telegrams, every channel fails twice and is masked, and the safe state follows.
      - high
-     - A real telegram accepted by the voter restarts the quiet time, and during a self-test it aborts the self-test uncounted.
-     - Rule in the specification, no top-level test yet (known-issues list)
+     - A real telegram accepted by the voter restarts the quiet time, and during a self-test it aborts the self-test uncounted. The reset quiet time (3,072 envelope samples) is longer than two telegram periods, so a live transponder keeps self-tests from starting at all (SR-26).
+     - ``top-selftest_quiet_restart``, ``top-selftest_real_abort``
    * - SR-7
      - The DAC's element offset of 8 switches on in one cycle, so the first envelope sample of a self-test reads up to about 4 dB high and an injection set between the thresholds aborts every self-test.
      - medium
-     - Not built. The specification requires the injected envelope to stay at least 4 dB below the entry threshold. A ramp of the offset is listed as a known issue.
-     - Known-issues list
+     - The eight offset elements are switched on one at a time before the first bit and off the same way after the last, ``inj.ramp_step`` cycles per level. With a step of 80 no envelope sample at either end is higher than the steady envelope, through a band-pass and a low-pass coupler model and a steered DAC. Without it the first samples rose by up to 3.5 dB. The ramp is off at reset, so the 4 dB margin still applies to a step of 0. A self-test now also needs ``inj.abort_hold`` samples in a row above entry (2 at reset) to abort.
+     - ``unit-dsm`` (ramp and envelope figures), ``unit-dsm_injector`` (ramp timing against the conventional modulator, abort during the ramp)
    * - SR-8
      - An aborted interval self-test was dropped and the interval restarted, so one ordinary abort could raise the overdue fault.
      - medium
@@ -122,8 +122,8 @@ Where that test does not yet pass, the known-issues list says so.
    * - SR-10
      - A masked channel that stays enabled fails every self-test, so no self-test passes and the overdue fault fires although two good channels remain.
      - low
-     - None yet. A pass is judged over the enabled channels (known-issues list).
-     - Known-issues list
+     - The monitor judges a finished self-test over the channels that are enabled and healthy in the cycle of its end. It is passed when none of them failed and at least two passed, which restarts the overdue timer.
+     - ``unit-monitor_selftest_masked``, ``unit-monitor`` (random streams against the cycle model)
    * - SR-11
      - The settle time of a self-test is fixed while the vote window can be set far longer, which repeats SR-4.
      - low
@@ -137,8 +137,8 @@ Where that test does not yet pass, the known-issues list says so.
    * - SR-13
      - The leak runs on time, so a channel that loses three of four telegrams per passage at 400 km/h leaks back to zero between passages and is never masked.
      - low
-     - None yet (known-issues list).
-     - Known-issues list
+     - The counts of a channel leak on its own good telegrams, one step per ``mon.leak_telegrams`` (1 at reset). The time leak applies only when that field is 0.
+     - ``unit-monitor_leak_passages`` (the case above masks the channel in its second passage, and the time leak never does), ``unit-monitor``
    * - SR-14
      - At 6.2 dB almost every copy fails its CRC, so the framer skips every other sync and the loss run needs about twice the telegrams.
      - low
@@ -192,5 +192,15 @@ Where that test does not yet pass, the known-issues list says so.
    * - SR-24
      - After an aborted self-test the framers stayed confirmed on the test telegram's phase and coasted through two CRC failures, so a real transponder lost its first two telegrams.
      - medium
-     - Every framer returns to hunt when a self-test ends or is aborted.
-     - ``top-selftest_abort``, ``unit-framer``
+     - Every framer returns to hunt when a self-test ends or is aborted by a field, and the carrier and timing loops restart with it.
+     - ``top-selftest_abort``, ``unit-framer``, ``top-monitor_selftest``, ``top-selftest_loop_restart``
+   * - SR-25
+     - Through the Q = 4 winding at 0 Hz every reversal meets the sample grid at the same place, and at 7 of 40 sub-sample positions the step across the zero crossing stayed below the crossing threshold. Timing never acquired, the free-running unit still output bits and stamps, and a stamp 200.5 ticks late reached the fused median.
+     - high
+     - The winding path is specified with ``step_shift`` 2, and no bit or stamp leaves the symbol timing before the first handover after reset or a restart.
+     - ``unit-timing_chain_winding_exact``, ``top-targets_stamp_winding_exact``
+   * - SR-26
+     - A real telegram that aborts a self-test restarted the loops and framers, so the transponder's next telegram, whose sync follows at once, was lost on every channel, and with the reset quiet time of one telegram period the retry started and aborted again.
+     - medium
+     - An abort by a real telegram alone restarts neither the loops nor the framers (``ev_abort_telegram``), and the reset quiet time is 3,072 samples.
+     - ``top-selftest_real_abort``

@@ -387,6 +387,7 @@ Port              Direction  Type                Meaning
 ================  =========  ==================  ===================================================
 ``clk_i``         in         ``logic``           320 MHz clock
 ``rst_ni``        in         ``logic``           Asynchronous reset, active low
+``restart_i``     in         ``logic``           Return to acquisition, for one or more cycles (see Restart)
 ``cfg_i``         in         ``qf_cr_cfg_t``     Loop, lock and slip settings (``cfg.cr``)
 ``iq_i``          in         ``qf_iq_t``         Sample from the front end, one ``valid`` cycle each
 ``bit_strobe_i``  in         ``logic``           First sample of a bit, from the symbol timing
@@ -489,6 +490,20 @@ Field                Width   Meaning
 ``ev_slip``          1       One-cycle pulse at each slip flag
 ===================  ======  ===================================================================
 
+Restart
+~~~~~~~
+
+``restart_i`` returns the loop to acquisition when the field it was locked to has been replaced by another, which happens at both ends of a self-test (see Self-test injector). It may be high for one cycle or for many. Each cycle in which it is high takes effect two cycles later, so from the second cycle after it:
+
+* ``lock`` and ``tracking`` are 0 and the acquisition gains apply. No ``ev_lock_loss`` is asserted and ``lock_loss_count`` does not change, because the lock was not lost to a fade.
+* The frequency integrator (``freq_estimate``) and ``lock_metric`` are 0, and the counts of the lock and gear holds are cleared.
+* The NCO phase keeps its value, so ``ref_o.phase`` does not step.
+* The slip detector holds no bit and both of its means are 0, as after reset. No ``ev_slip`` is asserted for a bit that was held or under test, and ``slip_count`` does not change.
+
+The integrator is cleared rather than kept because the next field comes from another source. The self-test carrier is set by ``inj.freq_word`` and a transponder can lie anywhere in ±5 kHz, so an old estimate could start the loop up to 10 kHz from the new carrier.
+
+A lock decision, slip flag or loop update that completes in a cycle in which ``restart_i`` is high still stands, and a lock loss decided there is counted as usual. Any part of an update still in progress at the end of that cycle is dropped, so the NCO phase does not move by it, and a sample whose ``iq_i.valid`` comes in a cycle in which ``restart_i`` is high, or earlier, changes neither the loop nor the lock detector after it. Such a sample is still derotated and output as usual. The first sample after the last cycle with ``restart_i`` high opens a new lock window, so the first metric after a restart is formed from exactly the first ``16 · 2^lock_window_log2`` samples that follow it.
+
 Reset
 ~~~~~
 
@@ -523,11 +538,11 @@ Configuration (``cfg.st``)
        running mean of \|``ref_i.i``\| (weight 1/16 per sample) shifted right by this amount
      - 1
    * - ``window_half``
-     - After the histogram, only crossings within ±``window_half`` units of the expected
+     - Outside acquisition, only crossings within ±``window_half`` units of the expected
        boundary steer the loop, and crossings within ±2·``window_half`` enter the quality
      - 24
    * - ``hist_crossings``
-     - Number of crossings in the acquisition histogram (0 skips it)
+     - 0 skips acquisition. Any other value enables it, and the value is not otherwise used.
      - 16
    * - ``quality_window_log2``
      - Quality window length, 2^n bits
@@ -536,12 +551,33 @@ Configuration (``cfg.st``)
      - A window is good when ``quality`` is below this value (1/256-sample units)
      - 0x0100
    * - ``lock_hold``
-     - Consecutive good windows to declare lock. Lock is dropped after twice this number of
-       consecutive bad windows (0 acts as 1)
+     - Consecutive good windows to declare lock (0 acts as 1)
      - 2
    * - ``gear_hold``
      - Bits of lock before the tracking gains apply
      - 16
+   * - ``acquire_shift``
+     - Leak of the reversal sum, 2^-n of the sum per sample
+     - 8
+   * - ``acquire_thresh``
+     - Length of the reversal sum at which acquisition ends, in 1/256 of its full scale
+     - 48
+   * - ``exit_window_log2``
+     - Exit window length, 2^n bits
+     - 8
+   * - ``exit_far``
+     - A measured crossing is far when its \|e\| exceeds this value (units)
+     - 16
+   * - ``exit_thresh``
+     - An exit window is bad when it holds at least this many far crossings
+     - 180
+   * - ``exit_hold``
+     - Consecutive bad exit windows to drop lock (0 acts as 1)
+     - 1
+   * - ``reacquire_thresh``
+     - While unlocked, a bad window returns the unit to acquisition only when ``quality`` is at
+       or above this value (1/256-sample units)
+     - 0x0100
 
 Three channel fields are used (``cfg.chan[c]``), all in ticks and all with reset value 0:
 
@@ -572,7 +608,8 @@ Analog paths
 The receiver is specified for the two kinds of analog path below, from the antenna plane to
 the ADC input. Every channel is configured with the group delay τg and the phase delay τp of
 its own path at 4 MHz and with the crossing offset that the next subsection derives, each
-rounded to the nearest whole tick.
+rounded to the nearest whole tick. ``step_shift`` is set for the kind of path. It is one field
+for all three channels.
 
 .. list-table::
    :header-rows: 1
@@ -581,16 +618,25 @@ rounded to the nearest whole tick.
      - ``analog_delay``
      - ``phase_delay``
      - ``crossing_offset``
+     - ``step_shift``
    * - Anti-alias low-pass with a cutoff of 11 MHz or more (the testbenches use a
        fourth-order Butterworth at 11 MHz) and a cable or pure delay
      - τg
      - τp
      - τg - τx, within a tick of 0
+     - 1
    * - The same in cascade with a receive winding tuned to 4 MHz with a quality factor of at
        most 4 (the winding alone adds τg = 102 ticks and τp = 0 at Q = 4)
      - τg
      - τp
      - τg - τx, about 31 ticks at Q = 4
+     - 2
+
+The winding slows each reversal, so the step between the two samples around its zero crossing
+can be as small as a third of the running mean of \|``ref_i.i``\|. With a ``step_shift`` of 1 no
+crossing of such a reversal is counted. On a carrier with no offset every reversal falls at the
+same place on the sample grid, so at some places no crossing is counted at all and timing lock
+is never declared.
 
 Setting the crossing offset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -619,6 +665,46 @@ before the reversal. You can obtain it in one of two ways:
 Round the result to whole ticks. Errors of a few ticks are harmless, because the stamp itself
 comes from the carrier phase and only the choice of candidate depends on this value.
 
+Acquisition
+~~~~~~~~~~~
+
+The bit phase is first found from the reversals of the carrier, which show whatever the
+carrier phase, so acquisition runs alongside the carrier recovery and does not wait for it.
+For every sample n, with ``i`` and ``q`` from ``ref_i``, the unit forms
+
+``d(n) = i(n)·i(n-8) + q(n)·q(n-8)``,
+
+the real part of x(n)·conj(x(n-8)). It is negative when a reversal lies within the half bit
+before the sample. Its sign is summed against the bit phase into a complex sum with a leak:
+
+``S(n) = S(n-1) - (S(n-1) >>> acquire_shift) + s(n)·E(p(n))``
+
+where s(n) is +1 when d(n) is negative and -1 otherwise, p(n) is the integer bit phase of
+sample n in units, and ``E(p) = round(256·cos(2πm/64)) + j·round(256·sin(2πm/64))`` with
+``m = floor((p + 2) / 4) mod 64``. The shift is arithmetic and applies to each part. The sum is
+zero after reset and after ``restart_i``, and the first eight samples after either do not
+enter it. Over the preamble the sum points a quarter bit (64 units) past the boundary and its
+length approaches 0.64 of its full scale, ``256 · 2^acquire_shift``. Over random data it keeps
+the direction at about half that length, because only the ones reverse.
+
+In acquisition the bit phase advances by exactly 16 units per sample and the loop does not
+run. At each sample the unit takes the length L and the angle A (256 units per turn) of the
+sum as it stood before that sample. When ``L >= acquire_thresh · 2^acquire_shift`` the estimate
+is handed over: that sample advances the bit phase by 16 - P units instead of 16, where
+``P = round(A - 64) mod 256`` is the boundary in units, and acquisition ends. The loop and the
+quality windows start with the next sample. The sum is then set to (0, L), so that it points at
+the new boundary. L and A are formed by a 12-step CORDIC, so the threshold is met to within
+0.2% and P to within one unit. An ``acquire_thresh`` of 0 hands over at the first sample.
+
+The sum keeps running outside acquisition, against the loop's bit phase. Every return to
+acquisition (see below) therefore takes the estimate at the next sample when the sum is still
+long enough, and the move is then small. On noise alone the sum stays short, so acquisition
+does not end and no quality window is formed.
+
+The estimate agrees with the loop when, at the last sample, ``L >= acquire_thresh ·
+2^acquire_shift`` and P lies within one sample of the loop's boundary (P ≤ 16 or P ≥ 240).
+While it agrees, a single good quality window declares timing lock, whatever ``lock_hold``.
+
 Status (``status.st[c]``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -646,9 +732,31 @@ Status (``status.st[c]``)
      - One-cycle pulse in the cycle ``lock`` falls
      - 0
 
-While ``lock`` is 0, a bad window restarts the acquisition histogram unless the window before
-it was good. A bad window after a good one only resets the count of good windows. Every lock
-loss restarts the histogram.
+Lock is declared at the end of a quality window that is good and follows ``lock_hold - 1``
+good windows. While ``lock`` is 0, a bad window whose ``quality`` is at or above
+``reacquire_thresh`` returns the unit to acquisition unless the window before it was good. Any
+other bad window only resets the count of good windows.
+
+While ``lock`` is 1, the quality windows no longer decide. The unit counts the far crossings,
+those of the measured crossings (within ±2·``window_half``) whose \|e\| exceeds ``exit_far``,
+over exit windows of 2^``exit_window_log2`` bits. The first exit window starts at the strobe
+after lock is declared, and each one ends on the strobe that completes it. An exit window with at
+least ``exit_thresh`` far crossings is bad, and lock is dropped at the end of the
+``exit_hold``-th bad exit window in a row. The count of a window does not carry into the next.
+With the reset values, noise alone puts about 231 far crossings into an exit window and a loop
+on track at 6.2 dB about 119 (``make timing-lock-study``), so lock is dropped at the end of the
+first whole exit window after the field ends, at most 512 bits later. Every lock loss returns
+the unit to acquisition, and every return clears the bit-rate integrator.
+
+The input ``restart_i`` restarts acquisition at both ends of a self-test (see Self-test
+injector). It may be high for one cycle or for many. From the cycle after every cycle in which
+it is high, ``lock`` and ``tracking`` are 0, the count of good windows, the exit window and
+the count of bad exit windows are cleared and ``quality`` reads 0xFFFF. No ``ev_lock_loss`` is
+asserted and ``lock_loss_count`` does not change. From the cycle after every cycle in which it
+is high, the reversal sum is zero. At the next sample, and at every sample while ``restart_i``
+stays high, the unit returns to acquisition, the bit-rate integrator is cleared, and the quality
+window and the carrier-phase average of the stamp restart. Acquisition then proceeds as after
+reset.
 
 A locked loop must not lose timing lock over the 50,000 bits per channel of the implementation
 loss run at 6.2 dB and ±5 kHz, and must hold it at 10 and 12 dB.
@@ -677,20 +785,22 @@ mean step of that window's reference phase, averaged over up to 32 bits, and eac
 then moves it a quarter of the way towards it. The offset places the boundary on the candidate
 (a point of the carrier-phase grid, which repeats every 40 ticks) nearest the averaged boundary
 phase. That is the crossing estimate plus ``crossing_offset``, counted in half carrier periods
-modulo one bit and averaged over the bits since the last histogram. The first bit after a
+modulo one bit and averaged over the bits since the last handover. The first bit after a
 restart is taken as it is, and each later bit adds ``(v - a) · 2^-k`` to the average ``a``,
 where ``2^k`` is the largest power of two not above the number of bits taken so far including
 this one, and ``k`` is at most 7. The estimate of the bit itself is moved by at most
-80 ticks towards the average. The average restarts at each histogram and at each change of
+80 ticks towards the average. The average restarts at each handover and at each change of
 ``analog_delay``, ``phase_delay`` or ``crossing_offset``. The offset lies between -177 and
 +140 ticks plus ``40 · floor(crossing_offset / 40)`` ticks. The stamp is exact to one tick on a
 noise-free stimulus when the averaged boundary phase lies within 20 ticks of the antenna time
 plus ``analog_delay``. The stamp stays within one tick while the reference phase is within
 22.5° of the carrier, because that is the range of the residual angle that corrects it.
 
-After reset no bit is output until one whole bit has been framed by two strobes after the
-histogram. When the histogram moves the bit phase by one sample (16 units) or more, the bit
-that is running at the move is not output. A smaller move is taken like a loop correction, and
+After reset, and after each restart (``restart_i``), no bit is output until acquisition has
+handed over. The first bit output is the one that opens at the first strobe after the handover,
+so a channel that never acquires outputs no bit and no stamp. When the
+handover moves the bit phase by one sample (16 units) or more, the bit that is running at the
+move is not output. A smaller move is taken like a loop correction, and
 the running bit is output with its stamp.
 
 Framer
@@ -1458,7 +1568,7 @@ Records leave the block on a 64-bit AXI4-Stream master (``tvalid_o``, ``tready_i
 Sources
 ~~~~~~~
 
-Each source offers its record as a stream of ``qf_rec_word_t`` words with a ready handshake, and a word moves in a cycle where ``valid`` and ready are both high. A source holds its first word, with ``valid`` high, until it is granted. The builder grants one source at a record boundary. It samples the requests in a cycle where no record is in progress and raises the granted source's ready in the next cycle. When both sources request in the same cycle, the voter is granted first. Ready then stays high until the word with ``last`` is accepted, and the builder returns to the boundary in the following cycle. A granted source should send one word per cycle. A cycle with ``valid`` low inside a record is allowed and only delays the record.
+Each source offers its record as a stream of ``qf_rec_word_t`` words with a ready handshake, and a word moves in a cycle where ``valid`` and ready are both high. A source holds its first word, with ``valid`` high, until it is granted. The builder grants one source at a record boundary. It samples the requests in a cycle where no record is in progress and raises the granted source's ready in the next cycle. When both sources request in the same cycle, the voter is granted first. Ready then stays high until the word with ``last`` is accepted, and the builder returns to the boundary in the following cycle. A granted source may leave cycles with ``valid`` low inside a record, which only delay it. The voter's telegram record has such cycles between its words.
 
 Sequence numbers
 ~~~~~~~~~~~~~~~~
@@ -1613,6 +1723,8 @@ Register map
 ~~~~~~~~~~~~
 
 Addresses are byte addresses. Reset values marked live are status values supplied by the units. Per-channel registers repeat at the given stride for channels 0 to 2. Bits that no field names are reserved, read 0 and ignore writes. The tables are generated by ``sw/regmap.py --rst``.
+
+
 
 .. list-table:: Host registers
    :header-rows: 1
@@ -2057,7 +2169,56 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - RW
      - 0x10
      - Locked windows before the tracking gains apply (cfg.st.gear_hold)
+   * - 0x16C
+     - ST_ACQUIRE
+     - ACQUIRE_THRESH
+     - 7:0
+     - RW
+     - 0x30
+     - Reversal estimate magnitude, in 1/256 of full scale, at which its bit phase is handed to the loop (cfg.st.acquire_thresh)
+   * -
+     -
+     - ACQUIRE_SHIFT
+     - 11:8
+     - RW
+     - 0x8
+     - Leak of the reversal sum, 2^-n per sample (cfg.st.acquire_shift)
    * - 0x170
+     - ST_EXIT
+     - EXIT_WINDOW_LOG2
+     - 3:0
+     - RW
+     - 0x8
+     - Exit window, log2 of bits, counted from lock entry (cfg.st.exit_window_log2)
+   * -
+     -
+     - EXIT_FAR
+     - 15:8
+     - RW
+     - 0x10
+     - A measured crossing further than this from the boundary is far, in 1/16 sample (cfg.st.exit_far)
+   * -
+     -
+     - EXIT_HOLD
+     - 23:16
+     - RW
+     - 0x1
+     - Bad exit windows in a row that drop timing lock, 0 acts as 1 (cfg.st.exit_hold)
+   * - 0x174
+     - ST_EXIT_THRESH
+     - EXIT_THRESH
+     - 15:0
+     - RW
+     - 0xB4
+     - Far crossings per exit window at or above which the window reads bad (cfg.st.exit_thresh)
+   * -
+     -
+     - REACQUIRE_THRESH
+     - 31:16
+     - RW
+     - 0x100
+     - Quality at or above which a bad window with no good one before it restarts acquisition while unlocked (cfg.st.reacquire_thresh)
+   * - 0x17C
      - VOTE_CFG
      - WINDOW_CYCLES
      - 15:0
@@ -2146,7 +2307,7 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - QUIET_TIME
      - 15:0
      - RW
-     - 0x400
+     - 0xC00
      - Envelope samples below the exit threshold before a self-test starts (cfg.inj.quiet_time)
    * -
      -
@@ -2183,6 +2344,20 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - RW
      - 0x7FFFFFFF
      - Data PRBS seed, zero acts as all ones (cfg.inj.prbs_seed)
+   * - 0x1B4
+     - INJ_RAMP
+     - RAMP_STEP
+     - 11:0
+     - RW
+     - 0x0
+     - Cycles between two steps of the DAC offset ramp, 0 switches the offset in one cycle (cfg.inj.ramp_step)
+   * -
+     -
+     - ABORT_HOLD
+     - 23:16
+     - RW
+     - 0x2
+     - Envelope samples in a row above the entry threshold that abort a self-test, 0 acts as 1 (cfg.inj.abort_hold)
    * - 0x1C0
      - MON_LIMIT
      - ADC
@@ -2217,7 +2392,14 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - 15:0
      - RW
      - 0x2000
-     - Bit periods between two decrements of every health level (cfg.mon.leak_period)
+     - Bit periods between two decrements of every health level, used while TELEGRAMS is 0 (cfg.mon.leak_period)
+   * -
+     -
+     - TELEGRAMS
+     - 23:16
+     - RW
+     - 0x1
+     - Good telegrams of a channel per decrement of its health levels, 0 for the time leak (cfg.mon.leak_telegrams)
    * - 0x1C8
      - MON_WATCHDOG
      - TIME
@@ -2650,6 +2832,13 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - Self-test abort event, one cycle (status.inj.ev_abort)
    * -
      -
+     - EV_ABORT_TELEGRAM
+     - 9
+     - RO
+     - live
+     - The abort event was caused by an accepted real telegram alone, one cycle (status.inj.ev_abort_telegram)
+   * -
+     -
      - LAST_PASS
      - 18:16
      - RO
@@ -2869,9 +3058,11 @@ The injector reads ``cfg.inj`` and ``cfg.chan_enable`` directly. Because an appl
        turns the interval off, so self-tests run only on request.
    * - ``inj.quiet_time``
      - 16
-     - 1,024
+     - 3,072
      - Envelope samples (2 µs each) in a row below ``pass.exit_thresh`` that every enabled
-       channel must show before a self-test starts (0 acts as 1)
+       channel must show before a self-test starts (0 acts as 1). An accepted real telegram also
+       clears the counts, so a value above two telegram periods (2,048 samples) keeps a
+       self-test from starting while a transponder below the exit threshold is received.
    * - ``inj.repeat_count``
      - 4
      - 4
@@ -2894,17 +3085,30 @@ The injector reads ``cfg.inj`` and ``cfg.chan_enable`` directly. Because an appl
      - 31
      - 0x7FFF_FFFF
      - Start state of the data PRBS. An all-zero seed acts as all ones.
+   * - ``inj.ramp_step``
+     - 12
+     - 0
+     - Cycles that each of the seven levels of the offset ramp lasts (see Offset ramp). 0
+       switches the offset in one cycle.
+   * - ``inj.abort_hold``
+     - 8
+     - 2
+     - Envelope samples in a row above ``pass.entry_thresh`` on one enabled channel that abort a
+       running self-test (0 acts as 1)
 
 The reset frequency word gives 4 MHz to within 0.02 Hz, 80 cycles per carrier period. An offset
 of ±5 kHz is 53,687,091 ± 67,109, the limits of the clamp, because the receiver's carrier loop
 cannot follow a larger offset.
 
 You must choose the amplitude, with the coupling of the loop coupler, so that the steady injected
-envelope stays at least 4 dB below ``pass.entry_thresh`` on every channel, which with the reset
-thresholds is at least 1 dB below ``pass.exit_thresh``. The margin covers the switching of the
-8-element offset when ``dac_en_o`` rises and falls. That step passes the coupler in part and can
-lift the first envelope sample of a self-test by up to about 4 dB at the reset amplitude, and one
-sample above entry aborts the self-test.
+envelope stays below ``pass.entry_thresh`` on every channel. With ``inj.ramp_step`` of 80 or more,
+the envelope samples at the start and the end of a self-test are no higher than the steady
+envelope, so the margin only has to cover the tolerance of your coupling. With ``inj.ramp_step``
+at 0 the 8-element offset switches on and off in one cycle. That step passes the coupler in part
+and lifts the first envelope samples by up to about 3.5 dB at the reset amplitude, so the steady
+envelope must then stay at least 4 dB below ``pass.entry_thresh``, which with the reset
+thresholds is at least 1 dB below ``pass.exit_thresh``. The figures come from ``make unit-dsm``,
+which drives the modulator through three models of the coupler.
 
 Sequence
 ~~~~~~~~
@@ -2921,15 +3125,16 @@ Sequence
      - A request is pending. When every enabled channel shows the quiet condition below, the
        injector moves to ``InjPrepare`` in the next cycle.
    * - ``InjPrepare``
-     - The test telegram is built, in exactly 961 cycles. ``active_o`` is high from the first
-       cycle of this state.
+     - The test telegram is built in the first 961 cycles and the offset ramps on at the end.
+       The state lasts exactly 961 + 7 · ``ramp_step`` cycles. ``active_o`` is high from the
+       first cycle of this state. The carrier and timing loops are held in restart (see Abort).
    * - ``InjSend``
      - The preamble and the copies of the telegram are sent. The state lasts from the first
        cycle of the first bit to the last cycle of the last bit, as counted by the carrier
        phase below.
    * - ``InjSettle``
-     - The DAC is off and the injector waits for the votes of the last copies. The state ends
-       in the cycle before ``active_o`` falls.
+     - The offset ramps off, and the injector waits for the votes of the last copies. The state
+       ends in the cycle before ``active_o`` falls.
 
 ``active_o`` is high in ``InjPrepare``, ``InjSend`` and ``InjSettle``. A self-test ends either
 completed, at the end of ``InjSettle``, or aborted. In the cycle after a completion the state is
@@ -2956,16 +3161,24 @@ set and ``selftest`` clear (a real telegram accepted by the voter) clears the co
 channels, because a transponder can be received while its envelope is still below the exit
 threshold. It takes precedence over a level sample in the same cycle. The counts run in every
 state from reset. A channel is quiet when its count is at least ``quiet_time`` and at least 1,
-and the quiet condition holds in a cycle in which every enabled channel is quiet. A request that
+and the quiet condition holds in a cycle in which at least one channel is enabled and every enabled
+channel is quiet. With no channel enabled a request therefore waits in ``InjQuiet``, because a
+self-test would have no channel to judge. A request that
 arrives after a long quiet time therefore starts at once, and a request during a passage waits
 until every enabled channel has stayed below its exit threshold for ``quiet_time`` samples.
 
 Abort
 ~~~~~
 
-A self-test in ``InjPrepare``, ``InjSend`` or ``InjSettle`` is aborted by a cycle in which
-``level_i[c].valid`` and ``level_i[c].above_entry`` are both set on an enabled channel, or by a
-real telegram accepted by the voter as defined above. From the next cycle
+Each channel counts its envelope samples in a row with ``above_entry`` set. Every
+``level_i[c].valid`` with ``above_entry`` adds one (saturating at 255), and every
+``level_i[c].valid`` without it clears the count. The counts run in every state from reset. A
+self-test in ``InjPrepare``, ``InjSend`` or ``InjSettle`` is aborted by a cycle in which
+``level_i[c].valid`` and ``level_i[c].above_entry`` are both set on an enabled channel whose count,
+with this sample, reaches ``inj.abort_hold`` (0 acting as 1), or by a real telegram accepted by
+the voter as defined above. The hold keeps a single sample lifted by noise from aborting a
+self-test, and it must not exceed ``pass.entry_hold``, so that a real field aborts the self-test
+no later than it opens a passage. From the next cycle
 ``dac_en_o`` and ``active_o`` are low, ``dac_unit_o`` is all zero, ``ev_abort`` pulses,
 ``last_aborted`` is 1 and ``abort_count`` rises by one. An aborted self-test is neither passed
 nor failed, ``last_pass``, ``last_fail``, ``pass_count`` and ``fail_count`` keep their values,
@@ -2973,11 +3186,25 @@ and ``ev_done`` does not pulse. The state is ``InjQuiet`` with ``pending`` set. 
 sample in ``InjIdle`` or ``InjQuiet`` does not abort anything, but it clears that channel's quiet
 count.
 
-Every framer returns to ``FrameHunt`` in the cycle after ``ev_abort`` or ``ev_done`` pulses,
-exactly as at its time-out, so a capture in progress is dropped and counted in its
+When the abort is caused by a real telegram alone (no channel reached ``inj.abort_hold``),
+``ev_abort_telegram`` pulses with ``ev_abort``. Such an abort restarts neither the framers nor
+the loops described below, because the channels already hold that transponder and its next sync
+word follows at once, so a restart would lose the next telegram on every channel.
+
+After any other abort, and after ``ev_done``, every framer returns to ``FrameHunt`` in the next
+cycle, exactly as at its time-out, so a capture in progress is dropped and counted in its
 ``timeout_count``. Without this, a framer that confirmed the test telegram's phase would
 capture the next real telegrams at that phase, fail their CRC twice and only then hunt, which
 loses the first two telegrams of a transponder that caused the abort.
+
+The carrier recovery and the symbol timing of every channel restart in the same way, through
+their ``restart_i`` inputs (see the Restart subsection of Carrier recovery and the status rules of
+Symbol timing). ``restart_i`` is high in the cycle in which ``ev_done`` pulses, in the cycle in
+which ``ev_abort`` pulses without ``ev_abort_telegram``, and in every cycle in ``InjPrepare``. Each self-test preamble and the first real field after a
+self-test are therefore acquired from the acquisition state, with empty frequency integrators. A
+loop that was still locked to the last field, or locked falsely to noise, would otherwise meet
+the next preamble with its tracking gains and narrow crossing window and could miss the sync.
+A restart is not counted as a lock loss, so the safety monitor does not see it.
 
 Test telegram
 ~~~~~~~~~~~~~
@@ -3037,11 +3264,13 @@ which the design section describes. The modulator input in cycle ``t`` is
 where ``A`` is ``inj.amplitude`` after its clamp. ``|X|`` never exceeds 24,575.
 
 ``LatInject`` is 4 cycles, the distance from the first cycle of a bit at the phase accumulator
-(cycle ``t_n``) to the first DAC cycle of that bit. ``dac_en_o`` rises in cycle
-``t_0 + LatInject``, which is 965 cycles after the first cycle of ``InjPrepare``. It stays high
-for exactly ``t_N`` cycles, and ``dac_unit_o`` in cycle ``t + LatInject`` is the modulator's
-answer to ``X(t)``. Bit ``n`` therefore starts on the DAC ``t_n`` cycles after ``dac_en_o``
-rises. The modulator starts from zero state (``e = 0``) with the first sample of every self-test.
+(cycle ``t_n``) to the first DAC cycle of that bit. With ``R = 7 · inj.ramp_step``, ``dac_en_o``
+rises in cycle ``t_0 + LatInject - R``, which is 965 cycles after the first cycle of
+``InjPrepare``. It stays high for exactly ``t_N + 2R`` cycles. For ``0 <= t < t_N``,
+``dac_unit_o`` in cycle ``t + LatInject`` is the modulator's answer to ``X(t)``, and the offset
+ramp fills the ``R`` DAC cycles before and after. Bit ``n`` therefore starts on the DAC
+``t_n + R`` cycles after ``dac_en_o`` rises. The modulator starts from zero state (``e = 0``) with
+the first sample of every self-test.
 
 Modulator
 ~~~~~~~~~
@@ -3072,10 +3301,18 @@ The modulator is the module ``qf_selftest_efm``, which the unit testbench can in
      - in
      - ``logic signed [15:0]``
      - Input sample ``X``, -28,672 to 24,575
+   * - ``ramp_i``
+     - in
+     - ``logic``
+     - Ramp cycle. With ``run_i`` low the modulator rests and sets the ramp level.
+   * - ``ramp_level_i``
+     - in
+     - ``logic [2:0]``
+     - Ramp level ``L``, 1 to 7 elements
    * - ``enable_o``
      - out
      - ``logic``
-     - ``run_i`` of the previous cycle (drives ``dac_en_o``)
+     - ``run_i`` or ``ramp_i`` of the previous cycle (drives ``dac_en_o``)
    * - ``units_o``
      - out
      - ``logic [14:0]``
@@ -3092,7 +3329,10 @@ off ``l`` = 12 LSBs and uses the loop filter ``H(z) = 2z^-1 - z^-2``. For every 
 ``e[n-1]`` and ``e[n-2]`` are 0 in the first cycle with ``run_i`` high after reset or after a
 cycle with ``run_i`` low. In the cycle after a cycle ``n`` with ``run_i`` high, ``enable_o`` is
 high and exactly ``Y[n] + 8`` bits of ``units_o`` are set. In the cycle after a cycle with
-``run_i`` low, ``enable_o`` is low and ``units_o`` is all zero (the idle code). ``units_o`` is
+``run_i`` low and ``ramp_i`` high, ``enable_o`` is high and ``units_o`` holds exactly bits 0 to
+``L - 1``, which is ``Y + L`` with the resting modulator's ``Y = 0``. In the cycle after a cycle
+with both low, ``enable_o`` is low and ``units_o`` is all zero (the idle code). ``run_i`` takes
+precedence over ``ramp_i``. ``units_o`` is
 the split form of the same sum, with no output adder. With ``M = floor(X[n] / 4096)``,
 ``xl = X[n] mod 4096``, ``r = 2 · (e[n-1] mod 2048)``, and ``fl = (r - e[n-2]) mod 4096``:
 
@@ -3120,9 +3360,31 @@ The loop filter's output ``2 · e[n-1] - e[n-2]`` has the integer part ``Q = uni
 units_o[14] - 1``, so ``Y[n] = M + Q + carry`` and the sum of the elements is
 ``(M + 7) + carry + (Q + 1) = Y[n] + 8``.
 
-The element count thus carries a constant offset of 8 elements while ``enable_o`` is high and
-drops to 0 when it falls. The loop coupler passes no DC, so your coupler model should remove it
-(a band-pass reconstruction does) rather than add it to the ADC input.
+The element count thus carries a constant offset of 8 elements while the modulator runs, and 0
+while ``enable_o`` is low. The ramp below moves between the two one element at a time. The loop
+coupler passes no DC, so your coupler model should remove the offset (a band-pass reconstruction
+does) rather than add it to the ADC input.
+
+Offset ramp
+~~~~~~~~~~~
+
+While the modulator runs, its elements carry the offset of 8 elements. With ``S`` =
+``inj.ramp_step`` not 0, the injector switches these elements on one at a time before the first
+bit and off one at a time after the last, so that the offset reaches the loop coupler one element
+at a time. Counting DAC cycles from the rise of ``dac_en_o``, level ``L`` = 1 to 7 holds in
+cycles ``(L - 1) · S`` to ``L · S - 1``, and the first modulated cycle follows in cycle ``7S``.
+Its first sample lies in 0 to 4,095 and the modulator starts from zero state, so the eighth
+offset element (``units_o[14]``) switches on with it and nothing else changes. After the last
+modulated cycle, levels 7 down to 1 hold for ``S`` cycles each, and ``dac_en_o`` falls after the
+last cycle of level 1. The ramp levels use ``units_o[6:0]``, the elements that carry the offset
+in the modulator's rest code. An abort or a reset ends a ramp at once, as it ends the rest of the
+self-test.
+
+With ``S`` = 80 the eight switching steps are spread over one envelope sample of 640 cycles,
+eight carrier periods, so their sum has a null at the carrier. The measurement of ``make
+unit-dsm`` also showed that shorter ramps (``S`` of 10 and 40) lift the first envelope samples
+by 0.8 to 2.7 dB on a DAC that steers every element between the two sides of the winding,
+because that DAC already carries no offset.
 
 Range and input scaling
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -3249,8 +3511,12 @@ Invariants
 
 The RTL asserts these in every cycle:
 
-* While ``dac_en_o`` is high, the number of set bits of ``dac_unit_o`` equals ``Y + 8`` of the
-  conventional modulator fed with the same input, and lies in 0 to 15.
+* While ``dac_en_o`` is high, the number of set bits of ``dac_unit_o`` equals ``Y + D``, where
+  ``Y`` is the output of the conventional modulator fed with the same input and ``D`` is the
+  offset in force: 8 in a modulated cycle, and the ramp level ``L`` in a ramp cycle, in which the
+  modulator rests and ``Y`` = 0. ``Y`` lies in -8 to 7 and the sum in 0 to 15.
+* A ramp cycle that follows an idle or a ramp cycle differs from it in at most one element, and
+  the first modulated cycle after level 7 differs from it in exactly one element.
 * While ``dac_en_o`` is low, ``dac_unit_o`` is all zero, so no element toggles.
 * The first DAC cycle of every bit comes exactly ``LatInject`` cycles after the first cycle of
   that bit at the phase accumulator.
@@ -3366,10 +3632,16 @@ Times are counted in bit periods of 640 cycles.
      - 8
      - 4
      - Level of the missing-copy count that latches FaultMissing (0 off)
+   * - ``leak_telegrams``
+     - 8
+     - 1
+     - Good telegrams of a channel per leak step of that channel's counts (0 leaks on time
+       instead, by ``leak_period``)
    * - ``leak_period``
      - 16
      - 8,192
-     - Bit periods between two leak steps of every count (0 turns the leak off)
+     - Bit periods between two leak steps of every count, used only while ``leak_telegrams`` is 0
+       (0 turns this leak off)
    * - ``watchdog_time``
      - 24
      - 3,072
@@ -3491,26 +3763,40 @@ couples more weakly than the others loses lock at every field edge (design revie
 self-test holds no channel open, so self-test telegrams never add to crc or missing.
 
 A channel that fails to noise above its entry threshold opens and never closes, and it adds 1 to
-missing for every accepted telegram. It is therefore unhealthy from the ``missing_limit``-th
-accepted telegram of the passage (the fourth at the reset values), or one later when a leak step
-falls between them, since at the reset values a leak step comes once every eight telegrams. Noise
+missing for every accepted telegram. It delivers no good telegram, so its counts do not leak, and
+it is unhealthy from the ``missing_limit``-th accepted telegram of the passage (the fourth at the
+reset values). Noise
 that stays between the exit and the entry threshold never opens the channel, so it is not counted
 as missing. Such a channel is caught by the passage check when the passage ends, and by the
 overdue check when ``overdue_time`` is set, because its envelope keeps every self-test waiting.
 
-Every ``leak_period`` bit periods, each nonzero level drops by 1. Counting cycles n = 0, 1, 2, ...
+In a leak cycle of channel c, each nonzero level of c drops by 1. The leak cycles follow the
+channel's own good telegrams, so that the time between passages never empties a count and a
+channel that loses most of its telegrams reaches its limit over a few passages (design review
+SR-13). A good telegram of channel c is a ``result_i.valid`` with ``accepted`` set, ``selftest``
+clear, and ``member[c]``, ``crc_ok[c]`` and ``agree[c]`` set. Each channel counts its good
+telegrams. In the update cycle of a good telegram with which the count, including it, reaches
+``leak_telegrams`` or more, the count returns to 0 and that cycle is a leak cycle of the channel.
+The count holds 0 while ``leak_telegrams`` is 0. At the reset value every good telegram is a leak
+cycle, so a channel whose counted failures outnumber its good telegrams reaches its limit in
+time, while the levels of one that loses fewer than half of its telegrams drift back to 0 unless
+it loses ``missing_limit`` of them in a row. A masked channel delivers no good
+telegram, so its counts below their limits stay until its fault bit is cleared.
+
+While ``leak_telegrams`` is 0 the counts leak on time instead, and every ``leak_period`` bit
+periods is a leak cycle of every channel. Counting cycles n = 0, 1, 2, ...
 from the first cycle in which ``rst_ni`` is high, a bit tick falls in every cycle with
 n mod 640 = 639. A leak counter adds 1 at each bit tick, and at the tick where it reaches
 ``leak_period`` it returns to 0 and that cycle is a leak cycle. With a constant ``leak_period``
 of P, the leak cycles are n = 640·P·k - 1 for k = 1, 2, 3, ... A ``leak_period`` of 0 holds the
 leak counter at 0.
 
-In an update cycle, with L the level, e the event (0 or 1), d = 1 in a leak cycle when L > 0
-(else 0), and C the clear of the count's fault bit:
+In an update cycle, with L the level, e the event (0 or 1), d = 1 in a leak cycle of the channel
+when L > 0 (else 0), and C the clear of the count's fault bit:
 
 - The rule fires when e = 1, the limit is not 0, and min(255, L + e - d) >= limit.
 - The new level is min(255, B + e - d'), where B is 0 when C is high while the count's fault bit
-  is set, and L otherwise, and d' is 1 in a leak cycle when B > 0.
+  is set, and L otherwise, and d' is 1 in a leak cycle of the channel when B > 0.
 
 The firing is judged on the level before the clear, so a clear that meets an event at the limit
 leaves the bit set, and the level restarts from that event alone. Clearing a latched counted fault
@@ -3591,8 +3877,13 @@ after the passage, before the expiry, also stops it. While the timer does not ru
 Overdue self-test
 ~~~~~~~~~~~~~~~~~
 
-A finished self-test (``ev_done`` with ``ev_abort`` low) with ``last_fail`` all zero is a passed
-self-test. Let V be ``overdue_time``. This timer is stated in update cycles, and cycle 0 (the first
+A finished self-test (``ev_done`` with ``ev_abort`` low) is a passed self-test when, among the
+judged channels, none is in ``last_fail`` and at least two are in ``last_pass``. The judged
+channels are those with ``chan_enable_i`` and ``healthy_o`` high in the cycle of ``ev_done``. A
+masked channel that stays enabled therefore cannot hold back the timer while two healthy
+channels pass (design review SR-10), and a self-test that fewer than two healthy channels pass
+never restarts it. Note that the injector's ``pass_count`` counts by its own rule, over every
+enabled channel. Let V be ``overdue_time``. This timer is stated in update cycles, and cycle 0 (the first
 cycle in which ``rst_ni`` is high) is its first restart. It also restarts in the update cycle of
 every passed self-test (one cycle after its ``ev_done``) and in every cycle in which it expires.
 It expires in the first cycle u after the last restart r for which u - r is a multiple of 640 and

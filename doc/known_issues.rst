@@ -16,11 +16,11 @@ Failing tests
    * - Test
      - Reason
    * - ``unit-timing_chain_winding``
-     - Through a winding tuned to 4 MHz with Q = 4 the noise-free stamps are within 0.65 tick, but at 12 dB timing lock is not held (no lock at +5 kHz, 15.1 ns RMS with six stamps beyond 20 ticks and one lock loss at -5 kHz), and at 0 Hz with the reversal at sub-sample position 0 the carrier does not lock. A faster timing loop (step shift 2) held lock at both offsets but gave 55 and 68 ns RMS.
+     - Through a winding tuned to 4 MHz with Q = 4, and with ``step_shift`` 2 as the specification gives for that path, timing lock is held at 12 dB at both offsets, but at -5 kHz 73 of 699 locked stamps take the neighbouring candidate (40.5 ns RMS against 25 ns). At +5 kHz the figure is 4.1 ns RMS. Not met after two attempts (a faster loop, then the present path settings); the top-level winding target, which takes the median of three channels, is met.
+   * - ``unit-timing_chain_hold``
+     - At 6.2 dB and -5 kHz the bit error rate is 1.83·10⁻² against 10⁻², because the tracking loop walks off by a sample or more while locked and slips a bit. Timing lock is held through 8,000 bits at both offsets and drops 234 bits after the field ends, as required. A re-centre from the reversal estimate while locked halved the error rate in the chain testbench but left nine slipped copies in the loss target, so it was not kept.
    * - ``unit-carrier_slip``
      - The slip flag catches 29.0% of the slips caused by carrier steps of 100° to 170° at 12 dB, against 95%. The other checks of the test pass (no flag on 75 steps of 20° to 60°, none in the locked runs). A step within about two samples of a bit boundary looks like a data reversal, and the squared signal is the same for a step of x and of x - 180° with a reversal, so the loop cannot see it. Not met after two attempts: a window and threshold sweep on the doubled-phase error, then the present within-bit detector.
-   * - ``top-monitor_selftest``
-     - With one copy per self-test and a short quiet time, channel 2 finds no sync in the second and third self-test, so the monitor latches its self-test fault. The first self-test passes on every channel and channel 0 decodes the same waveform. The carrier and timing loops are most likely still locked to the previous self-test when the next preamble starts, because only the framers restart at the end of a self-test.
 
 Targets
 -------
@@ -37,44 +37,35 @@ raw sums that every part prints and judges each total. The figures are never cha
      - Figure
      - State
    * - Sync stamp, 25 ns RMS over 200 telegrams at 12 dB, ±5 kHz
-     - 2.56 ns RMS
-     - Met over all five parts (``make top-targets_stamp.0`` to ``.4``: 3.08, 2.78, 2.18, 2.38 and 2.27 ns), with carrier phase noise on.
+     - 2.59 ns RMS
+     - Met over all five parts (``make top-targets_stamp.0`` to ``.4``: 3.15, 2.78, 2.18, 2.42 and 2.27 ns), with carrier phase noise on.
    * - Noise-free sync stamp within one tick
      - 0.50 tick worst
      - Met on both parts (``make top-targets_stamp_exact.0`` and ``.1``).
    * - The same two stamp targets through the tuned Q = 4 winding
-     - no telegram at 12 dB, 200.5 ticks worst noise-free
-     - Missed. At 12 dB timing lock is lost 58 to 75 times per channel per part, so no telegram is delivered (``make top-targets_stamp_winding.0`` to ``.4``). Noise-free, 19 of 20 sub-sample positions are within 0.5 tick, but position 15 is 200.5 ticks late on two channels (``make top-targets_stamp_winding_exact.1``), cause not found.
+     - 7.06 ns RMS, 0.61 tick worst noise-free
+     - Met over all parts (``make top-targets_stamp_winding.0`` to ``.4``: 3.55, 2.94, 3.35, 14.46 and 2.80 ns, and ``_exact.0`` and ``.1``), with ``step_shift`` 2 as the specification gives for this path. The fused median hides the single channel copies that take a neighbouring candidate (see ``unit-timing_chain_winding`` above).
    * - Implementation loss within 1.0 dB at Pb = 10⁻²
-     - not measurable
-     - Missed. At 6.2 dB the channel under test loses timing lock 3 to 11 times per part and none of its 75 copies per channel joins a vote (``make top-targets_loss.0`` to ``.8``), so no bit error rate can be formed. The runs were made before the framer kept phases without a rival sync, which should let copies join once timing lock holds. The timing lock metric cannot hold lock at 6.2 dB: in the double-precision model (``make timing-lock-study``) locked windows have a median quality of 280 against 382 on noise alone, with 59% of locked windows above the 256 threshold. A new exit rule or metric is needed.
+     - Pb 1.90·10⁻², 1.29·10⁻² and 4.18·10⁻²
+     - Missed after three attempts (``make top-targets_loss.0`` to ``.8``, ``make targets-total``), on channels 0, 1 and 2 over 50,592 bits each, with 3, 2 and 4 copies lost. Timing lock is now held in every part. Nine of the 153 counted copies carry a bit slip of the tracking loop (106 to 480 errors each), and the other 144 give 5.6·10⁻³ against a theoretical 3.9·10⁻³. The attempts were a new lock metric (the first, which showed that lock could not be held), the far-crossing exit rule (lock held, copies join), and a re-centre from the reversal estimate while locked, which halved the chain's error rate but left the slipped copies, so it was not kept. A timing error detector that does not slip at 6.2 dB is needed.
    * - Carrier lock, timing lock and sync within 96 bits in 95% of 200 passages at 10 dB
-     - 89.5% of 200 passages
-     - Missed on all eight parts (``make top-targets_acquisition.0`` to ``.7``: 22, 24, 23, 24, 20, 24, 22 and 20 of 25). Every miss is one channel whose timing lock comes at 110 to 142 bits. The chain testbench reaches 97 of 100 with a 95th percentile of 88.8 bits (``make unit-timing_chain_lock``). Non-coherent timing acquisition in parallel with the carrier loop was not tried.
+     - 100% of 200 passages
+     - Met on all eight parts (``make top-targets_acquisition.0`` to ``.7``: 25 of 25 each), with timing acquired from reversals in parallel with the carrier loop.
    * - Passage centre within 0.5% of contact duration RMS
      - 0.150% RMS
-     - Met over all 25 parts, 100 passages from 40 to 400 km/h (``make top-targets_centre.0`` to ``.24``: 0.047% to 0.263% per part), with thresholds set for the test's field and noise. The double-precision model predicts 0.173% (``make passage-model``).
+     - Met over all 25 parts, 100 passages from 40 to 400 km/h (``make top-targets_centre.0`` to ``.24``: 0.047% to 0.263% per part), with thresholds set for the test's field and noise. The double-precision model predicts 0.173% (``make passage-model``). These parts were not rerun after the passage estimator's divider moved to a shared module of the same logic.
 
 Planted test bugs
 -----------------
 
-These rows of the planted test bugs survive every test and are neither waived nor proved, so they stay open.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 15 85
-
-   * - Row
-     - State
-   * - ``M32``
-     - In the safety monitor the fault changes the reset value of the watchdog's flag of the previous cycle's passage state. The flag is rewritten in the first cycle after reset before it is read, so the fault is believed equivalent, but no proof has been run.
+No row of the planted test bugs is open. Every row is killed by its test or proved equivalent
+(``dv/mutants/equivalence``), and one is waived (``dv/mutants/waivers.tsv``).
 
 Cover points
 ------------
 
-Five cover points of the test plan were not hit by any test in the last full coverage run (``make coverage``): a stuck ADC bit, an IRQ clear meeting a set, a passage with one complete profile, an outlier dropped from a vote, and both record sources in one cycle at the top level. The test plan names the test addition that closes each. The sequence-number wrap is excluded because it needs 65,536 records.
-
-``make coverage`` is not part of ``make ci``. It runs the whole suite a second time with coverage counters and took about 22 minutes on eight cores, which together with the suite, the planted test bugs and the proofs would take the per-landing run well past its half-hour aim. Its figures are therefore measured by hand (see the test plan).
+Every cover point of the test plan is hit by ``make coverage`` except the sequence-number wrap,
+which is excluded because it needs 65,536 records (about 4·10¹⁰ cycles of top-level simulation).
 
 Features not built
 ------------------
@@ -85,10 +76,8 @@ Features not built
 
    * - Feature
      - State
-   * - Ramp of the DAC offset
-     - The 8-element offset of the self-test DAC switches on and off in one cycle, which can lift the first envelope sample of a self-test by up to about 4 dB. The specification therefore requires the steady injected envelope to stay at least 4 dB below the entry threshold (design review SR-7).
-   * - Loop restart after a self-test
-     - Only the framers restart when a self-test ends. The carrier and timing loops keep their state, which is the likely cause of the ``top-monitor_selftest`` failure above.
+   * - None
+     - Every feature of the requirements is built.
 
 Weaknesses
 ----------
@@ -106,11 +95,19 @@ Weaknesses
    * - Carrier recovery
      - At 6.2 dB the loop locks within 96 bits in only 67% of passages. This is not a target.
    * - Symbol timing
-     - Timing lock can be declared on noise alone between passages: two good windows in a row occur about once in 2,300 noise windows.
+     - Timing lock can be declared on noise alone between passages, although the double-precision model saw none in 6,045 noise windows and three handovers in 540,000 noise bits, and a false lock is then held for up to 512 bits by the exit window.
+   * - Symbol timing
+     - The exit rule counts far crossings, so it does not drop a loop that has walked off by a sample or more while the signal is still present. The loop then slips a bit, which is the cause of the missed implementation loss.
    * - Symbol timing
      - In a random top-level run at 12 dB one timing lock loss remains on one channel, most likely at the field exit. It costs no telegram, and its cause is not proven.
    * - Symbol timing
-     - If the carrier-phase estimate jumps by more than a quarter carrier period between two bits, the wrap count of the averaged boundary phase goes wrong and stamps can sit one candidate off until the next histogram. No test reaches this.
+     - Timing now hands over before carrier lock, so the averaged boundary phase starts during the carrier pull-in. At 12 dB its worst distance from the true boundary was 16.9 of the 20 ticks that keep the candidate right (``make unit-timing_chain_slip``), and with earlier acquisition settings one passage in 300 took a candidate one off from bit 47 to bit 79. Restarting the average at carrier lock was tried and cost 7 of 160 syncs at 10 dB, so it was not kept.
+   * - Symbol timing
+     - Through the Q = 4 winding at 12 dB about one telegram in seven has one channel copy a candidate off. The fused median hides it, a mean of two does not. ``step_shift`` is one field for all three channels, and a pure-delay path with ``step_shift`` 2 was not measured at 12 dB. Bits and stamps between the handover and timing lock reach the framer and the voter.
+   * - Symbol timing
+     - A quality window that is still being divided when ``restart_i`` arrives is taken after the restart, so it can count as one good window towards the next lock and show a stale quality for one window.
+   * - Carrier recovery
+     - Through the Q = 4 winding at 12 dB the slip flag fires 0 to 243 times per channel per target part. A restart also clears the slip detector, which only an assertion checks, because tracking falls at a restart and no testbench can see the detector then.
    * - Framer
      - A field exit from a sync below about 8 dB still ends in a CRC failure, because the fade rule compares with the level at the last sync.
    * - Framer
@@ -124,13 +121,15 @@ Weaknesses
    * - Passage
      - The centre is truncated to steps of 10 ticks, and the centre offset counts 640 nominal ticks per envelope sample, so a time base steered by up to 1,000 ppm scales it by that fraction.
    * - Self-test injector
-     - A single envelope sample above the entry threshold aborts a self-test, with no hold count. With no channel enabled the injector counts a self-test as failed while the monitor sees no failed channel.
+     - The ramp of the DAC offset is off at reset (``inj.ramp_step`` = 0), because the top-level model of the DAC waveform and the harness's loop coupler do not model the ramp or the 8-element offset yet, so the 4 dB margin of the specification applies at reset. With a ramp step of 80 cycles the first and last envelope samples stay within 0.23 dB of the steady envelope on every coupler model (``make unit-dsm``), against up to 3.2 dB without it.
    * - Self-test injector
-     - The rules of design review SR-6 (a real telegram restarts the quiet time and aborts a running self-test) are built but have no top-level test. A request in the same cycle as an abort and a request during reset are stated but not tested at the pins, because the register bus cannot place them on an exact cycle.
+     - The carrier and timing loops are also held in restart while a self-test builds its telegram, but no test fails without that part of the rule. ``inj.abort_hold`` must not exceed ``pass.entry_hold``, and nothing enforces it.
+   * - Self-test injector
+     - A request in the same cycle as an abort and a request during reset are stated but not tested at the pins, because the register bus cannot place them on an exact cycle.
    * - Safety monitor
-     - A masked channel that stays enabled fails every self-test, so no self-test counts as passed and the overdue fault can fire although two good channels remain (design review SR-10).
+     - A channel's health levels leak only on its own good telegrams (design review SR-13), so a masked channel, or one that receives no telegrams, keeps its levels until it delivers a good telegram or its fault is cleared. The passage spread limit is an absolute time, so a slow passage can exceed it on entry. Two disagreeing stamps blame both channels.
    * - Safety monitor
-     - The health levels leak on time, not per telegram, so a channel that loses three of four telegrams per passage at 400 km/h can leak back to zero between passages (design review SR-13). The passage spread limit is an absolute time, so a slow passage can exceed it on entry. Two disagreeing stamps blame both channels.
+     - The injector's ``pass_count`` counts a self-test as passed only when every enabled channel passed, while the monitor's overdue rule takes the enabled and healthy channels (design review SR-10), so the two counts can differ while a channel is masked.
    * - Safety monitor
      - Once a frozen channel's fault is cleared, its ADC fault is not raised again until the frozen flag is newly set, and the channel never opens, so only the passage check catches it at the end of the next passage.
    * - Host interface

@@ -23,12 +23,14 @@ Running the plan
      - What it runs
    * - ``make test``
      - Every unit test and every top-level test, judged from the closing line of each log against
-       the known-issues list
+       the known-issues list. The top-level tests count line, branch and cover-point coverage as
+       they run
    * - ``make targets``
      - The target measurements, split into parallel parts (see Targets below)
    * - ``make coverage``
-     - Every unit and top-level test again with Verilator line and user coverage, then the
-       per-file report and the cover-point list
+     - ``make test``, then every unit test again with Verilator line and user coverage
+       (``make coverage-units``), then the per-file report and the cover-point list over the unit
+       and top-level runs (``make coverage-report``). ``make ci`` runs the same three steps
    * - ``make formal``
      - The proofs in ``formal/``
    * - ``make mutants``
@@ -72,14 +74,26 @@ Unit tests
      - Reference phase across NCO wraps at ±5 kHz
    * - ``unit-carrier_reset``
      - Resets in mid-traffic at every pipeline depth, status in reset, lock after it
+   * - ``unit-carrier_restart``
+     - Restarts while tracking at ±5 kHz, between samples, with a sample in flight, held for 961
+       cycles and just before a sample. State cleared with no loss or slip counted, NCO phase
+       kept, first update with acquisition gains, new lock window, lock on the opposite offset
+       against the model, and no slip flag across a restart
    * - ``unit-timing``
      - Symbol timing alone behind a carrier stand-in, noise-free stamps within one tick, the
-       tuned path, acquisition at 10 dB and stamp error at 12 dB
-   * - ``unit-timing_chain_clean``, ``_noise``, ``_lock``, ``_winding``, ``_slip``
+       tuned path, acquisition at 10 dB, stamp error at 12 dB, restarts in mid-traffic and the
+       lock drop within 512 bits after a fade
+   * - ``unit-timing_chain_clean``, ``_noise``, ``_lock``, ``_winding``, ``_winding_exact``,
+       ``_slip``, ``_hold``
      - Front end, carrier recovery, symbol timing and compensation in a chain from ADC stimulus,
-       with every stamp compared with the true antenna-plane boundary. ``_lock`` runs 100 passages
-       at 10 dB, and ``_slip`` requires no candidate error over at least 20,000 locked stamps at
-       12 dB and ±5 kHz
+       with every stamp compared with the true antenna-plane boundary. ``_lock`` runs 160 passages
+       at 10 dB and requires the share in time, cubed for three channels, to be at least 95 %.
+       ``_slip`` requires no candidate error over at least 20,000 locked stamps at 12 dB and
+       ±5 kHz. ``_winding_exact`` sweeps 40 positions one tick apart at 0 Hz and 5 at ±5 kHz
+       through the low-pass and Q = 4 winding and scores every stamp from the first sync bit,
+       locked or not. ``_hold`` runs 8,000 bits at 6.2 dB and ±5 kHz, then noise: no lock loss
+       under signal, bit error rate at most 10⁻², and lock dropped within 512 bits of the field
+       end (a 50,000-bit run is made by hand with ``+bits=50000``)
    * - ``unit-timing_reset``, ``unit-timing_reset_offset``
      - Resets in mid-traffic, and stamps under a carrier reference that jitters as the carrier
        loop records it at 12 dB (``dv/tests/cases/timing_reference_jitter.txt``, written by
@@ -103,14 +117,25 @@ Unit tests
        same loop filter: element count equal to its output plus 8 and the exact element map in
        every cycle over 2^20 cycles each of two sines and of random input over the legal range,
        the idle code, bursts and reset in mid-run, and the in-band SNR over 3 to 5 MHz against
-       the order-2 prediction
-   * - ``unit-monitor``, ``unit-monitor_restart``, ``_overdue_on``, ``_watchdog_on``
+       the order-2 prediction. It also measures the first and last envelope samples of a
+       self-test through three coupler models, with and without the offset ramp
+   * - ``unit-dsm_injector``
+     - The injector alone: DAC element counts against the modulator model for ramp steps of 0,
+       1, 80 and 4,095 cycles, abort holds of 2 and 0, an abort in mid-ramp, and a request with no
+       channel enabled
+   * - ``unit-monitor``, ``unit-monitor_restart``, ``_overdue_on``, ``_watchdog_on``,
+       ``_leak_passages``, ``_selftest_masked``
      - The safety monitor alone against its cycle model in every cycle, with each rule's
        latency, leak, clears meeting sets, resets in mid-traffic and 2M random cycles, and
-       directed runs for a restart during a passage and for timers switched on from zero
+       directed runs for a restart during a passage and for timers switched on from zero.
+       ``_leak_passages`` loses three of four telegrams per passage and must be masked in its
+       second passage (design review SR-13), and ``_selftest_masked`` keeps a masked channel
+       enabled while the others pass their self-tests (SR-10)
    * - ``unit-timebase``
      - Time step and counter against a 96-bit model, 1PPS lock, missing, early, late and jumping
-       pulses, re-seed, holdover and odometer stamps
+       pulses, re-seed, holdover and odometer stamps, and ``pps_enable`` cleared at every cycle
+       from 0 to 20 after a good edge, with the increment after the next seed checked bit for bit
+       against the loop formula
    * - ``unit-event_comp``
      - Compensated stamp and fixed latency of the compensation stage, across the wrap below zero
    * - ``unit-apb_regs``
@@ -220,7 +245,39 @@ invariants listed further below.
        first cycle after reset
    * - ``top-monitor_selftest``, ``top-monitor_selftest_abort``, ``top-monitor_overdue_on``
      - Two failed self-tests in a row give the self-test fault, an abort between a copy and its
-       vote leaves no outside fault (SR-4), and the overdue check switched on starts from zero
+       vote leaves no outside fault (SR-4), and the overdue check switched on starts from zero.
+       ``top-monitor_selftest`` sends one copy per self-test, so each self-test must be acquired
+       afresh after the loop restart
+   * - ``top-selftest_quiet_restart``
+     - A transponder below the exit threshold holds a pending self-test back, because each
+       accepted telegram restarts the quiet time. The self-test starts a quiet time after the last
+       accepted telegram and passes (design review SR-6)
+   * - ``top-selftest_real_abort``
+     - A telegram of such a transponder accepted during a self-test aborts it uncounted, with
+       ``ev_abort_telegram`` and without restarting the loops or framers. Every later telegram is
+       delivered, the retry waits a quiet time after the last one and passes, and no fault
+       latches (SR-6, SR-26)
+   * - ``top-selftest_loop_restart``, ``.swap``
+     - Two self-tests back to back at the shortest quiet time, then a transponder 10 kHz away from
+       the self-test carrier. The loops are in acquisition while each self-test prepares and after
+       it ends, no lock loss is counted, both self-tests pass, and every telegram decodes on all
+       channels
+   * - ``top-cover_stuck_bit``
+     - A stuck ADC bit on one channel flags that bit alone, latches the ADC fault in the stated
+       cycle, and the channel leaves the vote
+   * - ``top-cover_irq_clear``
+     - A write of 1 to IRQ_STATUS.ADC_FAULT from two cycles before to two cycles after the event
+       leaves the bit set unless the write comes after it
+   * - ``top-cover_one_profile``
+     - A passage with one enabled channel ends with one complete profile, and the fused centre
+       equals that channel's centre. With the fusion waiting for every entered member, one
+       enabled channel is the only route to this case at the pins
+   * - ``top-cover_sources_together``
+     - At the vote window where both records are offered in the same cycle the telegram record
+       leads, and one window later the exit record leads
+   * - ``top-cover_outlier.skew``, ``.delay``
+     - A member 3,360 ticks from the median, placed by skew or by analog delay, is an outlier in
+       the header and VOTE_CLASS and stays healthy
 
 Targets
 -------
@@ -480,10 +537,7 @@ Results
 -------
 
 The figures below were measured with ``make coverage`` (seed 1) over every unit and top-level
-test of the suite. Four runs wrote no counters because their coverage build did not name its
-sources (``unit-monitor_restart``, ``unit-monitor_overdue_on``, ``unit-monitor_watchdog_on`` and
-``unit-timing_reset_offset``, fixed since in their ``unit.mk`` files and not yet rerun). Failing
-runs still count their coverage.
+test of the suite (126 runs). Failing runs still count their coverage.
 
 .. list-table::
    :header-rows: 1
@@ -492,13 +546,13 @@ runs still count their coverage.
      - Result
      - Target
    * - RTL lines
-     - 1,130 of 1,156 (97.8 %)
+     - 1,216 of 1,271 (95.7 %)
      - 90 %
    * - RTL branches
-     - 1,222 of 1,256 (97.3 %)
+     - 1,288 of 1,324 (97.3 %)
      - 90 %
    * - Test plan cover points
-     - 34 of 40 hit (31 in the bound test plan set), 5 not hit
+     - 39 of 40 hit (31 in the bound test plan set), the sequence wrap excluded
      - every point
 
 .. list-table:: Least covered files
@@ -507,6 +561,9 @@ runs still count their coverage.
    * - File
      - Lines
      - Branches
+   * - ``qf_st_acquire.sv``
+     - 55.4 %
+     - 100 %
    * - ``qf_cr_cordic.sv``
      - 75.0 %
      - 100 %
@@ -516,32 +573,17 @@ runs still count their coverage.
    * - ``qf_selftest_carrier.sv``
      - 80.0 %
      - 94.4 %
-   * - ``qf_safety_monitor.sv``
-     - 87.5 %
-     - 100 %
-   * - ``qf_mon_timer.sv``
-     - 100 %
-     - 75.0 %
+   * - ``qf_symbol_timing.sv``
+     - 87.8 %
+     - 98.9 %
 
 .. list-table:: Cover points not hit
    :header-rows: 1
 
    * - Point
      - Reason
-   * - ``c_adc_stuck_bit``
-     - No top-level test drives a stuck bit. ``unit-frontend_fault`` covers it at the unit.
-   * - ``c_irq_clear_meets_set``
-     - No top-level write to IRQ_STATUS meets an event. ``unit-apb_regs`` covers it at the unit.
-   * - ``c_passage_one_profile``
-     - No top-level passage ends with exactly one complete profile
-   * - ``c_sources_together``
-     - The two sources never become ready in the same cycle at the top. ``unit-record_path``
-       covers it at the unit.
-   * - ``c_vote_outlier_dropped``
-     - The skew tests stay within the join tolerance
    * - ``c_sequence_wrap`` (excluded)
      - 65,536 records are out of reach of top-level simulation
 
-``make coverage`` therefore fails on the cover points, and the lines and branches pass.
-``make formal`` and ``make mutants-ci`` run in ``make ci``. ``make targets`` was run part by part
+``make ci`` runs the coverage steps, ``make formal`` and ``make mutants-ci``. ``make targets`` was run part by part
 with the figures in the README.
