@@ -1726,6 +1726,7 @@ Addresses are byte addresses. Reset values marked live are status values supplie
 
 
 
+
 .. list-table:: Host registers
    :header-rows: 1
    :widths: 14 18 20 7 7 12 42
@@ -2147,7 +2148,7 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - 29:24
      - RW
      - 0x10
-     - Crossings collected in acquisition (cfg.st.hist_crossings)
+     - 0 skips acquisition, other values enable it (cfg.st.hist_crossings)
    * - 0x168
      - ST_LOCK
      - LOCK_THRESH

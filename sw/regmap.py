@@ -116,7 +116,7 @@ REGISTERS = [
         ("STEP_SHIFT", 3, 0, RW, "st.step_shift", "Strobe step shift (cfg.st.step_shift)"),
         ("QUALITY_WINDOW_LOG2", 11, 8, RW, "st.quality_window_log2", "Quality window, log2 of bits (cfg.st.quality_window_log2)"),
         ("WINDOW_HALF", 23, 16, RW, "st.window_half", "Half width of the crossing window (cfg.st.window_half)"),
-        ("HIST_CROSSINGS", 29, 24, RW, "st.hist_crossings", "Crossings collected in acquisition (cfg.st.hist_crossings)"),
+        ("HIST_CROSSINGS", 29, 24, RW, "st.hist_crossings", "0 skips acquisition, other values enable it (cfg.st.hist_crossings)"),
     ]),
     ("ST_LOCK", 0x168, 0, [
         ("LOCK_THRESH", 15, 0, RW, "st.lock_thresh", "Timing lock threshold (cfg.st.lock_thresh)"),
