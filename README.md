@@ -55,12 +55,13 @@ clock.
   frozen word), DC removal, an fs/8 mixer without multipliers, and a 76-tap decimating FIR
   on two shared multipliers.
 - Carrier recovery by squaring with a CORDIC phase detector, a PI loop on a 33-bit NCO,
-  gear shift, an averaged lock detector, and a slip flag that marks a sign change of the
-  derotated signal within a bit.
-- Symbol timing by a transition counter with interpolated crossings, histogram
-  acquisition and a second-order loop. Bit-boundary stamps are refined by the recovered
-  carrier phase, with the candidate chosen from the boundary phase averaged over many bits,
-  and a configured carrier phase delay and crossing offset per channel.
+  gear shift, an averaged lock detector, a slip flag that marks a sign change of the
+  derotated signal within a bit, and a restart at the ends of a self-test.
+- Symbol timing by a transition counter with interpolated crossings and a second-order loop,
+  with the bit phase acquired from carrier reversals in parallel with the carrier loop and a
+  lock exit on far crossings over long windows. Bit-boundary stamps are refined by the
+  recovered carrier phase, with the candidate chosen from the boundary phase averaged over many
+  bits, and a configured carrier phase delay and crossing offset per channel.
 - Framing with a two-error sync correlator, a 1,024-bit flywheel, confirmed and unconfirmed
   frame phases, CRC-32, a repeat check, and a capture time-out on a bit gap, a fade or a
   restart.
@@ -74,10 +75,12 @@ clock.
   buffer on a 64-bit AXI4-Stream with overflow and sequence numbers, and an interrupt.
 - A self-test injector that sends a seeded test telegram on a synthesized 4 MHz carrier
   (offset up to ±5 kHz) through a second-order error-feedback modulator in split-output form,
-  which drives 15 unit DAC elements with no output adder. It starts after a quiet time, aborts
-  and retries on a real field, and passes a channel only on an exact CRC-valid copy.
+  which drives 15 unit DAC elements with no output adder, with an optional ramp of the DAC
+  offset. It starts after a quiet time, aborts and retries on a held real field or an accepted
+  real telegram, and passes a channel only on an exact CRC-valid copy.
 - A safety monitor with per-channel health from ADC faults, lock losses and CRC failures in the
-  channel's own passage, missing and disagreeing copies and self-test results, a latched
+  channel's own passage, missing and disagreeing copies and self-test results, health levels
+  that leak per good telegram, a latched
   write-1-to-clear fault word, a watchdog on the delivered telegram records, passage and
   overdue checks, health masking of the vote, and a safe-state output.
 
@@ -107,20 +110,22 @@ make ci
 It runs `make lint` (Verilator `-Wall` and slang on the shipped build), `make elab`
 (the whole design read by synthesis, which refuses latches, loops, undriven and multiply
 driven nets), `make test` (every unit and top-level test, fixed seeds, assertions on,
-random initial state), `make mutants-ci` (every planted test bug of the table, each in a copy
-of the committed tree against the test that must catch it) and `make formal` (the proofs in
-`formal/`). Each step ends with a line `N passed, N failed`. The targets of the
-specification are measured by `make targets`, which is not part of `make ci` (see the
-known-issues list). `make coverage`, `make synth` and `make pnr` run the other sign-off steps.
-`make coverage` runs the whole suite a second time with coverage counters and is not yet part
-of `make ci` (see the known-issues list). The tools and their versions are listed in
+random initial state, with the top-level tests counting coverage as they run),
+`make coverage-units` and `make coverage-report` (the unit tests again with coverage counters,
+then line, branch and cover-point coverage over every run), `make mutants-ci` (every planted
+test bug of the table, each in a copy of the committed tree against the test that must catch
+it) and `make formal` (the proofs in `formal/`). Each step ends with a line
+`N passed, N failed`. The targets of the specification are measured by `make targets`, which
+is not part of `make ci` (see the known-issues list). `make synth`, `make pnr` and `make gate`
+run the release sign-off steps. The tools and their versions are listed in
 `tools/README.rst`.
 
 ## Measured results
 
 Each figure below was measured by the make target named beside it. Figures from `make test`
-come from its run on the committed tree. Synthesis, layout, coverage, formal and target figures
-come from separate runs during development, as noted, and are not repeated by `make ci`.
+come from its run on the committed tree, and so do the coverage, formal and planted test bug
+figures of `make ci`. Synthesis, layout and target figures come from separate runs, as noted,
+and are not repeated by `make ci`.
 
 | Result | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -128,24 +133,28 @@ come from separate runs during development, as noted, and are not repeated by `m
 | Filter passband flatness to 1 MHz | within 0.1 dB | 0.0015 dB | `make unit-frontend_fir` |
 | Carrier lock at 10 dB, -5, 0 and +5 kHz, 30 passages each | (part of acquisition) | 95th percentile 41 to 44 bits | `make unit-carrier_lock` |
 | False lock loss or slip at 6.2 dB, ±5 kHz | none | none in 10,000 bits per offset (and in 50,000 run by hand) | `make unit-carrier_loss` |
+| Carrier lock after a restart, 10 dB, from ±5 kHz to ∓5 kHz | (part of acquisition) | 32 of 32 restarts locked after 32 bits, as the model | `make unit-carrier_restart` |
 | Slip flag on carrier steps of 100° to 170° at 12 dB | 95% | 29.0%, missed | `make unit-carrier_slip` |
 | No slip flag on steps up to 60° at 12 dB | none | none in 75 steps | `make unit-carrier_slip` |
-| Noise-free boundary stamps through front end, carrier recovery and symbol timing | within one tick | worst 0.61 tick over 4,668 stamps at 0 and ±5 kHz | `make unit-timing_chain_clean` |
-| Boundary stamps at 12 dB, ±5 kHz, through the same chain | 25 ns RMS | 3.74 and 3.86 ns RMS | `make unit-timing_chain_noise` |
-| Stamp candidate errors at 12 dB, ±5 kHz | none | none over 23,664 locked stamps | `make unit-timing_chain_slip` |
-| Carrier lock, timing lock and sync at 10 dB from onset, through the same chain | 95% within 96 bits | 97 of 100 passages, 95th percentile 88.8 bits | `make unit-timing_chain_lock` |
-| Sync stamp at 12 dB, ±5 kHz, carrier phase noise on, at the top level | 25 ns RMS over 200 telegrams | 2.56 ns RMS (five parts of 40: 3.08, 2.78, 2.18, 2.38, 2.27 ns) | `make top-targets_stamp.0` to `.4`, `make targets-total` |
+| Noise-free boundary stamps through front end, carrier recovery and symbol timing | within one tick | worst 0.78 tick over 5,340 stamps at 0 and ±5 kHz | `make unit-timing_chain_clean` |
+| Noise-free stamps through the Q = 4 winding, 40 positions at 0 Hz and 5 at ±5 kHz | within one tick | worst 0.66 tick over 7,150 stamps | `make unit-timing_chain_winding_exact` |
+| Boundary stamps at 12 dB, ±5 kHz, through the same chain | 25 ns RMS | 3.74 and 3.85 ns RMS | `make unit-timing_chain_noise` |
+| Stamp candidate errors at 12 dB, ±5 kHz | none | none over 23,861 locked stamps | `make unit-timing_chain_slip` |
+| Carrier lock, timing lock and sync at 10 dB from onset, through the same chain | 95% within 96 bits | 160 of 160 passages, 95th percentile 88.8 bits | `make unit-timing_chain_lock` |
+| Timing lock and bit errors at 6.2 dB, ±5 kHz, 8,000 bits | no lock loss, Pb at most 10⁻² | lock held; Pb 4.5·10⁻³ at +5 kHz and 1.83·10⁻² at -5 kHz, missed | `make unit-timing_chain_hold` |
+| Sync stamp at 12 dB, ±5 kHz, carrier phase noise on, at the top level | 25 ns RMS over 200 telegrams | 2.59 ns RMS (five parts of 40: 3.15, 2.78, 2.18, 2.42, 2.27 ns) | `make top-targets_stamp.0` to `.4`, `make targets-total` |
 | Noise-free sync stamp at the top level | within one tick | worst 0.50 tick | `make top-targets_stamp_exact.0`, `.1` |
-| Sync stamp through the tuned Q = 4 winding | 25 ns RMS, one tick noise-free | no telegram at 12 dB, 200.5 ticks worst noise-free, missed | `make top-targets_stamp_winding.0` to `.4`, `_exact.0`, `.1` |
-| Acquisition at 10 dB at the top level | 95% of 200 passages within 96 bits | 89.5% of 200 passages, missed | `make top-targets_acquisition.0` to `.7` |
-| Implementation loss at Pb = 10⁻² | within 1.0 dB | not measurable: no copy joined at 6.2 dB, missed | `make top-targets_loss.0` to `.8` |
-| Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | 0.150% RMS over 100 passages (25 parts) | `make top-targets_centre.0` to `.24` |
+| Sync stamp through the tuned Q = 4 winding | 25 ns RMS, one tick noise-free | 7.06 ns RMS over 200 telegrams, worst 0.61 tick noise-free | `make top-targets_stamp_winding.0` to `.4`, `_exact.0`, `.1` |
+| Acquisition at 10 dB at the top level | 95% of 200 passages within 96 bits | 100% of 200 passages | `make top-targets_acquisition.0` to `.7` |
+| Implementation loss at Pb = 10⁻², 50,592 bits per channel | Pb at most 10⁻² at 6.2 dB | 1.90·10⁻², 1.29·10⁻² and 4.18·10⁻² on channels 0, 1 and 2, missed (bit slips of the tracking loop) | `make top-targets_loss.0` to `.8`, `make targets-total` |
+| Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | 0.150% RMS over 100 passages (25 parts), not rerun after the divider moved to a shared module of the same logic | `make top-targets_centre.0` to `.24` |
 | Self-test modulator in-band SNR, 3 to 5 MHz | order-2 shaping | 70.6 dB at amplitude 4,096 and 86.0 dB at 24,575, within 0.1 dB of the prediction | `make unit-dsm` |
+| First and last envelope samples of a self-test with the offset ramp (80 cycles a step) | below the entry threshold margin | within 0.23 dB of the steady envelope on three coupler models, against up to 3.2 dB without the ramp | `make unit-dsm` |
 | Formal proofs | | bank hold proved by induction; record order, record stream and vote agreement hold to bounded depths 16, 24 and 40 | `make formal` |
-| Planted test bugs | 30, at most two waived | 38 rows: 30 killed, 4 proved equivalent, 1 waived, 3 open (listed) | `make mutants-ci` |
-| Full-design synthesis, slow corner | 320 MHz | 243,592 cells, +130 ps estimated slack after layout, +39.6 ps on ideal clocks | `make synth` |
-| Line and branch coverage | 90% | 97.8% and 97.3%, 34 of 40 cover points hit (five test-plan points not hit) | `make coverage` |
-| Layout unit by unit, WC and BC corners | no violation, no negative slack | routed with no DRC and positive setup and hold on the seven units run: five earlier, and the injector (+746/+33 ps WC) and the monitor (+544/+29 ps WC) now; the other units of `make pnr` were not rerun | `make pnr-unit` |
+| Planted test bugs | 30, at most two waived | 38 rows: 31 killed, 6 proved equivalent, 1 waived, none open | `make mutants-ci` |
+| Full-design synthesis, slow corner | 320 MHz | 257,172 cells, +112 ps estimated slack after layout, +4.3 ps on ideal clocks | `make synth` |
+| Line and branch coverage | 90% | 95.7% and 97.3%, 39 of 40 cover points hit (the sequence wrap excluded) | `make coverage` |
+| Layout unit by unit, WC and BC corners | no violation, no negative slack | routed with no DRC and positive setup and hold on the seven units run, among them the injector (+746/+33 ps WC) and the monitor (+544/+29 ps WC), before the latest changes to the carrier, timing, injector and monitor units, which were not routed again | `make pnr-unit` |
 
 The layout runs unit by unit from one configuration and one constraint file, because the full
-design has about 243,000 cells (`syn/README.rst`).
+design has about 257,000 cells (`syn/README.rst`).
