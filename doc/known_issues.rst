@@ -136,5 +136,7 @@ Weaknesses
      - A record cut by reset on the stream leaves a packet without TLAST, which the sink must discard.
    * - Formal
      - The record-path proofs are bounded (depths 16 and 24) and the vote proof is bounded at depth 40 with data narrowed to 8 bits. The drop on a full buffer is reached only in the shallower stream proof.
+   * - Gate level
+     - The top-level tests on the netlist run in two states from a random start, and the run from X uses idle inputs and zero ADC samples only, so TDATA is never checked with TVALID high there. The gate-level simulation is zero-delay, on the synthesized netlist rather than the routed one.
    * - Simulation
      - The team simulator runs the full top level at about 13,000 cycles per second, against 150,000 for Verilator, so the top-level tests and target runs use Verilator.

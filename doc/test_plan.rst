@@ -35,6 +35,9 @@ Running the plan
      - The proofs in ``formal/``
    * - ``make mutants``
      - The planted-fault table, each fault against the test that must catch it
+   * - ``make gate``
+     - Synthesis of ``qf_top``, then the netlist from X through reset and three short top-level
+       tests on the netlist (a release step, not part of ``make ci``, see Gate-level checks)
 
 A single test runs as ``make unit-<name>`` or ``make top-<name>``. Give each run its own build
 folder with ``BUILD=build/<folder>``. The unit tests run in the default simulator, and
@@ -318,6 +321,17 @@ The target parts are not part of ``make coverage``, so their lines and cover poi
 there. Every part prints its raw sums, and ``make targets-total`` adds them and judges each
 total, so that a figure over several parts is exact. The implementation loss is measured by the
 rule of the interface specification (Measuring the implementation loss).
+
+Gate-level checks
+-----------------
+
+``make gate`` runs the synthesized netlist in the simulator with the PDK's cell models.
+``dv/gate/tb_gate.sv`` starts it from X, holds the reset pin low for eight cycles with the clock
+running and the inputs idle, and checks that the control outputs are known in every cycle up to
+about 2,000 cycles after release. It also reads the identity register and an unmapped address
+from the first cycle after reset. The top-level tests ``regs_reset``, ``regs_access`` and
+``flow_first_cycle`` then run on the netlist through the C++ harness. You can choose others
+with ``GATE_TESTS``.
 
 Invariants
 ----------

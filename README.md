@@ -153,6 +153,7 @@ and are not repeated by `make ci`.
 | Formal proofs | | bank hold proved by induction; record order, record stream and vote agreement hold to bounded depths 16, 24 and 40 | `make formal` |
 | Planted test bugs | 30, at most two waived | 38 rows: 31 killed, 6 proved equivalent, 1 waived, none open | `make mutants-ci` |
 | Full-design synthesis, slow corner | 320 MHz | 257,172 cells, +112 ps estimated slack after layout, +4.3 ps on ideal clocks | `make synth` |
+| Synthesized netlist from X through reset, and top-level tests on it | every control output known after reset, one top-level test passes | 60 of 60 checks, every control output known from the first cycle after reset; `regs_reset`, `regs_access` and `flow_first_cycle` pass on the netlist | `make gate` |
 | Line and branch coverage | 90% | 95.7% and 97.3%, 39 of 40 cover points hit (the sequence wrap excluded) | `make coverage` |
 | Layout unit by unit, WC and BC corners | no violation, no negative slack | routed with no DRC and positive setup and hold on the seven units run, among them the injector (+746/+33 ps WC) and the monitor (+544/+29 ps WC), before the latest changes to the carrier, timing, injector and monitor units, which were not routed again | `make pnr-unit` |
 
