@@ -39,16 +39,8 @@ uint32_t carrier_freq_word(double offset_hz) {
 }
 
 void CarrierModel::reset() {
+  restart();
   phase_ = 0.0;
-  freq_ = 0.0;
-  lock_count_ = 0;
-  lock_sum_ = 0.0;
-  enter_run_ = 0;
-  exit_run_ = 0;
-  held_windows_ = 0;
-  lock_ = false;
-  tracking_ = false;
-  lock_metric_ = 0.0;
   lock_loss_count_ = 0;
 }
 
