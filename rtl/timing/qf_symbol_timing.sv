@@ -466,7 +466,7 @@ module qf_symbol_timing #(
     end else begin
       if (restart_i) begin
         acquired_q <= 1'b0;
-      end else if (step_q == StepPhase && acquire_take) begin
+      end else if (step_q == StepPhase && acquire_take && !reacquire_pending_q) begin
         acquired_q <= 1'b1;
       end
       if (refine_start) begin
