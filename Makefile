@@ -102,9 +102,12 @@ test-top: $(addprefix top-,$(TOP_TESTS))
 LONG_TOP_TESTS := monitor_edges
 ALL_TEST_TARGETS := $(addprefix top-,$(filter $(LONG_TOP_TESTS),$(TOP_TESTS)) \
   $(filter-out $(LONG_TOP_TESTS),$(TOP_TESTS))) $(addprefix unit-,$(UNIT_TESTS))
+# TEST_EXTRA names more runs for the same make call, such as the unit coverage runs, which then
+# fill the cores while the longest top-level test runs. Only the tests are judged here.
+TEST_EXTRA ?=
 test:
-	@rm -rf $(BUILD)/logs $(COV_DIR)/run/top-*
-	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory TOP_COVERAGE=1 $(ALL_TEST_TARGETS)
+	@rm -rf $(BUILD)/logs $(COV_DIR)/run $(COV_DIR)/logs
+	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory TOP_COVERAGE=1 $(ALL_TEST_TARGETS) $(TEST_EXTRA)
 	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(ALL_TEST_TARGETS)
 
 # Measure the stated targets, split into parallel parts
@@ -112,8 +115,11 @@ targets:
 	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory $(addprefix top-,$(TARGET_TESTS))
 	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(addprefix top-,$(TARGET_TESTS))
 
-# The per-landing checks, in this order, because the coverage step reads the counters of the test step
-ci: lint elab test coverage-units coverage-report mutants-ci formal
+# The per-landing checks. The test step also runs the unit tests with coverage counters, and the
+# coverage report then reads the counters of both.
+ci: lint elab
+	@$(MAKE) --no-print-directory test TEST_EXTRA="$(addprefix cov-unit-,$(UNIT_TESTS))"
+	@$(MAKE) --no-print-directory coverage-report mutants-ci formal
 
 # Planted faults: the table is drawn once and rows are only added
 MUTANT_UNITS ?=

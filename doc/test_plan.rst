@@ -28,9 +28,9 @@ Running the plan
    * - ``make targets``
      - The target measurements, split into parallel parts (see Targets below)
    * - ``make coverage``
-     - ``make test``, then every unit test again with Verilator line and user coverage
-       (``make coverage-units``), then the per-file report and the cover-point list over the unit
-       and top-level runs (``make coverage-report``). ``make ci`` runs the same three steps
+     - ``make test`` with every unit test run a second time with Verilator line and user coverage
+       in the same call (``cov-unit-<name>``), then the per-file report and the cover-point list
+       over the unit and top-level runs (``make coverage-report``). ``make ci`` does the same
    * - ``make formal``
      - The proofs in ``formal/``
    * - ``make mutants``

@@ -54,5 +54,5 @@ coverage-report:
 
 # The whole measurement from scratch
 coverage:
-	@$(MAKE) --no-print-directory test
-	@$(MAKE) --no-print-directory coverage-units coverage-report
+	@$(MAKE) --no-print-directory test TEST_EXTRA="$(addprefix cov-unit-,$(UNIT_TESTS))"
+	@$(MAKE) --no-print-directory coverage-report

@@ -110,9 +110,9 @@ make ci
 It runs `make lint` (Verilator `-Wall` and slang on the shipped build), `make elab`
 (the whole design read by synthesis, which refuses latches, loops, undriven and multiply
 driven nets), `make test` (every unit and top-level test, fixed seeds, assertions on,
-random initial state, with the top-level tests counting coverage as they run),
-`make coverage-units` and `make coverage-report` (the unit tests again with coverage counters,
-then line, branch and cover-point coverage over every run), `make mutants-ci` (every planted
+random initial state, with the top-level tests counting coverage as they run and the unit
+tests run a second time with coverage counters in the same call), `make coverage-report` (line,
+branch and cover-point coverage over every run), `make mutants-ci` (every planted
 test bug of the table, each in a copy of the committed tree against the test that must catch
 it) and `make formal` (the proofs in `formal/`). Each step ends with a line
 `N passed, N failed`. The targets of the specification are measured by `make targets`, which
