@@ -450,6 +450,23 @@ void test_step(Bench& bench, qf::Checker& checker, int trials) {
   }
 }
 
+// Slipping noise-free steps at one sample of the bit, each of them flagged
+// A step within about two samples of a boundary may look like a data reversal, so the positions
+// keep clear of that.
+void test_step_at(Bench& bench, qf::Checker& checker, int trials, int position) {
+  for (double step_deg : {120.0, 170.0}) {
+    StepCount count = run_steps(bench, checker, 99.0, step_deg, trials, position);
+    checker.progress("noise-free %.0f deg step at sample %d: reference slipped in %d of %d, flagged "
+                     "%d of those and %d others", step_deg, position, count.slipped, count.trials,
+                     count.flagged_slips, count.flagged_others);
+    checker.check(count.slipped == count.trials, "%.0f deg step at sample %d slipped %d of %d", step_deg,
+                  position, count.slipped, count.trials);
+    checker.check(count.flagged_slips == count.slipped && count.flagged_others == 0,
+                  "%.0f deg step at sample %d flagged %d slips of %d and %d others", step_deg, position,
+                  count.flagged_slips, count.slipped, count.flagged_others);
+  }
+}
+
 // Steps at 12 dB anywhere in the bit: no flag up to 60 degrees, 95% of slips flagged from 100 to 170
 void test_slip(Bench& bench, qf::Checker& checker, int trials) {
   for (double step_deg : {20.0, 40.0, 60.0}) {
@@ -898,6 +915,8 @@ int main(int argc, char** argv) {
     test_lock(bench, checker, passages / 3, -30.0);
   } else if (test == "step") {
     test_step(bench, checker, qf::plusarg(argc, argv, "trials", 8));
+    test_step_at(bench, checker, qf::plusarg(argc, argv, "trials", 8), 5);
+    test_step_at(bench, checker, qf::plusarg(argc, argv, "trials", 8), 12);
   } else if (test == "slip") {
     test_slip(bench, checker, qf::plusarg(argc, argv, "trials", 25));
   } else if (test == "loss") {
