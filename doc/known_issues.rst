@@ -58,8 +58,18 @@ raw sums that every part prints and judges each total. The figures are never cha
 Planted test bugs
 -----------------
 
-No row of the planted test bugs is open. Every row is killed by its test or proved equivalent
-(``dv/mutants/equivalence``), and one is waived (``dv/mutants/waivers.tsv``).
+One row of the planted test bugs survives every test that passes on the committed tree and is
+neither waived nor proved, so it stays open. A test that is itself a listed failure cannot show a
+kill, so the planted test bug run skips it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Row
+     - State
+   * - ``M36``
+     - In the slip detector the fault subtracts the second quarter from the before-side of the last split. On a noise-free bit the quarters are alike, so the sign of that side does not change, and only its magnitude against the noise threshold does. Only the 12 dB slip statistics of ``unit-carrier_slip`` can tell it apart, and that test is a listed failure. Noise-free slipping steps at samples 5, 7 and 12 of a bit are all flagged with and without the fault (``make unit-carrier_step``).
 
 Cover points
 ------------
@@ -89,7 +99,7 @@ Weaknesses
    * - Unit
      - Weakness
    * - Carrier recovery
-     - The slip detector is disarmed below its SNR floor, so at 6.2 dB it flags nothing by design. A bit strobe two samples off gives about one false flag in 2,000 bits. The margin at 12 dB depends on the front end's noise filtering, and the first settings, which passed every model run, gave two false flags in about 120,000 bits at the top level.
+     - A noise-free slipping step at sample 3 of a bit was flagged in 4 of 8 trials, which the specification allows (a slip within about two samples of a boundary looks like a data reversal). The slip detector is disarmed below its SNR floor, so at 6.2 dB it flags nothing by design. A bit strobe two samples off gives about one false flag in 2,000 bits. The margin at 12 dB depends on the front end's noise filtering, and the first settings, which passed every model run, gave two false flags in about 120,000 bits at the top level.
    * - Carrier recovery
      - The loss run in the suite covers 10,000 bits per offset. The 50,000-bit run passes but is run by hand.
    * - Carrier recovery

@@ -45,7 +45,14 @@ def proved(row, root, timeout):
     return result.returncode == 0
 
 
-def run_one(row, root, timeout):
+def listed_failures(path):
+    # A test that fails on the committed tree cannot show a kill
+    sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+    from report_tests import known_failures
+    return known_failures(pathlib.Path(path))
+
+
+def run_one(row, root, timeout, listed=frozenset()):
     proof = proved(row, root, timeout)
     if proof is not None:
         return row, ("proved equivalent" if proof else "proof failed"), ""
@@ -77,8 +84,10 @@ def run_one(row, root, timeout):
         lines[index] = indent + row["new"] + "\n"
         target.write_text("".join(lines))
 
-        # Build every listed test first, so that a build error is never taken for a kill
-        tests = row["test"].split(",")
+        # Build every test of the row first, so that a build error is never taken for a kill
+        tests = [t for t in row["test"].split(",") if t not in listed]
+        if not tests:
+            return row, "survived", "every test of the row is a listed failure"
         builds = ["build-top" if t.startswith("top-") else f"build-{t}" for t in tests]
         build = subprocess.run(["make", "-C", str(work), "BUILD=build", "JOBS=2"] + builds,
                                capture_output=True, text=True, timeout=timeout)
@@ -120,7 +129,8 @@ def main():
 
     killed, failed, known_open = 0, 0, 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, root, args.timeout) for row in rows]
+        listed = listed_failures(args.known)
+        futures = [pool.submit(run_one, row, root, args.timeout, listed) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, tail = future.result()
             note = ""

@@ -151,7 +151,7 @@ and are not repeated by `make ci`.
 | Self-test modulator in-band SNR, 3 to 5 MHz | order-2 shaping | 70.6 dB at amplitude 4,096 and 86.0 dB at 24,575, within 0.1 dB of the prediction | `make unit-dsm` |
 | First and last envelope samples of a self-test with the offset ramp (80 cycles a step) | below the entry threshold margin | within 0.23 dB of the steady envelope on three coupler models, against up to 3.2 dB without the ramp | `make unit-dsm` |
 | Formal proofs | | bank hold proved by induction; record order, record stream and vote agreement hold to bounded depths 16, 24 and 40 | `make formal` |
-| Planted test bugs | 30, at most two waived | 38 rows: 31 killed, 6 proved equivalent, 1 waived, none open | `make mutants-ci` |
+| Planted test bugs | 30, at most two waived | 38 rows: 30 killed, 6 proved equivalent, 1 waived, 1 open (listed) | `make mutants-ci` |
 | Full-design synthesis, slow corner | 320 MHz | 257,172 cells, +112 ps estimated slack after layout, +4.3 ps on ideal clocks | `make synth` |
 | Synthesized netlist from X through reset, and top-level tests on it | every control output known after reset, one top-level test passes | 60 of 60 checks, every control output known from the first cycle after reset; `regs_reset`, `regs_access` and `flow_first_cycle` pass on the netlist | `make gate` |
 | Line and branch coverage | 90% | 95.7% and 97.3%, 39 of 40 cover points hit (the sequence wrap excluded) | `make coverage` |
