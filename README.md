@@ -149,7 +149,7 @@ and are not repeated by `make ci`.
 | Implementation loss at Pb = 10⁻², 50,592 bits per channel | Pb at most 10⁻² at 6.2 dB | 1.90·10⁻², 1.29·10⁻² and 4.18·10⁻² on channels 0, 1 and 2, missed (bit slips of the tracking loop) | `make top-targets_loss.0` to `.8`, `make targets-total` |
 | Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | 0.150% RMS over 100 passages (25 parts), not rerun after the divider moved to a shared module of the same logic | `make top-targets_centre.0` to `.24` |
 | Self-test modulator in-band SNR, 3 to 5 MHz | order-2 shaping | 70.6 dB at amplitude 4,096 and 86.0 dB at 24,575, within 0.1 dB of the prediction | `make unit-dsm` |
-| First and last envelope samples of a self-test with the offset ramp (80 cycles a step) | below the entry threshold margin | within 0.23 dB of the steady envelope on three coupler models, against up to 3.2 dB without the ramp | `make unit-dsm` |
+| First and last envelope samples of a self-test with the offset ramp (80 cycles a step) | no rise above the steady envelope (design review SR-7) | within 0.23 dB of the steady envelope on three coupler models, against up to 3.2 dB without the ramp | `make unit-dsm` |
 | Formal proofs | | bank hold proved by induction; record order, record stream and vote agreement hold to bounded depths 16, 24 and 40 | `make formal` |
 | Planted test bugs | 30, at most two waived | 38 rows: 30 killed, 6 proved equivalent, 1 waived, 1 open (listed) | `make mutants-ci` |
 | Full-design synthesis, slow corner | 320 MHz | 257,172 cells, +112 ps estimated slack after layout, +4.3 ps on ideal clocks | `make synth` |
