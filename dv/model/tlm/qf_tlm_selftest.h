@@ -17,6 +17,8 @@ namespace qf::tlm {
 
 constexpr int kPrbsWidth = 31;
 constexpr uint32_t kPrbsMask = (1u << kPrbsWidth) - 1;
+constexpr int kRampLevels = 7;
+constexpr uint16_t kRampStepReset = 80;
 
 // Injector settings that shape what is sent
 struct SelfTestConfig {
@@ -27,8 +29,10 @@ struct SelfTestConfig {
   uint16_t amplitude = 0x1000;
   uint32_t freq_word = 53'687'091;
   uint32_t prbs_seed = 0x7FFFFFFF;
+  uint16_t ramp_step = kRampStepReset;
 
   int copies() const { return repeat_count == 0 ? 1 : repeat_count; }
+  uint64_t ramp_cycles() const { return uint64_t(kRampLevels) * (ramp_step & 0xFFFu); }
 };
 
 // Data bits from PRBS31 (x^31 + x^28 + 1), first bit sent first
@@ -80,20 +84,45 @@ inline uint64_t send_cycles(const SelfTestConfig& config) {
   return bit_start(bits, clamped_freq(config.freq_word));
 }
 
+// DAC cycles from the rise of the enable to its fall, both ramps included
+inline uint64_t dac_cycles(const SelfTestConfig& config) { return send_cycles(config) + 2 * config.ramp_cycles(); }
+
+// DAC cycle, counted from the rise of the enable, in which a bit starts
+inline uint64_t dac_bit_start(uint64_t bit, const SelfTestConfig& config) {
+  return config.ramp_cycles() + bit_start(bit, clamped_freq(config.freq_word));
+}
+
+// Ramp level held in a DAC cycle counted from the rise of the enable, 0 outside the ramps
+inline int ramp_level(const SelfTestConfig& config, uint64_t cycle) {
+  const uint64_t step = config.ramp_step & 0xFFFu;
+  const uint64_t ramp = config.ramp_cycles();
+  if (step == 0) return 0;
+  if (cycle < ramp) return static_cast<int>(cycle / step) + 1;
+  const uint64_t down = ramp + send_cycles(config);
+  if (cycle >= down && cycle < down + ramp) return kRampLevels - static_cast<int>((cycle - down) / step);
+  return 0;
+}
+
 inline int sine_value(uint32_t phase) {
   const unsigned k = phase >> 22;
   return static_cast<int>(std::lround(32767.0 * std::sin(2.0 * M_PI * (k + 0.5) / 1024.0)));
 }
 
-// Element count of every DAC cycle of a whole self-test, from the bits on air and the
-// conventional modulator
+// Element count of every DAC cycle of a whole self-test, from the offset ramps, the bits on air
+// and the conventional modulator
 inline std::vector<uint8_t> expected_sums(const SelfTestConfig& config) {
   const uint32_t freq = clamped_freq(config.freq_word);
   const int32_t amplitude = std::min<int32_t>(config.amplitude, kAmplitudeMax);
   const Bits bits = selftest_air_bits(config);
   const uint64_t total = bit_start(bits.size(), freq);
+  const uint64_t ramp = config.ramp_cycles();
   std::vector<uint8_t> sums;
-  sums.reserve(total);
+  sums.reserve(total + 2 * ramp);
+
+  // Ramp up
+  for (uint64_t t = 0; t < ramp; ++t) sums.push_back(static_cast<uint8_t>(ramp_level(config, t)));
+
+  // Modulate the bits
   dsm::Efm efm;
   int sign = -1;
   size_t bit = 0;
@@ -110,6 +139,10 @@ inline std::vector<uint8_t> expected_sums(const SelfTestConfig& config) {
     const int32_t x = sign * (s < 0 ? -magnitude : magnitude);
     sums.push_back(static_cast<uint8_t>(efm.step(x) + dsm::kUnitOffset));
   }
+
+  // Ramp down
+  for (uint64_t t = ramp + total; t < total + 2 * ramp; ++t)
+    sums.push_back(static_cast<uint8_t>(ramp_level(config, t)));
   return sums;
 }
 

@@ -45,6 +45,19 @@ void Coupler::configure(const CouplerSetup& setup) {
     section.a2 = (1.0 - k / q + k * k) * norm;
     sections_.push_back(section);
   }
+
+  // Add a Butterworth high-pass, bilinear with the corner prewarped
+  if (setup.highpass_hz > 0.0) {
+    const double w = std::tan(M_PI * setup.highpass_hz / 320.0e6);
+    const double norm = 1.0 / (1.0 + std::sqrt(2.0) * w + w * w);
+    Section section;
+    section.b0 = norm;
+    section.b1 = -2.0 * norm;
+    section.b2 = norm;
+    section.a1 = 2.0 * (w * w - 1.0) * norm;
+    section.a2 = (1.0 - std::sqrt(2.0) * w + w * w) * norm;
+    sections_.push_back(section);
+  }
   output_ = 0.0;
 }
 
@@ -58,7 +71,10 @@ void Coupler::clock(bool enable, uint32_t units, uint64_t cycle) {
     if (!last_enable_ || !started_) ++stats_.enable_rises;
     stats_.first_enabled = std::min(stats_.first_enabled, cycle);
     stats_.last_enabled = cycle;
-    if (stats_.capture) stats_.sums.push_back(static_cast<uint8_t>(sum));
+    if (stats_.capture) {
+      stats_.sums.push_back(static_cast<uint8_t>(sum));
+      stats_.codes.push_back(static_cast<uint16_t>(units));
+    }
   } else {
     if (units != 0) ++stats_.idle_active;
     if (started_ && !last_enable_ && units != last_units_) ++stats_.idle_toggles;
@@ -68,10 +84,11 @@ void Coupler::clock(bool enable, uint32_t units, uint64_t cycle) {
   started_ = true;
   if (!setup_.enable) return;
 
-  // Steer each element's current to one side of the winding, or nothing while disabled
+  // Switch each element's current on or off, and nothing while disabled. The element count
+  // carries the DAC's offset of 8 elements, which the high-pass section removes.
   double drive = 0.0;
   if (enable)
-    for (int u = 0; u < kDacUnits; ++u) drive += gain_[u] * (((units >> u) & 1u) ? 0.5 : -0.5);
+    for (int u = 0; u < kDacUnits; ++u) drive += gain_[u] * ((units >> u) & 1u);
   for (Section& section : sections_) drive = section.run(drive);
   output_ = drive;
 }

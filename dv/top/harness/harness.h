@@ -102,6 +102,7 @@ struct CouplerSetup {
   double mismatch_rms = 0.01;   // relative gain error of each unit element
   int order = 4;                // Butterworth reconstruction low-pass, even order
   double cutoff_hz = 10.0e6;
+  double highpass_hz = 1.0e6;   // second-order Butterworth high-pass, so the band-pass blocks the offset
   std::array<double, kChannels> coupling{100.0, 100.0, 100.0};  // ADC codes per unit element
   std::array<double, kChannels> noise_rms{1.0, 1.0, 1.0};       // ADC codes, added to every sample
   std::array<bool, kChannels> frozen{};                         // hold the channel's ADC word
@@ -119,6 +120,7 @@ struct CouplerStats {
   uint64_t idle_toggles = 0;    // element changes while the DAC is disabled
   bool capture = false;
   std::vector<uint8_t> sums;    // element count of every enabled cycle, when capturing
+  std::vector<uint16_t> codes;  // element controls of every enabled cycle, when capturing
 };
 
 class Coupler {

@@ -39,7 +39,7 @@ QF_TEST(monitor_selftest) {
     const uint64_t send_limit = uint64_t(config.quiet_time + 4) * selftest::kEnvelopeCycles + 200000;
     tb.checker().check(selftest::wait_send(tb, send_limit, "waiting for the quiet time"), "self-test %d never sent",
                        run);
-    const uint64_t end = selftest::wait_end(tb, tlm::send_cycles(config) + selftest::kSettleCycles + 100000);
+    const uint64_t end = selftest::wait_end(tb, tlm::dac_cycles(config) + selftest::kSettleCycles + 100000);
     tb.step(64);
     flow::collect(tb, invariants);
 
@@ -100,7 +100,7 @@ QF_TEST(monitor_selftest_abort) {
   const uint64_t send_limit = uint64_t(config.quiet_time + 4) * selftest::kEnvelopeCycles + 200000;
   if (!tb.checker().check(selftest::wait_send(tb, send_limit, "waiting for the quiet time"), "self-test never sent"))
     return;
-  const uint64_t copy_limit = tb.cycle() + tlm::send_cycles(config) + 20000;
+  const uint64_t copy_limit = tb.cycle() + tlm::dac_cycles(config) + 20000;
   uint64_t copy_done = 0;
   while (tb.cycle() < copy_limit && copy_done == 0)
     if (field(tb.apb_read(QF_FR_CRC_OFFSET(0)), QF_FR_CRC_OK_MASK, QF_FR_CRC_OK_LSB) != crc_before)

@@ -17,6 +17,8 @@ using flow::field;
 using flow::write_reg;
 
 using tlm::bit_start;
+using tlm::dac_bit_start;
+using tlm::dac_cycles;
 using tlm::expected_sums;
 using tlm::send_cycles;
 
@@ -48,6 +50,23 @@ inline Status read_status(Harness& tb) {
   status.last_aborted = field(value, QF_INJ_STATUS_LAST_ABORTED_MASK, QF_INJ_STATUS_LAST_ABORTED_LSB);
   status.last_pass = field(value, QF_INJ_STATUS_LAST_PASS_MASK, QF_INJ_STATUS_LAST_PASS_LSB);
   status.last_fail = field(value, QF_INJ_STATUS_LAST_FAIL_MASK, QF_INJ_STATUS_LAST_FAIL_LSB);
+  return status;
+}
+
+// Read the status while the DAC is on, and say whether its state fits the time of the read. The
+// ramp up belongs to InjPrepare, and InjSend starts LatInject cycles before its first bit reaches
+// the DAC, so a read that straddles that change may see either state.
+inline Status read_sending(Harness& tb, const tlm::SelfTestConfig& config, bool& state_ok) {
+  const uint64_t send_from = tb.coupler().stats().first_enabled + config.ramp_cycles() - kLatInject;
+  const uint64_t before = tb.cycle();
+  const Status status = read_status(tb);
+  const uint64_t after = tb.cycle();
+  if (after < send_from)
+    state_ok = status.state == kPrepare;
+  else if (before >= send_from)
+    state_ok = status.state == kSend;
+  else
+    state_ok = status.state == kPrepare || status.state == kSend;
   return status;
 }
 
@@ -110,8 +129,11 @@ inline CouplerSetup coupler_setup(uint64_t seed) {
   return setup;
 }
 
-// Write the injector's shadow configuration and apply it
-inline void configure(Harness& tb, const tlm::SelfTestConfig& config) {
+// Write the injector's shadow configuration and apply it. A +ramp_step argument replaces the
+// test's ramp step, so every configured self-test can be run with another ramp.
+inline void configure(Harness& tb, tlm::SelfTestConfig& config) {
+  config.ramp_step = static_cast<uint16_t>(tb.args().value("ramp_step", config.ramp_step) & 0xFFF);
+  tb.checker().progress("injector ramp step %u cycles", config.ramp_step);
   write_reg(tb, QF_INJ_INTERVAL_OFFSET, config.interval);
   write_reg(tb, QF_INJ_CTRL_OFFSET,
             uint32_t(config.quiet_time) << QF_INJ_CTRL_QUIET_TIME_LSB |
@@ -120,6 +142,10 @@ inline void configure(Harness& tb, const tlm::SelfTestConfig& config) {
   write_reg(tb, QF_INJ_AMPLITUDE_OFFSET, config.amplitude);
   write_reg(tb, QF_INJ_FREQ_OFFSET, config.freq_word);
   write_reg(tb, QF_INJ_SEED_OFFSET, config.prbs_seed);
+
+  // Keep the abort hold that shares the ramp register
+  const uint32_t ramp = tb.apb_read(QF_INJ_RAMP_OFFSET) & ~QF_INJ_RAMP_RAMP_STEP_MASK;
+  write_reg(tb, QF_INJ_RAMP_OFFSET, ramp | uint32_t(config.ramp_step) << QF_INJ_RAMP_RAMP_STEP_LSB);
   tb.checker().check(flow::apply_config(tb), "injector configuration not applied");
 }
 
@@ -159,6 +185,24 @@ inline void check_waveform(Harness& tb, const tlm::SelfTestConfig& config, const
     checker.progress("first element count mismatch in DAC cycle %zu: %u set, model %u", first, stats.sums[first],
                      want[first]);
   checker.check(errors == 0, "%zu of %zu DAC cycles differ from the conventional modulator's output", errors, length);
+
+  // Check that each ramp cycle drives exactly the low elements of its level
+  size_t ramp_errors = 0;
+  size_t ramp_checked = 0;
+  const size_t coded = std::min(stats.codes.size(), want.size());
+  for (size_t i = 0; i < coded; ++i) {
+    const int level = tlm::ramp_level(config, i);
+    if (level == 0) continue;
+    ++ramp_checked;
+    if (stats.codes[i] != (1u << level) - 1) {
+      if (ramp_errors == 0)
+        checker.progress("first ramp code mismatch in DAC cycle %zu: elements 0x%04X, level %d", i, stats.codes[i],
+                         level);
+      ++ramp_errors;
+    }
+  }
+  checker.check(ramp_errors == 0, "%zu of %zu ramp cycles drive other elements than the level's low ones",
+                ramp_errors, ramp_checked);
 }
 
 // Stepping helpers

@@ -49,12 +49,13 @@ Run run_selftest(Harness& tb, const tlm::SelfTestConfig& config, flow::Invariant
   const uint64_t send_limit = uint64_t(config.quiet_time + 4) * kEnvelopeCycles + 200000;
   checker.check(wait_send(tb, send_limit, "waiting for the quiet time"), "no self-test sent within %llu cycles",
                 ull(send_limit));
-  const Status sending = read_status(tb);
-  checker.check(sending.state == kSend && sending.active && !sending.pending, "while sending: state %u active %d pending %d",
+  bool state_ok = false;
+  const Status sending = read_sending(tb, config, state_ok);
+  checker.check(state_ok && sending.active && !sending.pending, "while sending: state %u active %d pending %d",
                 sending.state, sending.active, sending.pending);
   if (while_sending) while_sending();
 
-  run.end_cycle = wait_end(tb, send_cycles(config) + kSettleCycles + 100000);
+  run.end_cycle = wait_end(tb, dac_cycles(config) + kSettleCycles + 100000);
   const CouplerStats& stats = tb.coupler().stats();
   check_waveform(tb, config, stats, true);
   const int64_t after = int64_t(run.end_cycle) - int64_t(stats.last_enabled);
@@ -220,7 +221,7 @@ QF_TEST(selftest_abort) {
 
   // Start the transponder 1.5 copies into the self-test
   const uint64_t send_start = tb.coupler().stats().first_enabled;
-  const double onset_ns = (double(send_start) + double(bit_start(56 + 1536, config.freq_word)) + 0.37) * kTickNs;
+  const double onset_ns = (double(send_start) + double(dac_bit_start(56 + 1536, config)) + 0.37) * kTickNs;
   flow::Scene scene = transponder(tb, onset_ns, 3);
   scene.time_offset = time_offset;
   scene.start(tb);
@@ -290,7 +291,7 @@ QF_TEST(selftest_abort) {
   tb.checker().progress("field off in cycle %llu, retry from cycle %llu", ull(field_off), ull(first));
   tb.checker().check(first >= earliest && first <= earliest + 6 * kEnvelopeCycles,
                      "retry sent from cycle %llu, expected from %llu", ull(first), ull(earliest));
-  wait_end(tb, send_cycles(config) + kSettleCycles + 100000);
+  wait_end(tb, dac_cycles(config) + kSettleCycles + 100000);
   check_waveform(tb, config, tb.coupler().stats(), true);
   flow::drain(tb, 200000);
   const std::vector<Record> retried = flow::collect(tb, invariants);
@@ -351,7 +352,7 @@ QF_TEST(selftest_passage_wait) {
                      ull(earliest));
 
   // The self-test then completes and passes
-  const uint64_t end = wait_end(tb, send_cycles(config) + kSettleCycles + 100000);
+  const uint64_t end = wait_end(tb, dac_cycles(config) + kSettleCycles + 100000);
   tb.checker().progress("self-test ended in cycle %llu", ull(end));
   check_waveform(tb, config, tb.coupler().stats(), true);
   flow::drain(tb, 200000);
@@ -417,7 +418,7 @@ QF_TEST(selftest_reset) {
                          first <= earliest_send(reset_config.quiet_time) + 2 * kEnvelopeCycles,
                      "first DAC cycle %llu after the reset, expected from %llu", ull(first),
                      ull(earliest_send(reset_config.quiet_time)));
-  wait_end(tb, send_cycles(reset_config) + kSettleCycles + 100000);
+  wait_end(tb, dac_cycles(reset_config) + kSettleCycles + 100000);
   check_waveform(tb, reset_config, tb.coupler().stats(), true);
   flow::drain(tb, 200000);
   const std::vector<Record> records = flow::collect(tb, invariants);
@@ -459,7 +460,7 @@ QF_TEST(selftest_interval) {
     tb.checker().check(first + kCyclesPerBit >= nominal && first <= nominal + kCyclesPerBit,
                        "self-test %d: first DAC cycle %llu, expected within a bit of %llu", round, ull(first),
                        ull(nominal));
-    start_from = wait_end(tb, send_cycles(config) + kSettleCycles + 100000);
+    start_from = wait_end(tb, dac_cycles(config) + kSettleCycles + 100000);
     // Framers restart at the end, so the next self-test is not framed at this one's phase
     check_framers_restarted(tb, "after the self-test");
     check_waveform(tb, config, tb.coupler().stats(), true);
@@ -493,11 +494,12 @@ QF_TEST(selftest_request_during) {
   // Second request while sending
   tb.step(5000);
   request(tb);
-  const Status sending = read_status(tb);
-  tb.checker().check(sending.state == kSend && sending.active && sending.pending,
+  bool state_ok = false;
+  const Status sending = read_sending(tb, config, state_ok);
+  tb.checker().check(state_ok && sending.active && sending.pending,
                      "request while sending: state %u active %d pending %d", sending.state, sending.active,
                      sending.pending);
-  tb.step_until([&] { return !tb.dut().dac_en_o; }, send_cycles(config));
+  tb.step_until([&] { return !tb.dut().dac_en_o; }, dac_cycles(config));
   const CouplerStats first = tb.coupler().stats();
   tb.coupler().stats() = CouplerStats();
   tb.coupler().stats().capture = true;
@@ -519,7 +521,7 @@ QF_TEST(selftest_request_during) {
   want.pass = 1;
   check_results(tb, want, "after the first self-test");
 
-  wait_end(tb, send_cycles(config) + kSettleCycles + 100000);
+  wait_end(tb, dac_cycles(config) + kSettleCycles + 100000);
   check_waveform(tb, config, tb.coupler().stats(), true);
   flow::drain(tb, 200000);
   const std::vector<Record> records = flow::collect(tb, invariants);
@@ -577,7 +579,7 @@ QF_TEST(selftest_blocked) {
   tb.checker().progress("first DAC cycle %llu, expected from %llu", ull(first), ull(earliest));
   tb.checker().check(first >= earliest && first <= earliest + 4 * kEnvelopeCycles,
                      "first DAC cycle %llu, expected from %llu", ull(first), ull(earliest));
-  wait_end(tb, send_cycles(config) + kSettleCycles + 100000);
+  wait_end(tb, dac_cycles(config) + kSettleCycles + 100000);
   check_waveform(tb, config, tb.coupler().stats(), true);
   flow::drain(tb, 200000);
   const std::vector<Record> records = flow::collect(tb, invariants);

@@ -158,7 +158,7 @@ QF_TEST(selftest_quiet_restart) {
                      ull(earliest), ull(latest));
 
   // Check that the self-test then passes on every channel
-  wait_end(tb, send_cycles(config) + kSettleCycles + 100000);
+  wait_end(tb, dac_cycles(config) + kSettleCycles + 100000);
   check_waveform(tb, config, tb.coupler().stats(), true);
   flow::drain(tb, 200000);
   const std::vector<Record> after = flow::collect(tb, invariants);
@@ -195,12 +195,13 @@ QF_TEST(selftest_real_abort) {
   tb.checker().check(wait_send(tb, uint64_t(kLongQuiet + 8) * kEnvelopeCycles + 4000, "quiet time since reset"),
                      "no self-test sent");
   const uint64_t send_start = tb.coupler().stats().first_enabled;
-  const Status sending = read_status(tb);
-  tb.checker().check(sending.state == kSend && sending.active, "before the field: state %u active %d", sending.state,
+  bool state_ok = false;
+  const Status sending = read_sending(tb, config, state_ok);
+  tb.checker().check(state_ok && sending.active, "before the field: state %u active %d", sending.state,
                      sending.active);
 
   // Start the transponder at the 20th bit of the self-test, for four telegrams
-  const double onset_ns = (double(send_start) + double(bit_start(20, config.freq_word)) + 0.41) * kTickNs;
+  const double onset_ns = (double(send_start) + double(dac_bit_start(20, config)) + 0.41) * kTickNs;
   flow::Scene scene = weak_transponder(tb, onset_ns, 4, 4);
   scene.time_offset = time_offset;
   scene.start(tb);
@@ -209,7 +210,7 @@ QF_TEST(selftest_real_abort) {
                         ull(flow::ns_to_cycle(onset_ns)), ull(field_off));
 
   // Step to the abort, keeping every record seen on the way
-  const uint64_t send_end = send_start + send_cycles(config);
+  const uint64_t send_end = send_start + dac_cycles(config);
   tb.step_until([&] { return !tb.dut().dac_en_o; }, send_end + 10 - tb.cycle());
   const uint64_t stop = tb.cycle();
   tb.checker().check(stop < send_end, "self-test sent to its end in cycle %llu, no abort", ull(stop));
@@ -287,7 +288,7 @@ QF_TEST(selftest_real_abort) {
   tb.checker().progress("retry from cycle %llu, expected %llu to %llu", ull(retry), ull(earliest), ull(latest));
   tb.checker().check(retry >= earliest && retry <= latest, "retry from cycle %llu, expected %llu to %llu", ull(retry),
                      ull(earliest), ull(latest));
-  wait_end(tb, send_cycles(config) + kSettleCycles + 100000);
+  wait_end(tb, dac_cycles(config) + kSettleCycles + 100000);
   check_waveform(tb, config, tb.coupler().stats(), true);
   flow::drain(tb, 200000);
   const std::vector<Record> retried = flow::collect(tb, invariants);
@@ -363,7 +364,7 @@ QF_TEST(selftest_loop_restart) {
   config.freq_word = uint32_t(53'687'091 + sign * int64_t(kFreqWordPer5kHz));
   configure(tb, config);
   const tlm::Telegram injected = tlm::selftest_telegram(config);
-  const uint64_t send = send_cycles(config);
+  const uint64_t send = dac_cycles(config);
 
   // Run the first self-test and request the second while it sends
   tb.coupler().stats() = CouplerStats();

@@ -147,6 +147,8 @@ class Bench {
 std::vector<uint8_t> expected_counts(int ramp_step, int repeat_count) {
   qf::tlm::SelfTestConfig config;
   config.repeat_count = static_cast<uint8_t>(repeat_count);
+  // Build the ramps here, apart from the model's own
+  config.ramp_step = 0;
   std::vector<uint8_t> counts;
   for (int level = 1; level <= kRampLevels && ramp_step > 0; ++level) counts.insert(counts.end(), ramp_step, level);
   const std::vector<uint8_t> sent = qf::tlm::expected_sums(config);
