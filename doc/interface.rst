@@ -1727,6 +1727,7 @@ Addresses are byte addresses. Reset values marked live are status values supplie
 
 
 
+
 .. list-table:: Host registers
    :header-rows: 1
    :widths: 14 18 20 7 7 12 42
@@ -2350,7 +2351,7 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - RAMP_STEP
      - 11:0
      - RW
-     - 0x0
+     - 0x50
      - Cycles between two steps of the DAC offset ramp, 0 switches the offset in one cycle (cfg.inj.ramp_step)
    * -
      -
@@ -3088,7 +3089,7 @@ The injector reads ``cfg.inj`` and ``cfg.chan_enable`` directly. Because an appl
      - Start state of the data PRBS. An all-zero seed acts as all ones.
    * - ``inj.ramp_step``
      - 12
-     - 0
+     - 80
      - Cycles that each of the seven levels of the offset ramp lasts (see Offset ramp). 0
        switches the offset in one cycle.
    * - ``inj.abort_hold``

@@ -131,7 +131,7 @@ Weaknesses
    * - Passage
      - The centre is truncated to steps of 10 ticks, and the centre offset counts 640 nominal ticks per envelope sample, so a time base steered by up to 1,000 ppm scales it by that fraction.
    * - Self-test injector
-     - The ramp of the DAC offset is off at reset (``inj.ramp_step`` = 0), because the top-level model of the DAC waveform and the harness's loop coupler do not model the ramp or the 8-element offset yet, so the 4 dB margin of the specification applies at reset. With a ramp step of 80 cycles the first and last envelope samples stay within 0.23 dB of the steady envelope on every coupler model (``make unit-dsm``), against up to 3.2 dB without it.
+     - The loop coupler of the top-level testbench passes the DAC through a second-order high-pass at 1 MHz and a 10 MHz low-pass, while the specification gives no pass band for the coupler, and ``make unit-dsm`` measures the ramp through a 4 MHz resonator with Q = 4 instead. The offset ramp (80 cycles a step at reset) keeps the first and last envelope samples within 0.23 dB of the steady envelope on the three models measured.
    * - Self-test injector
      - The carrier and timing loops are also held in restart while a self-test builds its telegram, but no test fails without that part of the rule. ``inj.abort_hold`` must not exceed ``pass.entry_hold``, and nothing enforces it.
    * - Self-test injector

@@ -267,7 +267,7 @@ package qf_pkg;
           amplitude: 16'h1000,
           freq_word: 32'd53_687_091,
           prbs_seed: 31'h7FFF_FFFF,
-          ramp_step: 12'd0,
+          ramp_step: 12'd80,
           abort_hold: 8'd2
       },
       mon: '{

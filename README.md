@@ -75,8 +75,8 @@ clock.
   buffer on a 64-bit AXI4-Stream with overflow and sequence numbers, and an interrupt.
 - A self-test injector that sends a seeded test telegram on a synthesized 4 MHz carrier
   (offset up to ±5 kHz) through a second-order error-feedback modulator in split-output form,
-  which drives 15 unit DAC elements with no output adder, with an optional ramp of the DAC
-  offset. It starts after a quiet time, aborts and retries on a held real field or an accepted
+  which drives 15 unit DAC elements with no output adder, and ramps the DAC's offset on and off
+  one element at a time. It starts after a quiet time, aborts and retries on a held real field or an accepted
   real telegram, and passes a channel only on an exact CRC-valid copy.
 - A safety monitor with per-channel health from ADC faults, lock losses and CRC failures in the
   channel's own passage, missing and disagreeing copies and self-test results, health levels
