@@ -107,8 +107,8 @@ Where that test does not yet pass, the known-issues list says so.
    * - SR-7
      - The DAC's element offset of 8 switches on in one cycle, so the first envelope sample of a self-test reads up to about 4 dB high and an injection set between the thresholds aborts every self-test.
      - medium
-     - The eight offset elements are switched on one at a time before the first bit and off the same way after the last, ``inj.ramp_step`` cycles per level. With a step of 80 no envelope sample at either end is higher than the steady envelope, through a band-pass and a low-pass coupler model and a steered DAC. Without it the first samples rose by up to 3.5 dB. The ramp is off at reset, so the 4 dB margin still applies to a step of 0. A self-test now also needs ``inj.abort_hold`` samples in a row above entry (2 at reset) to abort.
-     - ``unit-dsm`` (ramp and envelope figures), ``unit-dsm_injector`` (ramp timing against the conventional modulator, abort during the ramp)
+     - The eight offset elements are switched on one at a time before the first bit and off the same way after the last, ``inj.ramp_step`` cycles per level. With a step of 80 no envelope sample at either end is higher than the steady envelope, through a band-pass and a low-pass coupler model and a steered DAC. Without it the first samples rose by up to 3.5 dB. The ramp is on at reset (80 cycles a step), and the 4 dB margin still applies to a step of 0. A self-test now also needs ``inj.abort_hold`` samples in a row above entry (2 at reset) to abort.
+     - ``unit-dsm`` (ramp and envelope figures), ``unit-dsm_injector`` (ramp timing against the conventional modulator, abort during the ramp), every ``top-selftest_*`` test at the reset ramp
    * - SR-8
      - An aborted interval self-test was dropped and the interval restarted, so one ordinary abort could raise the overdue fault.
      - medium
