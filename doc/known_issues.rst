@@ -47,7 +47,7 @@ raw sums that every part prints and judges each total. The figures are never cha
      - Met over all parts (``make top-targets_stamp_winding.0`` to ``.4``: 3.55, 2.94, 3.35, 14.46 and 2.80 ns, and ``_exact.0`` and ``.1``), with ``step_shift`` 2 as the specification gives for this path. The fused median hides the single channel copies that take a neighbouring candidate (see ``unit-timing_chain_winding`` above).
    * - Implementation loss within 1.0 dB at Pb = 10⁻²
      - Pb 1.90·10⁻², 1.29·10⁻² and 4.18·10⁻²
-     - Missed after three attempts (``make top-targets_loss.0`` to ``.8``, ``make targets-total``), on channels 0, 1 and 2 over 50,592 bits each, with 3, 2 and 4 copies lost. Timing lock is now held in every part. Nine of the 153 counted copies carry a bit slip of the tracking loop (106 to 480 errors each), and the other 144 give 5.6·10⁻³ against a theoretical 3.9·10⁻³. The attempts were a new lock metric (the first, which showed that lock could not be held), the far-crossing exit rule (lock held, copies join), and a re-centre from the reversal estimate while locked, which halved the chain's error rate but left the slipped copies, so it was not kept. A timing error detector that does not slip at 6.2 dB is needed.
+     - Missed after four attempts (``make top-targets_loss.0`` to ``.8``, ``make targets-total``), on channels 0, 1 and 2 over 50,592 bits each, with 3, 2 and 4 copies lost. Timing lock is now held in every part. Nine of the 153 counted copies carry a bit slip of the tracking loop (106 to 480 errors each), and the other 144 give 5.6·10⁻³ against a theoretical 3.9·10⁻³. The attempts were a new lock metric (the first, which showed that lock could not be held), the far-crossing exit rule (lock held, copies join), a re-centre from the reversal estimate while locked, which halved the chain's error rate but left the slipped copies, and a tracking detector on the sign of the sum over the half bit centred on each boundary. That last one reached 5.9·10⁻³, 5.7·10⁻³ and 1.56·10⁻² with one slipped copy, but put 57 stamps one candidate off in ``unit-timing_chain_slip`` and still failed ``unit-timing_chain_hold`` at -5 kHz, so neither of the last two was kept. Its sign-only step slews too slowly for the frequency error left at the change of gear. A linear, amplitude-normalised centre-sum error, or a better frequency estimate at the change of gear, is the next step.
    * - Carrier lock, timing lock and sync within 96 bits in 95% of 200 passages at 10 dB
      - 100% of 200 passages
      - Met on all eight parts (``make top-targets_acquisition.0`` to ``.7``: 25 of 25 each), with timing acquired from reversals in parallel with the carrier loop.
