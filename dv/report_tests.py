@@ -8,10 +8,20 @@ CLOSING = re.compile(r"^(\d+) passed, (\d+) failed\s*$")
 KNOWN = re.compile(r"``((?:unit|top)-[A-Za-z0-9_.]+)``")
 
 
+HEADING = re.compile(r"^(\S.*)\n-+\n", re.MULTILINE)
+
+
 def known_failures(path):
+    # Only the names in the section of failing tests count, not names cited elsewhere in the list
     if not path.exists():
         return set()
-    return set(KNOWN.findall(path.read_text()))
+    text = path.read_text()
+    headings = list(HEADING.finditer(text))
+    for index, heading in enumerate(headings):
+        if heading.group(1).strip() == "Failing tests":
+            end = headings[index + 1].start() if index + 1 < len(headings) else len(text)
+            return set(KNOWN.findall(text[heading.end():end]))
+    return set()
 
 
 def closing_line(log):
