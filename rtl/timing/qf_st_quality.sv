@@ -204,8 +204,8 @@ module qf_st_quality
           if (window_good) begin
             good_count_q <= good_count_q + 1'b1;
           end else begin
-            // Keep the histogram after a bad window that follows a good one or reads below the
-            // reacquire threshold
+            // Stay out of acquisition after a bad window that follows a good one or reads below
+            // the reacquire threshold
             good_count_q <= '0;
             reacquire_q  <= good_count_q == '0 && window_reacquire;
           end

@@ -77,7 +77,7 @@ module qf_symbol_timing #(
   logic [PhaseWidth-1:0] phase_q;
   logic strobe_q;
   logic signed [FreqWidth-1:0] freq_q;
-  logic hist_mode_q;
+  logic acquire_mode_q;
   logic reacquire_pending_q;
 
   logic sign_change_q;
@@ -105,7 +105,7 @@ module qf_symbol_timing #(
   logic [PhaseWidth-1:0] corr_clamped_q;
   logic [PhaseWidth-1:0] advance_q;
   logic phase_jump_q;
-  logic hist_shift_q;
+  logic handover_q;
   logic shift_small;
 
   logic acquire_skip;
@@ -220,10 +220,10 @@ module qf_symbol_timing #(
       counted_q  <= 1'b0;
       measured_q <= 1'b0;
     end else if (step_q == StepWindow) begin
-      counted_q <= crossing_q && !hist_mode_q && (error_magnitude(
+      counted_q <= crossing_q && !acquire_mode_q && (error_magnitude(
           error_q
       ) <= AbsErrorWidth'(cfg_i.window_half));
-      measured_q <= crossing_q && !hist_mode_q && ({1'b0, error_magnitude(
+      measured_q <= crossing_q && !acquire_mode_q && ({1'b0, error_magnitude(
           error_q
       )} <= {cfg_i.window_half, 1'b0});
     end
@@ -297,8 +297,8 @@ module qf_symbol_timing #(
   // The estimate runs from the first sample on, so a reacquisition takes it at once when it is
   // strong enough.
   assign acquire_skip = cfg_i.hist_crossings == '0;
-  assign acquire_take = hist_mode_q && (acquire_skip || acquire_ready);
-  assign acquire_handover = step_q == StepPhase && hist_shift_q;
+  assign acquire_take = acquire_mode_q && (acquire_skip || acquire_ready);
+  assign acquire_handover = step_q == StepPhase && handover_q;
 
   qf_st_acquire #(
       .UnitWidth(UnitWidth)
@@ -329,11 +329,11 @@ module qf_symbol_timing #(
     if (!rst_ni) begin
       advance_q <= PhaseOne;
       phase_jump_q <= 1'b0;
-      hist_shift_q <= 1'b0;
+      handover_q <= 1'b0;
     end else if (step_q == StepAdvance) begin
-      hist_shift_q <= acquire_take && !acquire_skip;
+      handover_q   <= acquire_take && !acquire_skip;
       phase_jump_q <= acquire_take && !acquire_skip && !shift_small;
-      if (hist_mode_q) begin
+      if (acquire_mode_q) begin
         advance_q <= (acquire_take && !acquire_skip)
             ? PhaseOne - ({acquire_position, PhaseFrac'(0)}) : PhaseOne;
       end else begin
@@ -346,7 +346,7 @@ module qf_symbol_timing #(
     if (!rst_ni) begin
       phase_q <= '0;
       strobe_q <= 1'b0;
-      hist_mode_q <= 1'b1;
+      acquire_mode_q <= 1'b1;
       reacquire_pending_q <= 1'b0;
     end else begin
       if (reacquire || restart_i) begin
@@ -360,10 +360,10 @@ module qf_symbol_timing #(
           strobe_q <= phase_sum[PhaseWidth];
         end
         if (reacquire_pending_q) begin
-          hist_mode_q <= 1'b1;
+          acquire_mode_q <= 1'b1;
           reacquire_pending_q <= reacquire || restart_i;
         end else if (acquire_take) begin
-          hist_mode_q <= 1'b0;
+          acquire_mode_q <= 1'b0;
         end
       end
     end
@@ -504,8 +504,8 @@ module qf_symbol_timing #(
   end
 
   // Report quality and lock
-  assign quality_clear  = step_q == StepPhase && (hist_shift_q || reacquire_pending_q);
-  assign quality_strobe = step_q == StepPhase && strobe_q && !hist_mode_q;
+  assign quality_clear  = step_q == StepPhase && (handover_q || reacquire_pending_q);
+  assign quality_strobe = step_q == StepPhase && strobe_q && !acquire_mode_q;
 
   qf_st_quality #(
       .ErrorWidth(AbsErrorWidth)
