@@ -301,6 +301,7 @@ package qf_pkg;
 
   typedef struct packed {
     logic                        valid;
+    logic                        locked;
     logic signed [SoftWidth-1:0] level;
     qf_time_t                    stamp;
   } qf_bit_t;
@@ -312,6 +313,7 @@ package qf_pkg;
     logic        repeat_match;
     logic [1:0]  sync_errors;
     logic [15:0] quality;
+    logic        stamp_locked;
     qf_time_t    stamp;
   } qf_frame_done_t;
 
