@@ -1697,7 +1697,7 @@ request shows in INJ_STATUS.PENDING.
 FAULT reads the monitor's latched fault word. A write to FAULT reaches the monitor as a clear pulse
 (``fault_clear_i``) holding the written ones of the strobed bytes, high for one cycle, the cycle
 after the access phase of the write. The monitor's rules decide what a clear does, including a clear
-that meets a new set of the same bit (see Safety monitor).
+that meets a new set of the same bit and a clear of a bit whose cause persists (see Safety monitor).
 A write whose strobes leave out the byte of a bit has no effect on that bit.
 Because the pulse comes one cycle after the write, these two registers are the exception to the
 Access rule. A read of FAULT or INJ_STATUS whose setup phase is the cycle right after the access
@@ -2958,6 +2958,9 @@ cycle, with the outcome that the sections above fix for each.
      - The record is dropped and counted in PASS_DROP.
    * - A write of 1 to a FAULT bit in the cycle in which the monitor sets it
      - The bit stays set, and the count or run behind it restarts from the new event.
+   * - A write of 1 to FaultAdc while a window result of its channel is set, or to FaultStrobe
+       while a dropped-strobe count is saturated
+     - The bit stays set, and the FAULT interrupt cause is set again.
 
 Self-test injector
 ------------------
@@ -3716,7 +3719,9 @@ that the table does not name always read 0.
 A bit latches when its rule fires and stays set until you write 1 to it in the FAULT register.
 ``fault_clear_i`` acts in the cycle in which it is high, so a cleared bit reads 0 from the next
 cycle. If a rule fires for a bit in the same cycle in which that bit is cleared, the bit stays
-set. ``healthy_o[c]`` is low exactly while any of bits ``8c`` to ``8c + 6`` is set.
+set. FaultAdc and FaultStrobe also stay set through a clear while their cause persists (see
+Clears while a cause persists). ``healthy_o[c]`` is low exactly while any of bits ``8c`` to
+``8c + 6`` is set.
 
 Timing of the rules
 ~~~~~~~~~~~~~~~~~~~
@@ -3907,9 +3912,51 @@ Block inputs
 the update cycle after the input. FaultStrobe fires in the update cycle after a cycle t in which
 ``fe_status_i[c].strobe_early_count`` of any channel differs from its value in cycle t - 1. The
 strobe is common to the three ADCs, so a dropped strobe is a block fault and never counts against
-a channel's health. A strobe dropped while the count stays saturated at 65,535 is not seen.
+a channel's health. A strobe dropped while the count stays saturated at 65,535 is not seen, so
+a saturated count holds FaultStrobe instead (see Clears while a cause persists).
 In the first cycle after reset the value of cycle t - 1 is taken as zero, which the front end's
 status also holds in reset, so no fault fires there.
+
+Clears while a cause persists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two causes are states that can last without giving the monitor a new event. While they last, a
+write of 1 does not clear their bits. When a ``fault_clear_i`` pulse in cycle t meets one of these
+bits set, and its cause holds in cycle t - 1, the rule of the bit fires again in update cycle t.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bit
+     - Cause that holds it
+   * - FaultAdc of c
+     - A window result of channel c is set (a bit of ``fe_status_i[c].stuck_mask``, ``frozen`` or
+       ``clip_fault``) and ``adc_limit`` is not 0
+   * - FaultStrobe
+     - ``strobe_early_count`` of any channel is 65,535
+
+As for any clear that meets a firing, the bit reads 1 in every cycle, ``healthy_o[c]`` stays low
+for FaultAdc of c, and ``ev_fault`` is high in cycle t + 1, so the FAULT interrupt cause is set
+again. The clear still empties the adc count. A clear in cycle t takes when the cause no longer
+holds in cycle t - 1. The front end changes its window results only at the end of a window, so a
+result that has gone reads 0 from the end of the first window (4,096 samples) without it. The
+strobe count is cleared only by reset, so FaultStrobe stays set from the first saturation until
+reset, because the monitor cannot see any further dropped strobe.
+
+Every other rule fires on events, and a clear of its bit always takes. A cause that persists goes
+on producing events, and they set the bit again:
+
+- FaultLock, FaultCrc and FaultMissing count from the emptied level, so the bit returns after
+  ``lock_limit``, ``crc_limit`` or ``missing_limit`` more events. A channel that stays unlocked
+  gives no new lock loss, but it adds to missing on every accepted telegram while it is open.
+- FaultContent fires on the next differing copy, FaultSelfTest after two more failed self-tests
+  and FaultPassage at the evaluation of the next passage.
+- FaultWatchdog fires again ``watchdog_time`` bit periods after each expiry while the passage
+  lasts, and once after it has ended. FaultOverdue fires again ``overdue_time`` bit periods after
+  each expiry.
+- FaultOverflow, FaultSelfTestOutside and FaultStrobe (below saturation) fire on every dropped
+  record, every self-test report outside a self-test and every dropped strobe.
 
 Safe state
 ~~~~~~~~~~

@@ -31,6 +31,7 @@ constexpr int kStrobe = 28;
 constexpr uint32_t kChanFaultMask = 0x7F;
 constexpr uint32_t kDefinedBits = 0x1F7F7F7Fu;
 constexpr uint16_t kStuckMask = 0x0FFF;
+constexpr uint16_t kEarlyMax = 0xFFFF;
 
 constexpr uint32_t chan_bit(int channel, int bit) { return 1u << (kChanBits * channel + bit); }
 
@@ -167,6 +168,7 @@ class MonitorModel {
     const MonitorInputs& seen = registered_;
     const MonitorInputs& before = older_;
     uint32_t fire = 0;
+    uint32_t renew = 0;
     const uint32_t clear = in.fault_clear;
 
     // Bit tick and leak
@@ -224,6 +226,10 @@ class MonitorModel {
         level[c][k] = static_cast<uint8_t>(std::min(mon::kLevelMax, base + e - d2));
       }
 
+      // Window results that stay set renew a cleared ADC bit
+      const bool held = ((seen.stuck_mask[c] & mon::kStuckMask) != 0) || (seen.frozen & bit) || (seen.clip_fault & bit);
+      if (held && in.cfg.adc_limit != 0) renew |= mon::chan_bit(c, mon::kAdc);
+
       // Content at once
       if (r.valid && r.accepted && (r.member & bit) && (r.crc_ok & bit) && !(r.agree & bit))
         fire |= mon::chan_bit(c, mon::kContent);
@@ -245,6 +251,11 @@ class MonitorModel {
     if (seen.ev_drop) fire |= 1u << mon::kOverflow;
     if (seen.selftest_outside) fire |= 1u << mon::kSelfTestOutside;
     if (seen.strobe_early_count != before.strobe_early_count) fire |= 1u << mon::kStrobe;
+    for (int c = 0; c < mon::kChannels; ++c)
+      if (seen.strobe_early_count[c] == mon::kEarlyMax) renew |= 1u << mon::kStrobe;
+
+    // A clear of a bit whose cause persists meets a new firing
+    fire |= renew & out_.fault & clear;
 
     // Timers and the passage check, each firing in its own delayed update cycle
     if (watchdog_fire_) fire |= 1u << mon::kWatchdog;

@@ -60,12 +60,55 @@ QF_TEST(monitor_clear) {
                offset < 0    ? "clear before the set"
                : offset == 0 ? "clear meeting the set"
                              : "clear after the set");
-    tb.checker().check(bool(want.fault & bit) == (offset <= 0), "model: bit %d for a clear at offset %d",
-                       bool(want.fault & bit), offset);
+    // The channel stays frozen, so a clear after the set meets the persisting result and the bit stays
+    tb.checker().check(want.fault & bit, "model: bit clear after a clear at offset %d", offset);
     tb.checker().check(!safe.rises().empty() && safe.rises()[0] == update + 2,
                        "offset %d: safe_state_o rose in cycle %llu, expected %llu as in the first run", offset,
                        ull(safe.rises().empty() ? 0 : safe.rises()[0]), ull(update + 2));
   }
+}
+
+// A clear while the channel stays frozen leaves the ADC fault and the mask, and sets the FAULT cause again
+QF_TEST(monitor_clear_held) {
+  tb.set_cycle_limit(1'000'000);
+  const int frozen = 2;
+  const uint32_t bit = mon::chan_bit(frozen, mon::kAdc);
+  const uint8_t others = uint8_t(7u & ~(1u << frozen));
+  const tlm::MonitorConfig cfg = reset_config();
+  flow::Scene scene = quiet_scene(tb.rng());
+  scene.setup.channel[frozen].fault = stim::Fault::FrozenWord;
+  scene.start(tb);
+  tb.reset();
+
+  // Latch the fault with the first window
+  flow::run(tb, kFirstWindowEnd + 2000 - tb.cycle(), "first window");
+  HostView view = read_monitor(tb);
+  tb.checker().check(view.fault == bit && view.healthy == others, "frozen channel %d: fault %08X healthy %s", frozen,
+                     view.fault, flow::mask_text(view.healthy).c_str());
+
+  // Clear the interrupt cause, then the fault bit
+  write_reg(tb, QF_IRQ_STATUS_OFFSET, QF_IRQ_STATUS_FAULT_MASK);
+  tb.checker().check(!(tb.apb_read(QF_IRQ_STATUS_OFFSET) & QF_IRQ_STATUS_FAULT_MASK), "FAULT cause not cleared");
+  const uint64_t pulse = tb.cycle() + 2;
+  write_reg(tb, QF_FAULT_OFFSET, bit);
+  tb.checker().progress("FAULT clear pulse in cycle %llu", ull(pulse));
+
+  // Read from the first cycle the clear can show in, and again later
+  tb.step();
+  for (uint64_t wait : {0, 1000, 20000}) {
+    tb.step(wait);
+    view = read_monitor(tb);
+    tb.checker().check(view.fault == bit && view.healthy == others,
+                       "%llu cycles after the clear: fault %08X healthy %s, expected the ADC fault and mask to stay",
+                       ull(tb.cycle() - pulse), view.fault, flow::mask_text(view.healthy).c_str());
+  }
+  tb.checker().check(tb.apb_read(QF_IRQ_STATUS_OFFSET) & QF_IRQ_STATUS_FAULT_MASK,
+                     "FAULT cause not set again by the held bit");
+
+  Replay replay(cfg);
+  replay.adc_fault(kFirstWindowEnd, frozen);
+  replay.clear(pulse, bit);
+  check_view(tb, read_monitor(tb), replay.run_to(tb.cycle()), "after the clear");
 }
 
 // Reset in the middle of a passage with a fault latched and the safe state high

@@ -707,16 +707,16 @@ void test_strobe(Bench& bench) {
                 bench.expected().healthy, bench.expected().level[0][mon::kCountAdc],
                 bench.expected().level[1][mon::kCountAdc], bench.expected().level[2][mon::kCountAdc]);
 
-  // A count that holds its value, saturated or not, fires nothing
+  // A count that holds its value below saturation fires nothing
   bench.in().fault_clear = 0xFFFFFFFFu;
   bench.run(2000);
   checker.check(bench.expected().fault == 0, "FaultStrobe again from a count that held: fault %08X",
                 bench.expected().fault);
-  bench.in().strobe_early_count[2] = 0xFFFF;
+  bench.in().strobe_early_count[2] = 0xFFFE;
   bench.run(5);
   bench.in().fault_clear = 0xFFFFFFFFu;
   bench.run(3000);
-  checker.check(bench.expected().fault == 0, "saturated count fired: fault %08X", bench.expected().fault);
+  checker.check(bench.expected().fault == 0, "count held at 0xFFFE fired: fault %08X", bench.expected().fault);
 
   // Safe state three cycles after the step when the mask selects the bit
   bench.in().cfg.safe_mask = strobe;
@@ -975,6 +975,140 @@ void test_clear_unset(Bench& bench) {
   checker.check(bench.expected().fault == 0, "a clear of the set bit left the run: fault %08X",
                 bench.expected().fault);
   bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+}
+
+// Clears while the cause persists. A window result that stays set and a saturated strobe count
+// give no new event, so the bit must stay set through the clear.
+void test_clear_persisting(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("clears while the cause persists");
+  bench.in() = quiet_inputs();
+  bench.window_pulses_ = false;
+  const char* names[] = {"frozen", "clip_fault", "stuck bit"};
+
+  // Hold one window result of a channel at the given level
+  auto hold = [&bench](int cause, int channel, bool on) {
+    const uint8_t bit = uint8_t(1u << channel);
+    if (cause == 0) bench.in().frozen = on ? bit : 0;
+    if (cause == 1) bench.in().clip_fault = on ? bit : 0;
+    if (cause == 2) bench.in().stuck_mask[channel] = on ? 0x020 : 0;
+  };
+
+  // Watch a bit and the channel's health over some cycles
+  auto watch = [&bench](uint32_t bit, uint8_t health, int cycles, bool* kept, bool* masked) {
+    *kept = true;
+    *masked = true;
+    for (int i = 0; i < cycles; ++i) {
+      const MonitorOutputs out = bench.step();
+      *kept = *kept && (out.fault & bit);
+      *masked = *masked && !(out.healthy & health);
+    }
+  };
+
+  for (int cause = 0; cause < 3; ++cause) {
+    for (uint8_t limit : {uint8_t(1), uint8_t(3)}) {
+      const int channel = (cause + limit) % mon::kChannels;
+      const uint32_t bit = mon::chan_bit(channel, mon::kAdc);
+      const uint8_t health = uint8_t(1u << channel);
+      bench.in().cfg.adc_limit = limit;
+      bench.reset(2);
+      bench.run(5);
+
+      // Raise the result limit times and leave it set
+      for (int i = 0; i < limit; ++i) {
+        if (i > 0) {
+          hold(cause, channel, false);
+          bench.run(4);
+        }
+        hold(cause, channel, true);
+        bench.run(4);
+      }
+      checker.check(bench.expected().fault == bit, "%s of channel %d at limit %u did not latch: fault %08X",
+                    names[cause], channel, limit, bench.expected().fault);
+
+      // Clear in cycle t: the bit and the mask stay in every cycle from t + 1, ev_fault in t + 1
+      bench.run(50);
+      bench.in().fault_clear = bit;
+      bench.step();
+      const MonitorOutputs next = bench.step();
+      bool kept = false;
+      bool masked = false;
+      watch(bit, health, 2000, &kept, &masked);
+      kept = kept && (next.fault & bit);
+      masked = masked && !(next.healthy & health);
+      checker.check(kept && masked, "%s of channel %d at limit %u, cleared while set: bit kept %d, mask kept %d",
+                    names[cause], channel, limit, kept, masked);
+      checker.check(next.ev_fault, "%s of channel %d at limit %u: no ev_fault in the cycle after the clear",
+                    names[cause], channel, limit);
+
+      // The result reads 0 from cycle d: a clear in d is still held, a clear in d + 1 takes
+      hold(cause, channel, false);
+      bench.in().fault_clear = bit;
+      bench.step();
+      bench.in().fault_clear = bit;
+      const MonitorOutputs held = bench.step();
+      const MonitorOutputs freed = bench.step();
+      checker.check(held.fault & bit, "%s of channel %d: a clear in the cycle the result dropped took",
+                    names[cause], channel);
+      checker.check(!(freed.fault & bit) && (freed.healthy & health),
+                    "%s of channel %d: a clear one cycle after the result dropped left fault %08X healthy %u",
+                    names[cause], channel, freed.fault, freed.healthy);
+    }
+  }
+
+  // With the rule off a clear takes even while the result stays
+  bench.in().cfg.adc_limit = 1;
+  bench.reset(2);
+  bench.run(5);
+  hold(0, 1, true);
+  bench.run(4);
+  bench.in().cfg.adc_limit = 0;
+  bench.run(4);
+  bench.in().fault_clear = mon::chan_bit(1, mon::kAdc);
+  bench.step();
+  const MonitorOutputs off = bench.step();
+  checker.check(off.fault == 0 && off.healthy == 7, "clear with adc_limit 0 and frozen held: fault %08X healthy %u",
+                off.fault, off.healthy);
+  hold(0, 1, false);
+  bench.run(4);
+
+  // A dropped strobe below saturation is an event: the clear takes, the next drop sets the bit again
+  const uint32_t strobe = 1u << mon::kStrobe;
+  bench.in().cfg.adc_limit = 1;
+  bench.reset(2);
+  bench.run(5);
+  bench.in().strobe_early_count[0] = 0xFFFE;
+  bench.run(4);
+  bench.in().fault_clear = strobe;
+  bench.step();
+  const MonitorOutputs cleared = bench.step();
+  checker.check(!(cleared.fault & strobe), "FaultStrobe kept with the count at 0xFFFE: fault %08X", cleared.fault);
+  bench.run(100);
+  bench.in().strobe_early_count[0] = 0xFFFF;
+  const uint64_t stepped = bench.cycle();
+  uint64_t at = 0;
+  checker.check(run_until_fault(bench, strobe, 100, &at) && at == stepped + 2,
+                "FaultStrobe after the count saturated read in cycle %llu, count stepped in %llu", ull(at),
+                ull(stepped));
+
+  // A saturated count holds the bit through every clear until a reset
+  bench.run(20);
+  bench.in().fault_clear = strobe;
+  bench.step();
+  const MonitorOutputs renewed = bench.step();
+  bool kept = false;
+  bool masked = false;
+  watch(strobe, 0, 3000, &kept, &masked);
+  checker.check(kept && (renewed.fault & strobe), "FaultStrobe cleared with a saturated count");
+  checker.check(renewed.ev_fault && renewed.healthy == 7, "clear of FaultStrobe at saturation: ev_fault %d healthy %u",
+                renewed.ev_fault, renewed.healthy);
+  bench.in().strobe_early_count.fill(0);
+  bench.reset(2);
+  bench.run(3);
+  const MonitorOutputs after_reset = bench.step();
+  checker.check(after_reset.fault == 0, "fault %08X after the reset that cleared the count", after_reset.fault);
+  bench.window_pulses_ = true;
   bench.run(3);
 }
 
@@ -1295,6 +1429,7 @@ int main(int argc, char** argv) {
     test_watchdog_tail(bench);
     test_overdue_passage(bench);
     test_clear_unset(bench);
+    test_clear_persisting(bench);
     test_random(bench, rng, random_cycles);
   } catch (const std::exception& error) {
     checker.check(false, "exception: %s", error.what());
