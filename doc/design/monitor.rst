@@ -50,6 +50,12 @@ its fault bit is set, so clearing the whole word does not empty counts that are 
 limits. The leak runs from a free-running
 bit-period divider, so the leak steps fall at fixed cycles after reset whatever the events do.
 
+A window result that stays set and a saturated strobe count give no new event, so a clear alone
+would leave such a cause unreported for as long as it lasts. The monitor therefore fires FaultAdc
+or FaultStrobe again in the cycle of its clear when the cause was present in the cycle before. It
+reads the cause from the registers that already hold the last status for the edge detection, and
+the clear then meets a firing, so the fault word needs no rule of its own for it.
+
 Passage evaluation
 ------------------
 
@@ -104,13 +110,13 @@ Verification
 ``make unit-monitor`` runs ``dv/unit/monitor``, whose transaction-level model is written from the
 interface specification alone. It checks the fault word, health, safe state, levels and
 ``ev_fault`` in every cycle against the model, with directed sections for reset, each rule and its
-latency, the self-test runs, the watchdog, the passage checks and a clear meeting a set, followed
-by random event streams under changing configurations.
+latency, the self-test runs, the watchdog, the passage checks, a clear meeting a set and a clear
+while the cause persists, followed by random event streams under changing configurations.
 
 Synthesis
 ---------
 
-Synthesis of the monitor alone (``make synth-unit UNIT=qf_safety_monitor``) gives 5,680 cells,
-1,204 registers and a setup slack of +301 ps at the slow corner with ideal clocks (+461 ps with the
+Synthesis of the monitor alone (``make synth-unit UNIT=qf_safety_monitor``) gives 5,866 cells,
+1,231 registers and a setup slack of +315 ps at the slow corner with ideal clocks (+472 ps with the
 layout estimate). Each timer registers its limit compare on the next count, so the configured
 limit no longer sits in front of the count's increment.

@@ -67,6 +67,9 @@ module qf_safety_monitor #(
   logic          [NumChannels-1:0][             15:0] early_before_q;
   qf_chan_mask_t                                      window_fault;
   logic                                               early_strobe;
+  qf_chan_mask_t                                      window_held;
+  logic                                               early_saturated;
+  logic          [ FaultWidth-1:0]                    renew;
   logic                                               owed_q;
   logic                                               outside_q;
   logic                                               active_q;
@@ -324,18 +327,37 @@ module qf_safety_monitor #(
       .expire_o (overdue_fire)
   );
 
+  // Find the causes that persist without new events
+  // A window result that stays set and a saturated strobe count never step again, so a clear of
+  // their bits fires the rule anew. The last cycle's inputs are read from the edge registers.
+  always_comb begin
+    early_saturated = 1'b0;
+    for (int c = 0; c < NumChannels; c++) begin
+      window_held[c] = (stuck_before_q[c] != '0) || frozen_before_q[c] || clip_before_q[c];
+      early_saturated |= (early_before_q[c] == '1);
+    end
+  end
+
+  always_comb begin
+    renew = '0;
+    for (int c = 0; c < NumChannels; c++) begin
+      renew[FaultChanBits*c+FaultAdc] = window_held[c] && (cfg_i.adc_limit != '0);
+    end
+    renew[FaultStrobe] = early_saturated;
+  end
+
   // Gather the firing rules into the fault word
   always_comb begin
-    fire = '0;
+    fire = renew & fault_q & fault_clear_i;
     for (int c = 0; c < NumChannels; c++) begin
-      fire[FaultChanBits*c+:FaultChanBits] = chan_fire[c];
-      fire[FaultChanBits*c+FaultPassage]   = passage_fire[c];
+      fire[FaultChanBits*c+:FaultChanBits] |= chan_fire[c];
+      fire[FaultChanBits*c+FaultPassage] |= passage_fire[c];
     end
-    fire[FaultWatchdog] = watchdog_fire;
-    fire[FaultOverflow] = drop_q;
-    fire[FaultOverdue] = overdue_fire;
-    fire[FaultSelfTestOutside] = outside_q;
-    fire[FaultStrobe] = strobe_q;
+    fire[FaultWatchdog] |= watchdog_fire;
+    fire[FaultOverflow] |= drop_q;
+    fire[FaultOverdue] |= overdue_fire;
+    fire[FaultSelfTestOutside] |= outside_q;
+    fire[FaultStrobe] |= strobe_q;
   end
 
   // A clear meeting a firing of the same bit leaves it set
@@ -444,6 +466,15 @@ module qf_safety_monitor #(
       inj_status_i.ev_done && !inj_status_i.ev_abort && $countones(
       inj_status_i.last_pass & judged
   ) < 2 |=> !selftest_passed_q);
+
+  // A clear never takes while its cause persists
+  a_renew_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (renew & fault_q & fault_clear_i) != '0 |=> (fault_q & $past(
+      renew & fault_q & fault_clear_i
+  )) == $past(
+      renew & fault_q & fault_clear_i
+  ));
 
   // Bits outside the named faults never set
   a_unused_bits :
