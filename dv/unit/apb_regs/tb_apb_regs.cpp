@@ -442,12 +442,19 @@ void expect_shadow(Bench& bench, const CfgModel& model, const char* when) {
   }
 }
 
-bool cfg_equal(const CfgModel& model) {
-  for (const auto& item : model.shadow) {
-    if (model.active.at(item.first) != item.second) return false;
-  }
-  return true;
+// Register images that an apply loads: the shadow with the abort hold no higher than the entry hold
+std::map<uint32_t, uint32_t> applied(const std::map<uint32_t, uint32_t>& shadow) {
+  std::map<uint32_t, uint32_t> out = shadow;
+  const uint32_t entry = (shadow.at(QF_PASS_HOLD_OFFSET) & QF_PASS_HOLD_ENTRY_HOLD_MASK) >> QF_PASS_HOLD_ENTRY_HOLD_LSB;
+  const uint32_t abort = (shadow.at(QF_INJ_RAMP_OFFSET) & QF_INJ_RAMP_ABORT_HOLD_MASK) >> QF_INJ_RAMP_ABORT_HOLD_LSB;
+  const uint32_t loaded = std::min(abort, entry);
+  out[QF_INJ_RAMP_OFFSET] =
+      (shadow.at(QF_INJ_RAMP_OFFSET) & ~QF_INJ_RAMP_ABORT_HOLD_MASK) | (loaded << QF_INJ_RAMP_ABORT_HOLD_LSB);
+  return out;
 }
+
+// CFG_STATUS.MATCH compares the active configuration with what an apply would load
+bool cfg_equal(const CfgModel& model) { return applied(model.shadow) == model.active; }
 
 uint32_t cfg_status(Bench& bench) { return bench.read(QF_CFG_STATUS_OFFSET); }
 
@@ -600,7 +607,7 @@ int main(int argc, char** argv) {
     bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
     expect_cfg_o(bench, model, "apply written, transfer at the next edge");
     bench.step();
-    model.active = model.shadow;
+    model.active = applied(model.shadow);
     expect_cfg_o(bench, model, "after apply");
     status = cfg_status(bench);
     check.check(status == QF_CFG_STATUS_MATCH_MASK, "CFG_STATUS after apply 0x%x", status);
@@ -622,7 +629,7 @@ int main(int argc, char** argv) {
   }
   bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
   bench.step();
-  model.active = model.shadow;
+  model.active = applied(model.shadow);
   expect_cfg_o(bench, model, "after strobe apply");
 
   // Errors: unmapped, unaligned and read-only writes, with no effect
@@ -694,7 +701,7 @@ int main(int argc, char** argv) {
     dut->selftest_active_i = 0;
     dut->eval();
     bench.step();
-    model.active = model.shadow;
+    model.active = applied(model.shadow);
     expect_cfg_o(bench, model, "released");
     check.check(cfg_status(bench) == QF_CFG_STATUS_MATCH_MASK, "pending cleared after release");
   }
@@ -726,8 +733,74 @@ int main(int argc, char** argv) {
     dut->passage_active_i = 0;
     dut->eval();
     bench.step();
-    model.active = model.shadow;
+    model.active = applied(model.shadow);
     expect_cfg_o(bench, model, "passage ended");
+  }
+
+  // The apply loads the abort hold no higher than the entry hold, the shadow keeps what was written
+  check.progress("abort hold clamped to the entry hold at apply");
+  {
+    const Field* abort_field = nullptr;
+    const Field* entry_field = nullptr;
+    for (const auto& f : bench.cfg()) {
+      if (std::string(f.name) == "INJ_RAMP.ABORT_HOLD") abort_field = &f;
+      if (std::string(f.name) == "PASS_HOLD.ENTRY_HOLD") entry_field = &f;
+    }
+    check.check(abort_field && entry_field, "abort and entry hold fields not found in the header");
+    struct Pair {
+      uint32_t entry;
+      uint32_t abort;
+      uint32_t loaded;
+    };
+    const std::vector<Pair> pairs = {{4, 9, 4},   {4, 4, 4},     {4, 1, 1},       {0, 2, 0},   {3, 0, 0},
+                                     {1, 255, 1}, {255, 254, 254}, {200, 255, 200}, {9, 8, 8}};
+    for (const Pair& pair : pairs) {
+      if (!abort_field || !entry_field) break;
+      const uint32_t hold = (static_cast<uint32_t>(rng()) & QF_PASS_HOLD_EXIT_HOLD_MASK) | pair.entry;
+      const uint32_t ramp = (static_cast<uint32_t>(rng()) & QF_INJ_RAMP_RAMP_STEP_MASK) |
+                            (pair.abort << QF_INJ_RAMP_ABORT_HOLD_LSB);
+      bench.write(QF_PASS_HOLD_OFFSET, hold);
+      bench.write(QF_INJ_RAMP_OFFSET, ramp);
+      model.shadow[QF_PASS_HOLD_OFFSET] = hold;
+      model.shadow[QF_INJ_RAMP_OFFSET] = ramp;
+      bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
+      bench.step();
+      model.active = applied(model.shadow);
+      expect_cfg_o(bench, model, "after an apply of the two holds");
+      check.check(bench.cfg_field(*abort_field) == pair.loaded && bench.cfg_field(*entry_field) == pair.entry,
+                  "entry %u abort %u: cfg_o holds entry %u abort %u, expected abort %u", pair.entry, pair.abort,
+                  bench.cfg_field(*entry_field), bench.cfg_field(*abort_field), pair.loaded);
+      const uint32_t back = bench.read(QF_INJ_RAMP_OFFSET);
+      check.check(back == ramp, "entry %u abort %u: INJ_RAMP reads 0x%08x after the apply, written 0x%08x",
+                  pair.entry, pair.abort, back, ramp);
+      const uint32_t status = cfg_status(bench);
+      check.check(status == QF_CFG_STATUS_MATCH_MASK, "entry %u abort %u: CFG_STATUS 0x%x after the apply, expected MATCH",
+                  pair.entry, pair.abort, status);
+    }
+
+    // Raising the entry hold alone lets the written abort hold through at the next apply
+    if (abort_field && entry_field) {
+      const uint32_t ramp = 80u;
+      bench.write(QF_INJ_RAMP_OFFSET, ramp | (12u << QF_INJ_RAMP_ABORT_HOLD_LSB));
+      bench.write(QF_PASS_HOLD_OFFSET, 5u);
+      model.shadow[QF_INJ_RAMP_OFFSET] = ramp | (12u << QF_INJ_RAMP_ABORT_HOLD_LSB);
+      model.shadow[QF_PASS_HOLD_OFFSET] = 5u;
+      bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
+      bench.step();
+      model.active = applied(model.shadow);
+      check.check(bench.cfg_field(*abort_field) == 5u, "abort hold 12 over entry hold 5 loaded as %u",
+                  bench.cfg_field(*abort_field));
+      bench.write(QF_PASS_HOLD_OFFSET, 20u);
+      model.shadow[QF_PASS_HOLD_OFFSET] = 20u;
+      check.check(!(cfg_status(bench) & QF_CFG_STATUS_MATCH_MASK), "MATCH reads 1 after the entry hold changed");
+      bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
+      bench.step();
+      model.active = applied(model.shadow);
+      expect_cfg_o(bench, model, "after raising the entry hold");
+      check.check(bench.cfg_field(*abort_field) == 12u, "abort hold 12 under entry hold 20 loaded as %u",
+                  bench.cfg_field(*abort_field));
+      check.check(cfg_status(bench) == QF_CFG_STATUS_MATCH_MASK, "MATCH after raising the entry hold");
+    }
   }
 
   // Interrupt causes: latch, W1C, and set winning over a clear in one cycle
