@@ -1640,7 +1640,17 @@ The active configuration is loaded at the clock edge that ends a cycle in which 
 * Shadow writes made while the request is pending are taken by that same load. A shadow write that completes at the same edge as the load takes effect in the shadow only, so the active configuration keeps the value from before the write and CFG_STATUS.MATCH reads 0.
 * A write of 1 to CTRL.APPLY at the same edge as a load leaves the request pending, and a second load follows.
 
-CFG_STATUS.MATCH reads 1 when the shadow equals the active configuration bit for bit.
+One rule joins two fields at the load. The active ``inj.abort_hold`` is loaded as
+min(``inj.abort_hold``, ``pass.entry_hold``) of the shadow, so that a real field aborts a
+self-test no later than it opens a passage (see Self-test injector). The shadow keeps the value you
+wrote, and INJ_RAMP.ABORT_HOLD reads it back. Only the active configuration holds the clamped
+value, and a later apply clamps again against the ``pass.entry_hold`` of its own shadow. Both
+fields act as 1 when they are 0, and the clamp of the raw values gives the same hold as a clamp of
+the values they act as.
+
+CFG_STATUS.MATCH reads 1 when the active configuration equals, bit for bit, the shadow as a load
+would take it (with the clamp above), so it reads 1 after an apply also when the clamp changed
+the abort hold.
 
 IRQ_ENABLE is not part of the configuration. It is a host register that takes effect at the clock edge that ends its write, also while a passage or a self-test holds an apply back, because a train stopped over a transponder can keep a passage open for a long time. The apply neither loads nor compares it, so it plays no part in CFG_STATUS.MATCH.
 
@@ -1787,7 +1797,7 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - 1
      - RO
      - 0x1
-     - Shadow configuration equals the active configuration
+     - The active configuration equals the shadow as an apply would load it
    * - 0x010
      - IRQ_STATUS
      - RECORD
@@ -2359,7 +2369,7 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - 23:16
      - RW
      - 0x2
-     - Envelope samples in a row above the entry threshold that abort a self-test, 0 acts as 1 (cfg.inj.abort_hold)
+     - Envelope samples in a row above the entry threshold that abort a self-test, 0 acts as 1. An apply loads at most PASS_HOLD.ENTRY_HOLD (cfg.inj.abort_hold)
    * - 0x1C0
      - MON_LIMIT
      - ADC
@@ -3099,7 +3109,7 @@ The injector reads ``cfg.inj`` and ``cfg.chan_enable`` directly. Because an appl
      - 8
      - 2
      - Envelope samples in a row above ``pass.entry_thresh`` on one enabled channel that abort a
-       running self-test (0 acts as 1)
+       running self-test (0 acts as 1). An apply loads at most ``pass.entry_hold``.
 
 The reset frequency word gives 4 MHz to within 0.02 Hz, 80 cycles per carrier period. An offset
 of ±5 kHz is 53,687,091 ± 67,109, the limits of the clamp, because the receiver's carrier loop
@@ -3182,8 +3192,9 @@ self-test in ``InjPrepare``, ``InjSend`` or ``InjSettle`` is aborted by a cycle 
 ``level_i[c].valid`` and ``level_i[c].above_entry`` are both set on an enabled channel whose count,
 with this sample, reaches ``inj.abort_hold`` (0 acting as 1), or by a real telegram accepted by
 the voter as defined above. The hold keeps a single sample lifted by noise from aborting a
-self-test, and it must not exceed ``pass.entry_hold``, so that a real field aborts the self-test
-no later than it opens a passage. From the next cycle
+self-test, and it never exceeds ``pass.entry_hold``, so that a real field aborts the self-test
+no later than it opens a passage. The apply enforces this by loading the smaller of the two
+values (see Configuration and apply). From the next cycle
 ``dac_en_o`` and ``active_o`` are low, ``dac_unit_o`` is all zero, ``ev_abort`` pulses,
 ``last_aborted`` is 1 and ``abort_count`` rises by one. An aborted self-test is neither passed
 nor failed, ``last_pass``, ``last_fail``, ``pass_count`` and ``fail_count`` keep their values,

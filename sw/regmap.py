@@ -27,7 +27,7 @@ REGISTERS = [
     ]),
     ("CFG_STATUS", 0x00C, 0, [
         ("APPLY_PENDING", 0, 0, RO, 0, "An apply request waits for the passage or self-test to end"),
-        ("MATCH", 1, 1, RO, 1, "Shadow configuration equals the active configuration"),
+        ("MATCH", 1, 1, RO, 1, "The active configuration equals the shadow as an apply would load it"),
     ]),
     ("IRQ_STATUS", 0x010, 0, [
         ("RECORD", 0, 0, W1C, 0, "A record was written into the buffer"),
@@ -180,7 +180,7 @@ REGISTERS = [
     ]),
     ("INJ_RAMP", 0x1B4, 0, [
         ("RAMP_STEP", 11, 0, RW, "inj.ramp_step", "Cycles between two steps of the DAC offset ramp, 0 switches the offset in one cycle (cfg.inj.ramp_step)"),
-        ("ABORT_HOLD", 23, 16, RW, "inj.abort_hold", "Envelope samples in a row above the entry threshold that abort a self-test, 0 acts as 1 (cfg.inj.abort_hold)"),
+        ("ABORT_HOLD", 23, 16, RW, "inj.abort_hold", "Envelope samples in a row above the entry threshold that abort a self-test, 0 acts as 1. An apply loads at most PASS_HOLD.ENTRY_HOLD (cfg.inj.abort_hold)"),
     ]),
     ("MON_LIMIT", 0x1C0, 0, [
         ("ADC", 7, 0, RW, "mon.adc_limit", "ADC fault level that latches the channel's ADC fault, 0 off (cfg.mon.adc_limit)"),

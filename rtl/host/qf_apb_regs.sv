@@ -58,6 +58,7 @@ module qf_apb_regs #(
 
   cfg_t shadow_q;
   cfg_t shadow_d;
+  cfg_t applied;
   cfg_t active_q;
   logic pending_q;
   logic pready_q;
@@ -134,8 +135,16 @@ module qf_apb_regs #(
       .image_o (status_image)
   );
 
+  // Load the abort hold no higher than the entry hold
+  always_comb begin
+    applied = shadow_q;
+    if (shadow_q.inj.abort_hold > shadow_q.pass.entry_hold) begin
+      applied.inj.abort_hold = shadow_q.pass.entry_hold;
+    end
+  end
+
   // Read image of the host registers
-  assign cfg_match = (shadow_q == active_q);
+  assign cfg_match = (applied == active_q);
 
   always_comb begin
     host_hit      = 1'b1;
@@ -224,7 +233,7 @@ module qf_apb_regs #(
     end else begin
       shadow_q <= shadow_d;
       if (apply_take) begin
-        active_q <= shadow_q;
+        active_q <= applied;
       end
       if (apply_write) begin
         pending_q <= 1'b1;
@@ -309,6 +318,11 @@ module qf_apb_regs #(
 
   a_no_error_without_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pslverr_o |-> psel_i && penable_i);
+
+  // The active abort hold never exceeds the active entry hold
+  a_abort_within_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      active_q.inj.abort_hold <= active_q.pass.entry_hold);
 
   // Configuration changes only outside a passage or self-test
   a_active_gated :
