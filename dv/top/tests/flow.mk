@@ -14,7 +14,7 @@ flow_pps.jump_ARGS := +part=1
 flow_pps.stop_ARGS := +part=2
 flow_pps.fast_ARGS := +part=3
 
-TOP_TESTS += regs_spec regs_reset regs_access regs_shadow regs_latch regs_irq
+TOP_TESTS += regs_spec regs_reset regs_access regs_shadow regs_clamp regs_latch regs_irq
 
 FLOW_RANDOM_PARTS := 0 1 2 3 4 5 6 7
 TOP_TESTS += $(addprefix flow_random.,$(FLOW_RANDOM_PARTS))

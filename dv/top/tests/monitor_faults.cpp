@@ -242,14 +242,13 @@ QF_TEST(monitor_two_failed) {
     tb.checker().check(safe.rises()[0] > kFirstWindowEnd - 200 && safe.rises()[0] < kFirstWindowEnd + 200,
                        "safe_state_o rose in cycle %llu", ull(safe.rises()[0]));
 
-  // A clear of both causes reaches the monitor in the cycle after the access phase and ends the
-  // safe state two cycles later
+  // Both channels stay frozen, so a clear of both causes leaves the faults and the safe state
   const uint64_t pulse = tb.cycle() + 2;
   write_reg(tb, QF_FAULT_OFFSET, 0xFFFFFFFFu);
   replay.clear(pulse, 0xFFFFFFFFu);
   tb.step(4);
-  tb.checker().check(safe.falls().size() == 1 && safe.falls().back() == pulse + 2,
-                     "safe_state_o fell in cycle %llu after a clear pulse in cycle %llu",
+  tb.checker().check(safe.falls().empty() && tb.dut().safe_state_o,
+                     "safe_state_o fell in cycle %llu after a clear pulse in cycle %llu with both channels frozen",
                      ull(safe.falls().empty() ? 0 : safe.falls().back()), ull(pulse));
   flow::run(tb, 3 * 4096 * kCyclesPerStrobe, "after the clear");
   view = read_monitor(tb);

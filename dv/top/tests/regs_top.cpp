@@ -201,6 +201,32 @@ QF_TEST(regs_shadow) {
   tb.checker().check(tb.apb_read(QF_VOTE_CFG_OFFSET) == changed, "shadow value lost");
 }
 
+// An apply that clamps the abort hold still reads back the written value and MATCH
+QF_TEST(regs_clamp) {
+  tb.reset();
+  const uint32_t hold = tb.apb_read(QF_PASS_HOLD_OFFSET);
+  const uint32_t ramp = tb.apb_read(QF_INJ_RAMP_OFFSET);
+  const uint32_t entry = 3;
+  const uint32_t abort = 9;
+  write_reg(tb, QF_PASS_HOLD_OFFSET, (hold & ~QF_PASS_HOLD_ENTRY_HOLD_MASK) | entry << QF_PASS_HOLD_ENTRY_HOLD_LSB);
+  write_reg(tb, QF_INJ_RAMP_OFFSET, (ramp & ~QF_INJ_RAMP_ABORT_HOLD_MASK) | abort << QF_INJ_RAMP_ABORT_HOLD_LSB);
+  tb.checker().check(flow::apply_config(tb), "configuration with abort hold %u over entry hold %u not applied", abort,
+                     entry);
+  const uint32_t status = tb.apb_read(QF_CFG_STATUS_OFFSET);
+  const uint32_t back = field(tb.apb_read(QF_INJ_RAMP_OFFSET), QF_INJ_RAMP_ABORT_HOLD_MASK, QF_INJ_RAMP_ABORT_HOLD_LSB);
+  tb.checker().progress("after the apply: CFG_STATUS 0x%X, ABORT_HOLD reads %u", status, back);
+  tb.checker().check(back == abort, "ABORT_HOLD reads %u after the apply, written %u", back, abort);
+  tb.checker().check(status == QF_CFG_STATUS_MATCH_MASK, "CFG_STATUS 0x%X after a clamping apply, expected MATCH only",
+                     status);
+
+  // Raising the entry hold in the shadow leaves the active pair behind until the next apply
+  write_reg(tb, QF_PASS_HOLD_OFFSET, (hold & ~QF_PASS_HOLD_ENTRY_HOLD_MASK) | 12u << QF_PASS_HOLD_ENTRY_HOLD_LSB);
+  tb.checker().check(!field(tb.apb_read(QF_CFG_STATUS_OFFSET), QF_CFG_STATUS_MATCH_MASK, QF_CFG_STATUS_MATCH_LSB),
+                     "MATCH reads 1 with a new entry hold in the shadow");
+  tb.checker().check(flow::apply_config(tb), "raised entry hold not applied");
+  tb.checker().check(tb.apb_read(QF_CFG_STATUS_OFFSET) == QF_CFG_STATUS_MATCH_MASK, "no MATCH after the second apply");
+}
+
 // Reading the low word of the time latches the high word
 QF_TEST(regs_latch) {
   tb.reset();
