@@ -1640,7 +1640,17 @@ The active configuration is loaded at the clock edge that ends a cycle in which 
 * Shadow writes made while the request is pending are taken by that same load. A shadow write that completes at the same edge as the load takes effect in the shadow only, so the active configuration keeps the value from before the write and CFG_STATUS.MATCH reads 0.
 * A write of 1 to CTRL.APPLY at the same edge as a load leaves the request pending, and a second load follows.
 
-CFG_STATUS.MATCH reads 1 when the shadow equals the active configuration bit for bit.
+One rule joins two fields at the load. The active ``inj.abort_hold`` is loaded as
+min(``inj.abort_hold``, ``pass.entry_hold``) of the shadow, so that a real field aborts a
+self-test no later than it opens a passage (see Self-test injector). The shadow keeps the value you
+wrote, and INJ_RAMP.ABORT_HOLD reads it back. Only the active configuration holds the clamped
+value, and a later apply clamps again against the ``pass.entry_hold`` of its own shadow. Both
+fields act as 1 when they are 0, and the clamp of the raw values gives the same hold as a clamp of
+the values they act as.
+
+CFG_STATUS.MATCH reads 1 when the active configuration equals, bit for bit, the shadow as a load
+would take it (with the clamp above), so it reads 1 after an apply also when the clamp changed
+the abort hold.
 
 IRQ_ENABLE is not part of the configuration. It is a host register that takes effect at the clock edge that ends its write, also while a passage or a self-test holds an apply back, because a train stopped over a transponder can keep a passage open for a long time. The apply neither loads nor compares it, so it plays no part in CFG_STATUS.MATCH.
 
@@ -1697,7 +1707,7 @@ request shows in INJ_STATUS.PENDING.
 FAULT reads the monitor's latched fault word. A write to FAULT reaches the monitor as a clear pulse
 (``fault_clear_i``) holding the written ones of the strobed bytes, high for one cycle, the cycle
 after the access phase of the write. The monitor's rules decide what a clear does, including a clear
-that meets a new set of the same bit (see Safety monitor).
+that meets a new set of the same bit and a clear of a bit whose cause persists (see Safety monitor).
 A write whose strobes leave out the byte of a bit has no effect on that bit.
 Because the pulse comes one cycle after the write, these two registers are the exception to the
 Access rule. A read of FAULT or INJ_STATUS whose setup phase is the cycle right after the access
@@ -1787,7 +1797,7 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - 1
      - RO
      - 0x1
-     - Shadow configuration equals the active configuration
+     - The active configuration equals the shadow as an apply would load it
    * - 0x010
      - IRQ_STATUS
      - RECORD
@@ -2359,7 +2369,7 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - 23:16
      - RW
      - 0x2
-     - Envelope samples in a row above the entry threshold that abort a self-test, 0 acts as 1 (cfg.inj.abort_hold)
+     - Envelope samples in a row above the entry threshold that abort a self-test, 0 acts as 1. An apply loads at most PASS_HOLD.ENTRY_HOLD (cfg.inj.abort_hold)
    * - 0x1C0
      - MON_LIMIT
      - ADC
@@ -2958,6 +2968,9 @@ cycle, with the outcome that the sections above fix for each.
      - The record is dropped and counted in PASS_DROP.
    * - A write of 1 to a FAULT bit in the cycle in which the monitor sets it
      - The bit stays set, and the count or run behind it restarts from the new event.
+   * - A write of 1 to FaultAdc while a window result of its channel is set, or to FaultStrobe
+       while a dropped-strobe count is saturated
+     - The bit stays set, and the FAULT interrupt cause is set again.
 
 Self-test injector
 ------------------
@@ -3096,7 +3109,7 @@ The injector reads ``cfg.inj`` and ``cfg.chan_enable`` directly. Because an appl
      - 8
      - 2
      - Envelope samples in a row above ``pass.entry_thresh`` on one enabled channel that abort a
-       running self-test (0 acts as 1)
+       running self-test (0 acts as 1). An apply loads at most ``pass.entry_hold``.
 
 The reset frequency word gives 4 MHz to within 0.02 Hz, 80 cycles per carrier period. An offset
 of ±5 kHz is 53,687,091 ± 67,109, the limits of the clamp, because the receiver's carrier loop
@@ -3179,8 +3192,9 @@ self-test in ``InjPrepare``, ``InjSend`` or ``InjSettle`` is aborted by a cycle 
 ``level_i[c].valid`` and ``level_i[c].above_entry`` are both set on an enabled channel whose count,
 with this sample, reaches ``inj.abort_hold`` (0 acting as 1), or by a real telegram accepted by
 the voter as defined above. The hold keeps a single sample lifted by noise from aborting a
-self-test, and it must not exceed ``pass.entry_hold``, so that a real field aborts the self-test
-no later than it opens a passage. From the next cycle
+self-test, and it never exceeds ``pass.entry_hold``, so that a real field aborts the self-test
+no later than it opens a passage. The apply enforces this by loading the smaller of the two
+values (see Configuration and apply). From the next cycle
 ``dac_en_o`` and ``active_o`` are low, ``dac_unit_o`` is all zero, ``ev_abort`` pulses,
 ``last_aborted`` is 1 and ``abort_count`` rises by one. An aborted self-test is neither passed
 nor failed, ``last_pass``, ``last_fail``, ``pass_count`` and ``fail_count`` keep their values,
@@ -3716,7 +3730,9 @@ that the table does not name always read 0.
 A bit latches when its rule fires and stays set until you write 1 to it in the FAULT register.
 ``fault_clear_i`` acts in the cycle in which it is high, so a cleared bit reads 0 from the next
 cycle. If a rule fires for a bit in the same cycle in which that bit is cleared, the bit stays
-set. ``healthy_o[c]`` is low exactly while any of bits ``8c`` to ``8c + 6`` is set.
+set. FaultAdc and FaultStrobe also stay set through a clear while their cause persists (see
+Clears while a cause persists). ``healthy_o[c]`` is low exactly while any of bits ``8c`` to
+``8c + 6`` is set.
 
 Timing of the rules
 ~~~~~~~~~~~~~~~~~~~
@@ -3907,9 +3923,51 @@ Block inputs
 the update cycle after the input. FaultStrobe fires in the update cycle after a cycle t in which
 ``fe_status_i[c].strobe_early_count`` of any channel differs from its value in cycle t - 1. The
 strobe is common to the three ADCs, so a dropped strobe is a block fault and never counts against
-a channel's health. A strobe dropped while the count stays saturated at 65,535 is not seen.
+a channel's health. A strobe dropped while the count stays saturated at 65,535 is not seen, so
+a saturated count holds FaultStrobe instead (see Clears while a cause persists).
 In the first cycle after reset the value of cycle t - 1 is taken as zero, which the front end's
 status also holds in reset, so no fault fires there.
+
+Clears while a cause persists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two causes are states that can last without giving the monitor a new event. While they last, a
+write of 1 does not clear their bits. When a ``fault_clear_i`` pulse in cycle t meets one of these
+bits set, and its cause holds in cycle t - 1, the rule of the bit fires again in update cycle t.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bit
+     - Cause that holds it
+   * - FaultAdc of c
+     - A window result of channel c is set (a bit of ``fe_status_i[c].stuck_mask``, ``frozen`` or
+       ``clip_fault``) and ``adc_limit`` is not 0
+   * - FaultStrobe
+     - ``strobe_early_count`` of any channel is 65,535
+
+As for any clear that meets a firing, the bit reads 1 in every cycle, ``healthy_o[c]`` stays low
+for FaultAdc of c, and ``ev_fault`` is high in cycle t + 1, so the FAULT interrupt cause is set
+again. The clear still empties the adc count. A clear in cycle t takes when the cause no longer
+holds in cycle t - 1. The front end changes its window results only at the end of a window, so a
+result that has gone reads 0 from the end of the first window (4,096 samples) without it. The
+strobe count is cleared only by reset, so FaultStrobe stays set from the first saturation until
+reset, because the monitor cannot see any further dropped strobe.
+
+Every other rule fires on events, and a clear of its bit always takes. A cause that persists goes
+on producing events, and they set the bit again:
+
+- FaultLock, FaultCrc and FaultMissing count from the emptied level, so the bit returns after
+  ``lock_limit``, ``crc_limit`` or ``missing_limit`` more events. A channel that stays unlocked
+  gives no new lock loss, but it adds to missing on every accepted telegram while it is open.
+- FaultContent fires on the next differing copy, FaultSelfTest after two more failed self-tests
+  and FaultPassage at the evaluation of the next passage.
+- FaultWatchdog fires again ``watchdog_time`` bit periods after each expiry while the passage
+  lasts, and once after it has ended. FaultOverdue fires again ``overdue_time`` bit periods after
+  each expiry.
+- FaultOverflow, FaultSelfTestOutside and FaultStrobe (below saturation) fire on every dropped
+  record, every self-test report outside a self-test and every dropped strobe.
 
 Safe state
 ~~~~~~~~~~
