@@ -955,6 +955,8 @@ are valid in that cycle.
        position
    * - ``stamp``
      - Raw stamp of bit s-31, the first bit of the sync word
+   * - ``stamp_locked``
+     - ``bit_i.locked`` of bit s-31, so 1 when ``stamp`` was formed under timing lock
 
 Status
 ~~~~~~
@@ -1056,7 +1058,10 @@ their 64-bit difference, which is correct across the wrap of the time base.
 A joined channel is a member when its stamp lies within ``join_tolerance``
 ticks of the centre of the joined stamps (distance <= ``join_tolerance``).
 Otherwise it is an outlier. With two joined channels further apart than twice
-the tolerance both are outliers and the group is rejected.
+the tolerance both are outliers and the group is rejected. This test takes
+every joined stamp, whatever its ``stamp_locked``. A stamp formed before timing
+lock that is one candidate (40 ticks) off lies far inside the tolerance, so its
+channel stays a member and its copy still votes.
 
 Decision
 ~~~~~~~~
@@ -1077,6 +1082,44 @@ outside one. Other accepted telegrams are ``RecTelegram``. A rejected group leav
 no record and pulses ``ev_reject``.
 
 ``odo_i`` is latched in the first cycle of the vote.
+
+Fused stamp
+~~~~~~~~~~~
+
+The fused stamp of an accepted telegram (record word W2) is the centre of the
+stamps of the agreeing members that have ``stamp_locked`` set. When no
+agreeing member has it set, it is the centre of all the agreeing members'
+stamps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Agreeing members
+     - Of them locked
+     - Fused stamp
+   * - 3
+     - 3
+     - Median of the three
+   * - 3
+     - 2
+     - Mean of the two locked stamps
+   * - 3 or 2
+     - 1
+     - The locked member's own stamp
+   * - 2
+     - 2
+     - Mean of the two
+   * - 3 or 2
+     - 0
+     - Median of three or mean of two, over all of them
+
+Pre-lock stamps are left out because a mean of two moves by half of any error.
+One stamp a candidate off puts a two-member fused stamp 20 ticks (62.5 ns) off,
+which the 25 ns RMS stamp target tolerates in at most 16 % of records. The
+header's ``prelock`` mask holds the members whose completion had
+``stamp_locked`` clear, and W3 to W5 still carry every joined channel's own
+stamp, pre-lock ones included, so you can form another estimate from the record
+if you need one.
 
 Result and expected words
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1338,8 +1381,8 @@ order.
 
 In the header, ``rec_type`` is ``RecPassEntry``, ``RecPassStopped`` or ``RecPassExit``,
 ``length`` is 8, and ``member`` holds the members at the time of the record. ``seq_num``,
-``crc_ok``, ``repeat_match``, ``outlier`` and ``reserved`` are 0. In the exit record of a passage
-that was stopped, ``agree``, the flag and words 2 to 5 are 0.
+``crc_ok``, ``repeat_match``, ``outlier``, ``prelock`` and ``reserved`` are 0. In the exit record
+of a passage that was stopped, ``agree``, the flag and words 2 to 5 are 0.
 
 The fusion holds up to two records. Each word is held on ``rec_o`` until ``rec_ready_i`` takes it,
 and ``last`` marks word 7. A record that finds both places taken is dropped and adds 1 to
@@ -1527,7 +1570,10 @@ Every record starts with a header word.
    * - 19:17
      - outlier
      - channels that joined but lay outside the join tolerance
-   * - 16:0
+   * - 16:14
+     - prelock
+     - telegram: members whose sync stamp was formed before timing lock (``stamp_locked`` clear). Passage: zero.
+   * - 13:0
      - reserved
      - zero
 
@@ -1543,7 +1589,7 @@ Channel ``c`` is bit ``c`` of each three-bit mask.
    * - W1
      - bits 63:32 the received CRC of the accepted copy, bits 5:0 the sync errors of channels 2, 1, 0 (two bits each, channel 0 in bits 1:0)
    * - W2
-     - fused timestamp of the sync word's first bit boundary
+     - fused timestamp of the sync word's first bit boundary, from the locked agreeing members when there is one (voter section, Fused stamp)
    * - W3 to W5
      - timestamps of channels 0, 1 and 2 (zero for a channel that did not join)
    * - W6

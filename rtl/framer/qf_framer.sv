@@ -37,6 +37,7 @@ module qf_framer #(
   logic                                    det_full;
   logic            [                 20:0] det_sum;
   qf_time_t                                det_first_stamp;
+  logic                                    det_first_locked;
 
   qf_frame_state_e                         state_q;
   logic                                    capture_q;
@@ -62,6 +63,7 @@ module qf_framer #(
   logic                                    crc_ok_q;
   logic            [     QualityWidth-1:0] quality_sum_q;
   qf_time_t                                sync_stamp_q;
+  logic                                    sync_locked_q;
   logic            [                  1:0] sync_errors_q;
   done_t                                   done_q;
   logic            [       CountWidth-1:0] sync_count_q;
@@ -100,17 +102,18 @@ module qf_framer #(
   qf_framer_detect #(
       .bit_t(bit_t)
   ) u_detect (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .restart_i    (capture_drop),
-      .bit_i        (bit_i),
-      .bit_valid_o  (det_valid),
-      .hard_o       (det_hard),
-      .magnitude_o  (det_magnitude),
-      .sync_errors_o(det_errors),
-      .window_full_o(det_full),
-      .window_sum_o (det_sum),
-      .first_stamp_o(det_first_stamp)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .restart_i     (capture_drop),
+      .bit_i         (bit_i),
+      .bit_valid_o   (det_valid),
+      .hard_o        (det_hard),
+      .magnitude_o   (det_magnitude),
+      .sync_errors_o (det_errors),
+      .window_full_o (det_full),
+      .window_sum_o  (det_sum),
+      .first_stamp_o (det_first_stamp),
+      .first_locked_o(det_first_locked)
   );
 
   // Time the gap since the last bit
@@ -319,6 +322,7 @@ module qf_framer #(
         crc_q <= CrcInit;
         quality_sum_q <= QualityWidth'(det_sum);
         sync_stamp_q <= det_first_stamp;
+        sync_locked_q <= det_first_locked;
         sync_errors_q <= coast_start ? CoastErrors : det_errors[1:0];
       end
     end
@@ -374,6 +378,7 @@ module qf_framer #(
         done_q.repeat_match <= repeat_match;
         done_q.sync_errors <= sync_errors_q;
         done_q.quality <= quality_sum_q[QualityWidth-1-:16];
+        done_q.stamp_locked <= sync_locked_q;
         done_q.stamp <= sync_stamp_q;
       end
     end

@@ -13,7 +13,8 @@ module qf_framer_detect #(
     output logic             [ 5:0] sync_errors_o,
     output logic                    window_full_o,
     output logic             [20:0] window_sum_o,
-    output qf_pkg::qf_time_t        first_stamp_o
+    output qf_pkg::qf_time_t        first_stamp_o,
+    output logic                    first_locked_o
 );
 
   import qf_pkg::*;
@@ -22,7 +23,7 @@ module qf_framer_detect #(
   localparam int unsigned RingWords = SyncBits;
   localparam int unsigned RingAddrWidth = $clog2(RingWords);
   localparam int unsigned MagnitudeWidth = 16;
-  localparam int unsigned RingWidth = MagnitudeWidth + TimeWidth;
+  localparam int unsigned RingWidth = MagnitudeWidth + 1 + TimeWidth;
   localparam int unsigned SumWidth = 21;
   localparam int unsigned Groups = SyncBits / 8;
 
@@ -30,6 +31,7 @@ module qf_framer_detect #(
   logic        [  MagnitudeWidth-1:0]      current_magnitude_q;
   logic                                    current_sign_q;
   qf_time_t                                current_stamp_q;
+  logic                                    current_locked_q;
   logic        [  MagnitudeWidth-1:0]      previous_magnitude_q;
   logic                                    previous_sign_q;
   logic        [2*MagnitudeWidth-1:0]      product_q;
@@ -43,6 +45,7 @@ module qf_framer_detect #(
   logic        [        SumWidth-1:0]      window_sum_q;
   logic        [  MagnitudeWidth-1:0]      oldest_magnitude_q;
   qf_time_t                                oldest_stamp_q;
+  logic                                    oldest_locked_q;
   logic        [          Groups-1:0][3:0] partial_q;
   logic        [                 5:0]      errors_q;
   logic                                    window_full_q;
@@ -70,6 +73,7 @@ module qf_framer_detect #(
       current_magnitude_q <= level_magnitude;
       current_sign_q <= bit_i.level[SoftWidth-1];
       current_stamp_q <= bit_i.stamp;
+      current_locked_q <= bit_i.locked;
     end
   end
 
@@ -102,7 +106,7 @@ module qf_framer_detect #(
     end
   end
 
-  // Ring of magnitudes and stamps, oldest entry read one ahead of the write
+  // Ring of magnitudes, lock flags and stamps, oldest entry read one ahead of the write
   qf_ram_2p #(
       .Words(RingWords),
       .Width(RingWidth)
@@ -110,7 +114,7 @@ module qf_framer_detect #(
       .clk_i       (clk_i),
       .write_i     (stage_q[3]),
       .write_addr_i(ring_index_q),
-      .write_data_i({magnitude_q, current_stamp_q}),
+      .write_data_i({magnitude_q, current_locked_q, current_stamp_q}),
       .read_i      (stage_q[3]),
       .read_addr_i (ring_index_q + 1'b1),
       .read_data_o (ring_read_data)
@@ -159,6 +163,7 @@ module qf_framer_detect #(
   always_ff @(posedge clk_i) begin
     if (stage_q[4]) begin
       oldest_magnitude_q <= ring_read_data[RingWidth-1-:MagnitudeWidth];
+      oldest_locked_q <= ring_read_data[TimeWidth];
       oldest_stamp_q <= ring_read_data[TimeWidth-1:0];
     end
   end
@@ -198,6 +203,7 @@ module qf_framer_detect #(
   assign window_full_o = window_full_q;
   assign window_sum_o = window_sum_q;
   assign first_stamp_o = oldest_stamp_q;
+  assign first_locked_o = oldest_locked_q;
 
   // Bits must leave the pipeline before the next one enters
   a_restart_idle :

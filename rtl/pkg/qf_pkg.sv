@@ -403,7 +403,8 @@ package qf_pkg;
     qf_chan_mask_t agree;
     qf_chan_mask_t repeat_match;
     qf_chan_mask_t outlier;
-    logic [16:0]   reserved;
+    qf_chan_mask_t prelock;
+    logic [13:0]   reserved;
   } qf_rec_header_t;
 
   localparam int unsigned RecSequenceLsb = 38;

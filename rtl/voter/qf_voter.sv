@@ -71,7 +71,9 @@ module qf_voter #(
   qf_chan_mask_t                                             member_q;
   qf_chan_mask_t                                             outlier_q;
   qf_chan_mask_t                                             agree_q;
+  qf_chan_mask_t                                             fuse_q;
   qf_time_t       [      NumChannels-1:0]                    stamp_q;
+  qf_chan_mask_t                                             stamp_locked_q;
   logic           [      NumChannels-1:0]                    bank_q;
   qf_chan_mask_t                                             crc_ok_q;
   qf_chan_mask_t                                             repeat_q;
@@ -132,6 +134,7 @@ module qf_voter #(
   logic                                                      accept;
   logic                                                      source;
   qf_chan_mask_t                                             agree;
+  qf_chan_mask_t                                             agree_locked;
   logic                                                      selftest;
   logic                                                      move;
   logic                                                      fetch_ready;
@@ -165,7 +168,7 @@ module qf_voter #(
       ({1'b0, elapsed_q} + 17'd1 >= {1'b0, cfg_i.window_cycles});
 
   // Centre of the joined stamps, later of the agreeing ones
-  assign centre_mask = (state_q == VoteFuse) ? agree_q : joined_q;
+  assign centre_mask = (state_q == VoteFuse) ? fuse_q : joined_q;
 
   qf_voter_centre u_centre (
       .clk_i   (clk_i),
@@ -221,6 +224,9 @@ module qf_voter #(
 
   assign selftest = (header_q[source][15:12] == SelfTestHeaderMark);
 
+  // Fuse the locked agreeing stamps, or every agreeing one when none is locked
+  assign agree_locked = agree & stamp_locked_q;
+
   // Record words ahead of the payload
   always_comb begin
     header = '0;
@@ -232,6 +238,7 @@ module qf_voter #(
     header.agree = agree_q;
     header.repeat_match = repeat_q & member_q;
     header.outlier = outlier_q;
+    header.prelock = member_q & ~stamp_locked_q;
   end
 
   always_comb begin
@@ -322,6 +329,7 @@ module qf_voter #(
       member_q <= '0;
       outlier_q <= '0;
       agree_q <= '0;
+      fuse_q <= '0;
       hold_q <= '0;
       read_word_q <= '0;
       read_issue_q <= 1'b0;
@@ -415,6 +423,7 @@ module qf_voter #(
 
         VoteDecide: begin
           agree_q <= accept ? agree : '0;
+          fuse_q  <= (agree_locked != '0) ? agree_locked : agree;
           if (accept) begin
             centre_start_q <= 1'b1;
             state_q <= VoteFuse;
@@ -489,6 +498,7 @@ module qf_voter #(
     for (int c = 0; c < NumChannels; c++) begin
       if (arrivals[c]) begin
         stamp_q[c] <= done_i[c].stamp;
+        stamp_locked_q[c] <= done_i[c].stamp_locked;
         bank_q[c] <= done_i[c].bank;
         crc_ok_q[c] <= done_i[c].crc_ok;
         repeat_q[c] <= done_i[c].repeat_match;
@@ -621,6 +631,12 @@ module qf_voter #(
         state_q == VoteTrim && joined_q[c] |-> above_q[c] == stamp_q[c] - centre_q &&
         below_q[c] == centre_q - stamp_q[c]);
   end
+
+  // The fused stamp leaves out pre-lock members whenever an agreeing member is locked
+  a_fuse_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == VoteFuse |-> fuse_q != '0 && (fuse_q & ~agree_q) == '0 &&
+      ((agree_q & stamp_locked_q) == '0 || (fuse_q & ~stamp_locked_q) == '0));
 
   // One result per decided group
   a_result_per_decision :
