@@ -40,6 +40,7 @@ struct FrameDone {
   int sync_errors = 0;
   uint16_t quality = 0;
   uint64_t stamp = 0;
+  bool stamp_locked = false;
   bool stored = false;
   std::array<uint64_t, kBankWords> words{};
 };
@@ -75,8 +76,9 @@ class FramerModel {
     fade_floor_ = 0;
   }
 
-  // Take one soft bit with the hold mask seen at it; true when a telegram closes at this bit
-  bool step(int16_t level, uint64_t stamp, unsigned hold, FrameDone* done) {
+  // Take one soft bit and its timing-lock flag with the hold mask seen at it; true when a telegram
+  // closes at this bit
+  bool step(int16_t level, uint64_t stamp, bool locked, unsigned hold, FrameDone* done) {
     uint32_t mag_now = static_cast<uint32_t>(std::abs(static_cast<int32_t>(level)));
     uint32_t mag_before = static_cast<uint32_t>(std::abs(static_cast<int32_t>(previous_level_)));
     int64_t product = static_cast<int64_t>(level) * previous_level_;
@@ -84,6 +86,7 @@ class FramerModel {
     entry.hard = product < 0;
     entry.magnitude = static_cast<uint16_t>((mag_now * mag_before) >> 15);
     entry.stamp = stamp;
+    entry.locked = locked;
     previous_level_ = level;
     history_.push_back(entry);
     if (history_.size() > kSyncBits) history_.pop_front();
@@ -165,6 +168,7 @@ class FramerModel {
     bool hard = false;
     uint16_t magnitude = 0;
     uint64_t stamp = 0;
+    bool locked = false;
   };
 
   static void saturate_increment(uint16_t& count) {
@@ -191,6 +195,7 @@ class FramerModel {
     }
     sync_errors_ = coast ? 3 : errors;
     sync_stamp_ = history_.front().stamp;
+    sync_locked_ = history_.front().locked;
     quality_sum_ = 0;
     for (const Entry& e : history_) quality_sum_ += e.magnitude;
     if (!coast) fade_floor_ = quality_sum_ >> kFramerFadeShift;
@@ -264,6 +269,7 @@ class FramerModel {
     done->sync_errors = sync_errors_;
     done->quality = static_cast<uint16_t>(quality_sum_ >> 10);
     done->stamp = sync_stamp_;
+    done->stamp_locked = sync_locked_;
     done->stored = stored_;
     done->words = words;
     return true;
@@ -292,6 +298,7 @@ class FramerModel {
   int compare_bank_ = 0;
   int sync_errors_ = 0;
   uint64_t sync_stamp_ = 0;
+  bool sync_locked_ = false;
   uint64_t quality_sum_ = 0;
   std::vector<uint8_t> bits_;
   std::array<std::array<uint64_t, kBankWords>, 2> banks_{};

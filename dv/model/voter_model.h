@@ -22,6 +22,7 @@ struct VoteCompletion {
   int sync_errors = 0;
   uint16_t quality = 0;
   uint64_t stamp = 0;
+  bool stamp_locked = true;
   std::array<uint64_t, kVoteBankWords> words{};
 };
 
@@ -47,6 +48,8 @@ struct VoteOutcome {
   unsigned outlier = 0;
   unsigned crc_ok = 0;
   unsigned agree = 0;
+  unsigned prelock = 0;
+  unsigned fused_from = 0;
   unsigned expect_match = 0;
   bool selftest_outside = false;
   std::vector<uint64_t> record;
@@ -212,15 +215,21 @@ class VoterModel {
       }
     }
 
-    // Header word fields from the top: type, length, sequence, flags, member, crc, agree, repeat, outlier
+    // Header word fields from the top: type, length, sequence, flags, member, crc, agree, repeat, outlier,
+    // prelock
     unsigned crc_mask = 0;
     unsigned repeat_mask = 0;
     for (int c = 0; c < kChannels; ++c) {
       if ((out.member >> c) & 1u) {
         if (group.completion[c].crc_ok) crc_mask |= 1u << c;
         if (group.completion[c].repeat_match) repeat_mask |= 1u << c;
+        if (!group.completion[c].stamp_locked) out.prelock |= 1u << c;
       }
     }
+
+    // Fuse the locked agreeing stamps, all agreeing ones when none is locked
+    unsigned locked_agree = out.agree & ~out.prelock;
+    out.fused_from = locked_agree ? locked_agree : out.agree;
     uint64_t header = 0;
     header |= static_cast<uint64_t>(selftest ? kRecSelfTest : kRecTelegram) << 60;
     header |= static_cast<uint64_t>(kRecordWords) << 54;
@@ -230,6 +239,7 @@ class VoterModel {
     header |= static_cast<uint64_t>(out.agree) << 23;
     header |= static_cast<uint64_t>(repeat_mask) << 20;
     header |= static_cast<uint64_t>(out.outlier) << 17;
+    header |= static_cast<uint64_t>(out.prelock) << 14;
 
     uint64_t crc_word = words[kVoteBankWords - 1] & 0xFFFFFFFF00000000ull;
     uint64_t quality_word = 0;
@@ -245,7 +255,7 @@ class VoterModel {
 
     out.record.push_back(header);
     out.record.push_back(crc_word);
-    out.record.push_back(stamp_centre(out.agree, stamps));
+    out.record.push_back(stamp_centre(out.fused_from, stamps));
     for (int c = 0; c < kChannels; ++c) out.record.push_back(((group.joined >> c) & 1u) ? stamps[c] : 0);
     out.record.push_back(quality_word);
     out.record.push_back(disagree_word);

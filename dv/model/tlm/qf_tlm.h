@@ -4,6 +4,7 @@
 
 #include <array>
 #include <cstdint>
+#include <optional>
 #include <vector>
 
 #include "tlm/qf_tlm_framer.h"
@@ -21,6 +22,7 @@ struct ChannelBits {
   uint64_t arrival_delay = 0;  // cycles from the boundary after the CRC to the voter
   bool stopped = false;        // no bit follows the last one, so an open capture times out
   std::vector<int> magnitude;  // m(k) of each bit where known, for the fade rule
+  std::vector<uint8_t> locked;  // timing-lock flag of each bit where known, for the sync stamp
 };
 
 struct Prediction {
@@ -46,7 +48,8 @@ inline Prediction predict(const std::array<ChannelBits, kChannels>& channels, co
     const ChannelBits& channel = channels[c];
     for (size_t k = 0; k < channel.bits.size(); ++k)
       framer.push(channel.bits[k], channel.boundary[k],
-                  k < channel.magnitude.size() ? channel.magnitude[k] : kMagnitudeUnknown);
+                  k < channel.magnitude.size() ? channel.magnitude[k] : kMagnitudeUnknown,
+                  k < channel.locked.size() ? std::optional<bool>(channel.locked[k] != 0) : std::nullopt);
     if (channel.stopped) framer.stop();
     prediction.frames[c] = framer.done();
     prediction.counters[c] = framer.counters();

@@ -33,6 +33,7 @@ struct FrameDone {
   int channel = 0;
   uint64_t index = 0;  // bit index of the sync word's first bit
   uint64_t stamp = 0;  // stamp of the sync word's first bit boundary
+  std::optional<bool> stamp_locked;  // timing lock of that bit, unknown when the caller gave none
   int sync_errors = 0;
   bool coasted = false;
   bool crc_ok = false;
@@ -56,8 +57,9 @@ class Framer {
   void reset() { *this = Framer(channel_, rules_); }
 
   // Bits come with their boundary stamps, whose spacing stands for the time between bits, and with
-  // their differential magnitude m(k) where the test knows it
-  void push(uint8_t bit, uint64_t stamp, int magnitude = kMagnitudeUnknown) {
+  // their differential magnitude m(k) and timing-lock flag where the test knows them
+  void push(uint8_t bit, uint64_t stamp, int magnitude = kMagnitudeUnknown,
+            std::optional<bool> locked = std::nullopt) {
     const uint64_t pushed = pushed_++;
     if (rules_.bit_timeout && last_stamp_ && stamp - *last_stamp_ > rules_.bit_timeout) time_out();
     last_stamp_ = stamp;
@@ -76,6 +78,7 @@ class Framer {
     const uint64_t n = count_++;
     window_ = ((window_ << 1) | (bit & 1u)) & 0xFFFFFFFFull;
     stamps_[n % kSyncBits] = stamp;
+    locked_[n % kSyncBits] = locked;
     // Bit 0 has no previous level, so windows qualify from bit 32
     const int distance = n >= kSyncBits ? hamming(window_, kSyncWord) : kSyncBits;
 
@@ -135,6 +138,7 @@ class Framer {
     current_.channel = channel_;
     current_.index = pushed + 1 - kSyncBits;
     current_.stamp = stamps_[(n + 1) % kSyncBits];
+    current_.stamp_locked = locked_[(n + 1) % kSyncBits];
     current_.sync_errors = coasted ? kCoastedSyncErrors : distance;
     current_.coasted = coasted;
     current_.phase = state_;
@@ -199,6 +203,7 @@ class Framer {
   uint64_t sync_n_ = 0;
   uint64_t window_ = 0;
   uint64_t stamps_[kSyncBits] = {};
+  std::optional<bool> locked_[kSyncBits] = {};
   bool collecting_ = false;
   Bits received_;
   FrameDone current_;

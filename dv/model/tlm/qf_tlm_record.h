@@ -34,13 +34,14 @@ struct Header {
   uint8_t agree = 0;
   uint8_t repeat = 0;
   uint8_t outlier = 0;
+  uint8_t prelock = 0;
   uint32_t reserved = 0;
 
   uint64_t pack() const {
     return uint64_t(type & 0xF) << 60 | uint64_t(length & 0x3F) << 54 | uint64_t(sequence) << 38 |
            uint64_t(flags & 0x3F) << 32 | uint64_t(member & 7) << 29 | uint64_t(crc_ok & 7) << 26 |
            uint64_t(agree & 7) << 23 | uint64_t(repeat & 7) << 20 | uint64_t(outlier & 7) << 17 |
-           (reserved & 0x1FFFF);
+           uint64_t(prelock & 7) << 14 | (reserved & 0x3FFF);
   }
 
   static Header unpack(uint64_t word) {
@@ -54,7 +55,8 @@ struct Header {
     h.agree = word >> 23 & 7;
     h.repeat = word >> 20 & 7;
     h.outlier = word >> 17 & 7;
-    h.reserved = word & 0x1FFFF;
+    h.prelock = word >> 14 & 7;
+    h.reserved = word & 0x3FFF;
     return h;
   }
 };
@@ -76,6 +78,7 @@ inline std::vector<uint64_t> telegram_record(const VoteResult& vote, uint16_t se
   h.agree = vote.agree;
   h.repeat = vote.repeat;
   h.outlier = vote.outlier;
+  h.prelock = vote.prelock;
 
   std::vector<uint64_t> words(kTelegramRecordWords, 0);
   words[0] = h.pack();
@@ -128,6 +131,12 @@ inline uint64_t fuse(const std::array<uint64_t, kChannels>& values, uint8_t mask
     if (mask >> c & 1u) chosen.push_back(values[c]);
   if (chosen.empty()) return 0;
   return median_stamp(chosen);
+}
+
+// Fused stamp of a telegram: the locked agreeing channels, or every agreeing one when none is locked
+inline uint64_t fuse_telegram(const std::array<uint64_t, kChannels>& stamps, uint8_t agree, uint8_t prelock) {
+  const uint8_t locked = agree & ~prelock & 7;
+  return fuse(stamps, locked ? locked : agree);
 }
 
 // Eight-slot buffer: a record that finds every slot full is dropped but keeps its number

@@ -34,6 +34,8 @@ struct VoteResult {
   uint8_t agree = 0;
   uint8_t repeat = 0;
   uint8_t outlier = 0;
+  uint8_t prelock = 0;        // members whose sync stamp was formed before timing lock
+  bool prelock_known = true;  // false when a member's lock flag was not given to the model
   uint64_t start_cycle = 0;
   uint64_t fused = 0;
   Telegram copy;
@@ -109,6 +111,10 @@ inline VoteResult vote_group(const std::vector<Arrival>& group, const VoteRules&
     copies.push_back(&done.copy);
     if (done.crc_ok) result.crc_ok |= uint8_t(1u << c);
     if (done.repeat) result.repeat |= uint8_t(1u << c);
+    if (!done.stamp_locked)
+      result.prelock_known = false;
+    else if (!*done.stamp_locked)
+      result.prelock |= uint8_t(1u << c);
   }
   if (copies.empty()) return result;
   const Telegram majority = majority_of(copies);
@@ -129,15 +135,17 @@ inline VoteResult vote_group(const std::vector<Arrival>& group, const VoteRules&
   }
   if (!result.accepted) return result;
 
-  // Fuse the agreeing stamps
+  // Fuse the agreeing stamps, only the locked ones when there is one
   std::vector<uint64_t> agreeing;
+  std::vector<uint64_t> locked;
   for (int c = 0; c < kChannels; ++c) {
     if ((result.member >> c & 1u) && by_channel[c]->copy == result.copy) {
       result.agree |= uint8_t(1u << c);
       agreeing.push_back(by_channel[c]->stamp);
+      if (!(result.prelock >> c & 1u)) locked.push_back(by_channel[c]->stamp);
     }
   }
-  result.fused = median_stamp(agreeing);
+  result.fused = median_stamp(result.prelock_known && !locked.empty() ? locked : agreeing);
   return result;
 }
 

@@ -163,7 +163,7 @@ class Invariants {
     const unsigned type = record.type();
     const unsigned sequence = record.sequence();
     checker.check(type >= 1 && type <= 5, "record %u: type %u", sequence, type);
-    checker.check(record.reserved() == 0, "record %u: reserved header bits 0x%05X", sequence, record.reserved());
+    checker.check(record.reserved() == 0, "record %u: reserved header bits 0x%04X", sequence, record.reserved());
 
     // Sequence numbers run without a gap unless records were dropped
     if (last_sequence_) {
@@ -180,9 +180,11 @@ class Invariants {
       checker.check(__builtin_popcount(valid_agree) >= 2, "record %u: telegram with agree %u crc_ok %u", sequence,
                     record.agree(), record.crc_ok());
       checker.check((record.agree() & ~record.member()) == 0 && (record.crc_ok() & ~record.member()) == 0 &&
-                        (record.repeat() & ~record.member()) == 0 && (record.outlier() & record.member()) == 0,
-                    "record %u: masks member %u crc_ok %u agree %u repeat %u outlier %u", sequence, record.member(),
-                    record.crc_ok(), record.agree(), record.repeat(), record.outlier());
+                        (record.repeat() & ~record.member()) == 0 && (record.outlier() & record.member()) == 0 &&
+                        (record.prelock() & ~record.member()) == 0,
+                    "record %u: masks member %u crc_ok %u agree %u repeat %u outlier %u prelock %u", sequence,
+                    record.member(), record.crc_ok(), record.agree(), record.repeat(), record.outlier(),
+                    record.prelock());
       const bool self_test = (record.words.size() > 10) && (record.words[10] >> 60) == 0xF;
       checker.check((type == tlm::kRecSelfTest) == self_test, "record %u: type %u for header 0x%04X", sequence, type,
                     static_cast<unsigned>(record.words.size() > 10 ? record.words[10] >> 48 : 0));
@@ -209,9 +211,9 @@ class Invariants {
     } else if (record.is_passage()) {
       checker.check(record.words.size() == tlm::kPassageRecordWords, "record %u: %zu words", sequence,
                     record.words.size());
-      checker.check(record.crc_ok() == 0 && record.repeat() == 0 && record.outlier() == 0,
-                    "record %u: passage header with crc_ok %u repeat %u outlier %u", sequence, record.crc_ok(),
-                    record.repeat(), record.outlier());
+      checker.check(record.crc_ok() == 0 && record.repeat() == 0 && record.outlier() == 0 && record.prelock() == 0,
+                    "record %u: passage header with crc_ok %u repeat %u outlier %u prelock %u", sequence,
+                    record.crc_ok(), record.repeat(), record.outlier(), record.prelock());
       if (type != tlm::kRecPassExit)
         checker.check(record.flags() == 0 && record.agree() == 0 && record.passage_centre() == 0,
                       "record %u: entry or stopped record with flags %u agree %u", sequence, record.flags(),
@@ -249,11 +251,11 @@ class Invariants {
     }
   }
 
-  // Fused stamp of a telegram record from its own channel stamps
+  // Fused stamp of a telegram record from its own channel stamps and masks
   static uint64_t fused_of(const Record& record) {
     std::array<uint64_t, tlm::kChannels> stamps{};
     for (int c = 0; c < kChannels; ++c) stamps[c] = record.channel_stamp(c);
-    return tlm::fuse(stamps, static_cast<uint8_t>(record.agree()));
+    return tlm::fuse_telegram(stamps, static_cast<uint8_t>(record.agree()), static_cast<uint8_t>(record.prelock()));
   }
 
  private:
@@ -273,6 +275,7 @@ struct Compare {
   bool check_odometer = true;
   std::vector<double> stamp_errors;
   std::vector<int> matched;  // record index per prediction, -1 when missing
+  uint64_t prelock_unchecked = 0;  // records whose prelock mask the model could not predict
 };
 
 inline std::string mask_text(unsigned mask) {
@@ -288,6 +291,7 @@ inline void compare_telegrams(Harness& tb, const Scene& scene, const std::vector
   Checker& checker = tb.checker();
   compare.matched.assign(expected.size(), -1);
   const double half_telegram = 512.0 * kCyclesPerBit;
+  uint64_t prelock_unchecked = 0;
   for (size_t r = 0; r < records.size(); ++r) {
     const Record& record = records[r];
     if (!record.is_telegram()) continue;
@@ -321,6 +325,15 @@ inline void compare_telegrams(Harness& tb, const Scene& scene, const std::vector
     checker.check(record.words[1] == words[1], "record %u: W1 0x%016llx, expected 0x%016llx", seq,
                   static_cast<unsigned long long>(record.words[1]), static_cast<unsigned long long>(words[1]));
 
+    // Compare the prelock mask only where the scene gave the model each bit's timing lock
+    if (vote.prelock_known) {
+      checker.check(record.prelock() == want.prelock, "record %u: prelock %s, expected %s", seq,
+                    mask_text(record.prelock()).c_str(), mask_text(want.prelock).c_str());
+    } else {
+      checker.progress("record %u: prelock %s, not predicted", seq, mask_text(record.prelock()).c_str());
+      ++prelock_unchecked;
+    }
+
     // Stamps against the continuous truth
     std::array<double, kChannels> truth{};
     for (int c = 0; c < kChannels; ++c) {
@@ -337,9 +350,12 @@ inline void compare_telegrams(Harness& tb, const Scene& scene, const std::vector
                     c, static_cast<unsigned long long>(record.channel_stamp(c)), truth[c]);
       tb.checker().progress("record %u: channel %d stamp error %+.2f ticks", seq, c, error);
     }
+    // Fuse the truths of the locked agreeing channels, taking the record's own mask when the model has none
+    const unsigned prelock = vote.prelock_known ? vote.prelock : record.prelock();
+    const unsigned fused_from = (vote.agree & ~prelock) ? (vote.agree & ~prelock) : vote.agree;
     std::vector<double> agreeing;
     for (int c = 0; c < kChannels; ++c)
-      if (vote.agree >> c & 1u) agreeing.push_back(truth[c]);
+      if (fused_from >> c & 1u) agreeing.push_back(truth[c]);
     std::sort(agreeing.begin(), agreeing.end());
     const double fused_truth = agreeing.size() == 2 ? 0.5 * (agreeing[0] + agreeing[1]) : agreeing[agreeing.size() / 2];
     checker.check(std::fabs(double(record.fused_stamp()) - fused_truth) <= compare.stamp_tolerance + 0.5,
@@ -361,6 +377,10 @@ inline void compare_telegrams(Harness& tb, const Scene& scene, const std::vector
     for (int j = 0; j < tlm::kPayloadWords; ++j) payload_errors += record.words[10 + j] != words[10 + j];
     checker.check(payload_errors == 0, "record %u: %d payload words differ", seq, payload_errors);
   }
+  if (prelock_unchecked)
+    checker.progress("prelock mask of %llu telegram records not compared, the scene gives no timing-lock flags",
+                     static_cast<unsigned long long>(prelock_unchecked));
+  compare.prelock_unchecked += prelock_unchecked;
 }
 
 // Report missing predictions, with the truth of each

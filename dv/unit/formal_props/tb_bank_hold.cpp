@@ -15,6 +15,13 @@ constexpr uint32_t kSyncWord = 0xCF74284Fu;
 constexpr int kPayloadBits = 960;
 constexpr int kBankWords = 16;
 
+// Field offsets of qf_bit_t and qf_frame_done_t from their least significant bits
+constexpr int kBitLevelLsb = 64;
+constexpr int kBitLockedLsb = 80;
+constexpr int kBitValidLsb = 81;
+constexpr int kDoneBankLsb = 85;
+constexpr int kDoneValidLsb = 86;
+
 // CRC-32 over bits in air order, MSB first
 uint32_t crc_bits(const std::vector<int>& bits) {
   uint32_t crc = 0xFFFFFFFFu;
@@ -39,11 +46,14 @@ std::vector<int> telegram(std::mt19937_64& rng, bool corrupt) {
   return bits;
 }
 
-void drive_bit(VlWide<3>& port, bool valid, int16_t level, uint64_t stamp) {
+void drive_bit(VlWide<3>& port, bool valid, bool locked, int16_t level, uint64_t stamp) {
   port[0] = static_cast<uint32_t>(stamp);
   port[1] = static_cast<uint32_t>(stamp >> 32);
-  port[2] = static_cast<uint16_t>(level) | (valid ? 1u << 16 : 0u);
+  port[2] = (static_cast<uint32_t>(static_cast<uint16_t>(level)) << (kBitLevelLsb - 64)) |
+            (locked ? 1u << (kBitLockedLsb - 64) : 0u) | (valid ? 1u << (kBitValidLsb - 64) : 0u);
 }
+
+bool done_field(const VlWide<3>& port, int lsb) { return (port[lsb / 32] >> (lsb % 32)) & 1u; }
 
 }  // namespace
 
@@ -74,7 +84,7 @@ int main(int argc, char** argv) {
   dut.rst_ni = 0;
   dut.hold_i = 0;
   dut.read_i = 0;
-  drive_bit(dut.bit_i, false, 0, 0);
+  drive_bit(dut.bit_i, false, false, 0, 0);
   dut.eval();
 
   while (next_bit < stream.size()) {
@@ -86,11 +96,11 @@ int main(int argc, char** argv) {
     if (send) {
       if (stream[next_bit]) sign = -sign;
       int16_t level = static_cast<int16_t>(sign * (6000 + static_cast<int>(rng() % 2000)));
-      drive_bit(dut.bit_i, true, level, cycle);
+      drive_bit(dut.bit_i, true, next_bit >= kPreambleBits, level, cycle);
       ++next_bit;
       gap = 0;
     } else {
-      drive_bit(dut.bit_i, false, 0, cycle);
+      drive_bit(dut.bit_i, false, false, 0, cycle);
       gap = reset ? 0 : gap + 1;
     }
 
@@ -108,8 +118,8 @@ int main(int argc, char** argv) {
     ++cycle;
 
     // Done pulses start a hold on the next cycle
-    bool done_valid = (dut.done_o[2] >> 21) & 1;
-    int done_bank = (dut.done_o[2] >> 20) & 1;
+    bool done_valid = done_field(dut.done_o, kDoneValidLsb);
+    int done_bank = done_field(dut.done_o, kDoneBankLsb);
     if (!reset && done_valid) {
       ++done_count;
       if (hold_bank < 0 && rng() % 4 != 0) {

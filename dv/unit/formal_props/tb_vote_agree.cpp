@@ -13,13 +13,14 @@ constexpr int kChannels = 3;
 
 // Field offsets of qf_frame_done_t from its least significant bit
 constexpr int kStampLsb = 0;
-constexpr int kQualityLsb = 64;
-constexpr int kSyncErrorsLsb = 80;
-constexpr int kRepeatLsb = 82;
-constexpr int kCrcOkLsb = 83;
-constexpr int kBankLsb = 84;
-constexpr int kValidLsb = 85;
-constexpr int kDoneBits = 86;
+constexpr int kStampLockedLsb = 64;
+constexpr int kQualityLsb = 65;
+constexpr int kSyncErrorsLsb = 81;
+constexpr int kRepeatLsb = 83;
+constexpr int kCrcOkLsb = 84;
+constexpr int kBankLsb = 85;
+constexpr int kValidLsb = 86;
+constexpr int kDoneBits = 87;
 
 template <typename Wide>
 void set_bits(Wide& port, int lsb, int width, uint64_t value) {
@@ -76,6 +77,7 @@ int main(int argc, char** argv) {
       set_bits(dut.done_i, c * kDoneBits + kRepeatLsb, 1, rng() & 1);
       set_bits(dut.done_i, c * kDoneBits + kSyncErrorsLsb, 2, rng() & 3);
       set_bits(dut.done_i, c * kDoneBits + kQualityLsb, 16, rng());
+      set_bits(dut.done_i, c * kDoneBits + kStampLockedLsb, 1, rng() % 3 != 0);
       set_bits(dut.done_i, c * kDoneBits + kStampLsb, 64, stamp_base + rng() % 4000);
     }
 

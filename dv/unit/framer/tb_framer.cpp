@@ -50,7 +50,9 @@ struct Expected {
 class Bench {
  public:
   Bench(int argc, char** argv)
-      : checker_("framer"), rng_(qf::plusarg(argc, argv, "seed", 1)) {
+      : checker_("framer"),
+        rng_(qf::plusarg(argc, argv, "seed", 1)),
+        lock_rng_(qf::plusarg(argc, argv, "seed", 1) + 0x10C6) {
     context_.commandArgs(argc, argv);
     dut_ = new Vtb_framer_top(&context_);
   }
@@ -124,6 +126,10 @@ class Bench {
 
   void set_long_holds(bool enable) { long_holds_ = enable; }
 
+  // Timing-lock flag of the next bits, and a random flip of it on one bit in `rate`
+  void set_locked(bool locked) { locked_ = locked; }
+  void set_lock_flips(int rate) { lock_flip_rate_ = rate; }
+
   // Make the next bit come this many cycles after the last one
   void set_gap(int cycles) { next_gap_ = cycles; }
 
@@ -153,6 +159,8 @@ class Bench {
   uint64_t dropped_captures() const { return dropped_captures_; }
   uint64_t restarted_captures() const { return restarted_captures_; }
   int crc_failures() const { return dut_->crc_fail_count_o; }
+  uint64_t locked_completions() const { return locked_completions_; }
+  uint64_t prelock_completions() const { return prelock_completions_; }
 
  private:
   void idle_inputs() {
@@ -184,12 +192,14 @@ class Bench {
     pending_hold_.clear();
 
     stamp_ += stamp_step_ + (rng_() % 5);
+    if (lock_flip_rate_ > 0 && lock_rng_() % lock_flip_rate_ == 0) locked_ = !locked_;
     dut_->bit_valid_i = 1;
     dut_->bit_level_i = static_cast<uint16_t>(level);
     dut_->bit_stamp_i = stamp_;
+    dut_->bit_locked_i = locked_;
     dut_->hold_i = hold_;
     qf::FrameDone done;
-    if (model_.step(level, stamp_, hold_, &done)) {
+    if (model_.step(level, stamp_, locked_, hold_, &done)) {
       expected_.push_back({cycle_ + kDoneLatency, done});
     }
     tick();
@@ -257,6 +267,9 @@ class Bench {
                        dut_->done_quality_o, e.quality);
         checker_.check(dut_->done_stamp_o == e.stamp, "cycle %llu stamp %llu expected %llu", ull(cycle_),
                        ull(dut_->done_stamp_o), ull(e.stamp));
+        checker_.check(dut_->done_stamp_locked_o == e.stamp_locked, "cycle %llu stamp_locked %d expected %d",
+                       ull(cycle_), dut_->done_stamp_locked_o, e.stamp_locked);
+        ++(e.stamp_locked ? locked_completions_ : prelock_completions_);
         pending_hold_.push_back(e);
       }
       log_.push_back(e);
@@ -284,6 +297,7 @@ class Bench {
   Vtb_framer_top* dut_ = nullptr;
   qf::Checker checker_;
   std::mt19937_64 rng_;
+  std::mt19937_64 lock_rng_;
   qf::FramerModel model_;
   uint64_t cycle_ = 0;
   uint64_t stamp_ = 1000;
@@ -305,6 +319,10 @@ class Bench {
   int burst_delay_ = 0;
   uint64_t read_expect_ = 0;
   uint64_t read_due_ = ~0ull;
+  bool locked_ = true;
+  int lock_flip_rate_ = 0;
+  uint64_t locked_completions_ = 0;
+  uint64_t prelock_completions_ = 0;
 };
 
 std::vector<uint8_t> with_sync_errors(const Telegram& t, int errors) {
@@ -585,9 +603,49 @@ int main(int argc, char** argv) {
                   log.size(), bench.timeouts());
   }
 
+  // Timing lock rises inside the sync word: only the flag of its first bit reaches the completion
+  checker.progress("timing lock at the sync word");
+  for (int lock_bit : {0, 1, 16, 31}) {
+    bench.reset(3);
+    bench.clear_log();
+    bench.set_locked(false);
+    bench.send_noise(60);
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.send_bits(std::vector<uint8_t>(t.bits.begin(), t.bits.begin() + lock_bit));
+    bench.set_locked(true);
+    bench.send_bits(std::vector<uint8_t>(t.bits.begin() + lock_bit, t.bits.end()));
+    bench.send_bits(t.bits);
+    bench.flush();
+    const auto& log = bench.log();
+    bool want_first = lock_bit == 0;
+    checker.check(log.size() == 2 && log[0].stamp_locked == want_first && log[1].stamp_locked,
+                  "lock from sync bit %d: stamp_locked %d then %d, expected %d then 1 (%zu dones)", lock_bit,
+                  log.size() > 0 && log[0].stamp_locked, log.size() > 1 && log[1].stamp_locked, want_first,
+                  log.size());
+  }
+  for (int first_locked = 0; first_locked < 2; ++first_locked) {
+    bench.reset(3);
+    bench.clear_log();
+    bench.set_locked(!first_locked);
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.set_locked(first_locked);
+    bench.send_bits(std::vector<uint8_t>(t.bits.begin(), t.bits.begin() + 1));
+    bench.set_locked(!first_locked);
+    bench.send_bits(std::vector<uint8_t>(t.bits.begin() + 1, t.bits.end()));
+    bench.flush();
+    const auto& log = bench.log();
+    checker.check(log.size() == 1 && log[0].stamp_locked == static_cast<bool>(first_locked),
+                  "first sync bit alone %s: stamp_locked %d", first_locked ? "locked" : "unlocked",
+                  log.size() == 1 && log[0].stamp_locked);
+  }
+  bench.set_locked(true);
+
   // Random traffic against the model: telegram changes, errors, long holds, resets
   checker.progress("random traffic");
   bench.set_long_holds(true);
+  bench.set_lock_flips(40);
   for (int round = 0; round < 24; ++round) {
     if (round % 6 == 5) {
       checker.progress("reset in mid-traffic, round %d", round);
@@ -641,6 +699,9 @@ int main(int argc, char** argv) {
   }
 
   // Make sure the random traffic reached the rarer paths
+  checker.check(bench.locked_completions() > 0 && bench.prelock_completions() > 0,
+                "completions with both lock flags, %llu locked and %llu pre-lock",
+                (unsigned long long)bench.locked_completions(), (unsigned long long)bench.prelock_completions());
   checker.check(bench.model().forced_count() > 0, "a held preferred bank forced a capture into the other");
   checker.check(bench.model().coast_count() > 0, "random traffic coasted through a missing sync");
   checker.check(bench.dropped_captures() > 0, "random traffic ended a capture on a time-out");
@@ -651,5 +712,7 @@ int main(int argc, char** argv) {
                    (unsigned long long)bench.model().forced_count(), (unsigned long long)bench.model().coast_count(),
                    (unsigned long long)bench.dropped_captures(), (unsigned long long)bench.model().fade_count(),
                    (unsigned long long)bench.restarted_captures());
+  checker.progress("completions with a locked sync stamp %llu, with a pre-lock one %llu",
+                   (unsigned long long)bench.locked_completions(), (unsigned long long)bench.prelock_completions());
   return checker.finish();
 }

@@ -9,6 +9,7 @@ module tb_framer_top
     input  logic                             bit_valid_i,
     input  logic     [        SoftWidth-1:0] bit_level_i,
     input  qf_time_t                         bit_stamp_i,
+    input  logic                             bit_locked_i,
     input  logic     [         NumBanks-1:0] hold_i,
     input  logic                             read_enable_i,
     input  logic                             read_bank_i,
@@ -21,6 +22,7 @@ module tb_framer_top
     output logic     [                  1:0] done_sync_errors_o,
     output logic     [                 15:0] done_quality_o,
     output qf_time_t                         done_stamp_o,
+    output logic                             done_stamp_locked_o,
     output logic     [                  1:0] state_o,
     output logic     [                 15:0] sync_count_o,
     output logic     [                 15:0] crc_ok_count_o,
@@ -38,6 +40,7 @@ module tb_framer_top
   assign bit_in.valid = bit_valid_i;
   assign bit_in.level = bit_level_i;
   assign bit_in.stamp = bit_stamp_i;
+  assign bit_in.locked = bit_locked_i;
   assign read.enable = read_enable_i;
   assign read.bank = read_bank_i;
   assign read.word = read_word_i;
@@ -61,6 +64,7 @@ module tb_framer_top
   assign done_sync_errors_o = done.sync_errors;
   assign done_quality_o = done.quality;
   assign done_stamp_o = done.stamp;
+  assign done_stamp_locked_o = done.stamp_locked;
   assign state_o = status.state;
   assign sync_count_o = status.sync_count;
   assign crc_ok_count_o = status.crc_ok_count;

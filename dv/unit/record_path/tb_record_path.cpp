@@ -1,5 +1,6 @@
 // Record builder, buffer and egress testbench
 
+#include <algorithm>
 #include <cstdint>
 #include <deque>
 #include <random>
@@ -275,6 +276,53 @@ void check_buffer_registers(Bench& bench, const char* when) {
                       model.next_sequence());
 }
 
+// Telegram headers keep their prelock mask through the builder, passage headers keep bits 16:0 zero
+void check_prelock_headers(Bench& bench) {
+  qf::Checker& check = bench.check();
+  check.progress("prelock mask in telegram headers");
+  bench.set_tready(true);
+  std::vector<uint64_t> sent;
+  for (unsigned mask = 0; mask < 8; ++mask) {
+    uint64_t header = (1ull << 60) | (25ull << 54) | (7ull << 29) | (7ull << 26) | (7ull << 23) |
+                      (static_cast<uint64_t>(mask) << 14);
+    std::vector<uint64_t> telegram{header};
+    for (int i = 1; i < 25; ++i) telegram.push_back(bench.rng()());
+    bench.vote().queue.push_back(telegram);
+    sent.push_back(header);
+    uint64_t passage_header = (3ull << 60) | (8ull << 54) | (static_cast<uint64_t>(mask) << 29);
+    std::vector<uint64_t> passage{passage_header};
+    for (int i = 1; i < 8; ++i) passage.push_back(bench.rng()());
+    bench.pass().queue.push_back(passage);
+  }
+
+  std::vector<uint64_t> telegram_headers;
+  int passage_headers = 0;
+  for (int i = 0; i < 800; ++i) {
+    bench.drive();
+    bench.dut()->eval();
+    if (bench.dut()->tvalid_o && bench.dut()->tready_i && bench.beat() == 0) {
+      uint64_t header = bench.dut()->tdata_o;
+      if ((header >> 60) == 1) {
+        telegram_headers.push_back(header);
+      } else {
+        ++passage_headers;
+        check.check((header & 0x1FFFF) == 0, "passage header bits 16:0 0x%05llx",
+                    Bench::ull(header & 0x1FFFF));
+      }
+    }
+    bench.step();
+  }
+  check.check(telegram_headers.size() == sent.size() && passage_headers == 8, "%zu telegram and %d passage headers",
+              telegram_headers.size(), passage_headers);
+  for (size_t r = 0; r < std::min(sent.size(), telegram_headers.size()); ++r) {
+    uint64_t without_sequence = telegram_headers[r] & ~(0xFFFFull << 38);
+    check.check(without_sequence == sent[r] && ((telegram_headers[r] >> 14) & 7) == r,
+                "telegram header %zu 0x%016llx, sent 0x%016llx", r, Bench::ull(telegram_headers[r]),
+                Bench::ull(sent[r]));
+  }
+  check.check(bench.model().expected().empty(), "prelock records delivered");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -295,6 +343,8 @@ int main(int argc, char** argv) {
   for (int i = 0; i < 100; ++i) bench.step();
   check.check(bench.model().expected().empty(), "all records delivered");
   check.check(bench.records_seen() == 40, "records delivered %llu", Bench::ull(bench.records_seen()));
+
+  check_prelock_headers(bench);
 
   // Latency from a source's last word to the first beat on an idle stream
   check.progress("record latency on an idle stream");

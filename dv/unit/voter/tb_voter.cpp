@@ -43,6 +43,13 @@ Words corrupt(std::mt19937_64& rng, Words w, int flips) {
   return w;
 }
 
+qf::VoteArrival prelock(qf::VoteArrival a) {
+  a.completion.stamp_locked = false;
+  return a;
+}
+
+unsigned prelock_mask(const qf::VoteOutcome& o) { return static_cast<unsigned>(o.record[0] >> 14) & 7u; }
+
 struct Plan {
   std::vector<qf::VoteArrival> arrivals;  // cycles relative to the group start
   unsigned enable = 7;
@@ -223,6 +230,7 @@ class Bench {
     set_bit(dut_->done_bank_i, c, d.bank);
     set_bit(dut_->done_crc_ok_i, c, d.crc_ok);
     set_bit(dut_->done_repeat_match_i, c, d.repeat_match);
+    set_bit(dut_->done_stamp_locked_i, c, d.stamp_locked);
     dut_->done_sync_errors_i = (dut_->done_sync_errors_i & ~(3u << (2 * c))) | (d.sync_errors << (2 * c));
     dut_->done_quality_i = (dut_->done_quality_i & ~(0xFFFFull << (16 * c))) |
                            (static_cast<uint64_t>(d.quality) << (16 * c));
@@ -532,6 +540,93 @@ int main(int argc, char** argv) {
     checker.check(!o.accepted && o.outlier == 3, "two members further apart than twice the tolerance");
   }
 
+  // Sync stamps formed before timing lock
+  checker.progress("pre-lock stamps");
+  {
+    Words t = make_telegram(rng, false);
+    const uint64_t candidate = 40;
+
+    Plan p;
+    p.enable = 3;
+    p.arrivals = {bench.arrival(0, 0, t, true, base), prelock(bench.arrival(1, 20, t, true, base + candidate))};
+    qf::VoteOutcome o = bench.run(p);
+    checker.check(o.accepted && o.member == 3 && o.record[2] == base && prelock_mask(o) == 2 &&
+                      o.record[3] == base && o.record[4] == base + candidate,
+                  "two members, channel 1 pre-lock: fused %llu, mask %u", ull(o.record[2]), prelock_mask(o));
+
+    Plan q;
+    q.enable = 3;
+    q.arrivals = {prelock(bench.arrival(0, 0, t, true, base - candidate)), bench.arrival(1, 20, t, true, base)};
+    o = bench.run(q);
+    checker.check(o.accepted && o.record[2] == base && prelock_mask(o) == 1 && o.record[3] == base - candidate,
+                  "two members, channel 0 pre-lock: fused %llu, mask %u", ull(o.record[2] - base), prelock_mask(o));
+
+    Plan r;
+    r.arrivals = {bench.arrival(0, 0, t, true, base), prelock(bench.arrival(1, 10, t, true, base + candidate)),
+                  bench.arrival(2, 30, t, true, base + 7)};
+    o = bench.run(r);
+    checker.check(o.accepted && o.member == 7 && o.record[2] == base + 3 && prelock_mask(o) == 2,
+                  "three members, one pre-lock: fused base%+lld, mask %u", static_cast<long long>(o.record[2] - base),
+                  prelock_mask(o));
+
+    Plan u;
+    u.arrivals = {prelock(bench.arrival(0, 0, t, true, base)), bench.arrival(1, 10, t, true, base + 12),
+                  prelock(bench.arrival(2, 30, t, true, base + 2 * candidate))};
+    o = bench.run(u);
+    checker.check(o.accepted && o.record[2] == base + 12 && prelock_mask(o) == 5,
+                  "three members, two pre-lock: fused base%+lld, mask %u", static_cast<long long>(o.record[2] - base),
+                  prelock_mask(o));
+
+    Plan v;
+    v.arrivals = {prelock(bench.arrival(0, 0, t, true, base)), prelock(bench.arrival(1, 10, t, true, base + candidate)),
+                  prelock(bench.arrival(2, 30, t, true, base + 10))};
+    o = bench.run(v);
+    checker.check(o.accepted && o.record[2] == base + 10 && prelock_mask(o) == 7,
+                  "three members, all pre-lock: median base%+lld, mask %u",
+                  static_cast<long long>(o.record[2] - base), prelock_mask(o));
+
+    Plan w;
+    w.enable = 5;
+    w.arrivals = {prelock(bench.arrival(0, 0, t, true, base)), prelock(bench.arrival(2, 10, t, true, base + candidate))};
+    o = bench.run(w);
+    checker.check(o.accepted && o.record[2] == base + candidate / 2 && prelock_mask(o) == 5,
+                  "two members, both pre-lock: mean base%+lld, mask %u", static_cast<long long>(o.record[2] - base),
+                  prelock_mask(o));
+
+    Plan x;
+    x.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 10, t, true, base + candidate),
+                  bench.arrival(2, 30, t, true, base + 10)};
+    o = bench.run(x);
+    checker.check(o.accepted && o.record[2] == base + 10 && prelock_mask(o) == 0,
+                  "three members, none pre-lock: median base%+lld, mask %u",
+                  static_cast<long long>(o.record[2] - base), prelock_mask(o));
+
+    // The only locked member disagrees, so the agreeing pre-lock members fuse as before
+    Plan y;
+    y.arrivals = {bench.arrival(0, 0, make_telegram(rng, false), true, base),
+                  prelock(bench.arrival(1, 10, t, true, base + candidate)),
+                  prelock(bench.arrival(2, 30, t, true, base + 10))};
+    o = bench.run(y);
+    checker.check(o.accepted && o.agree == 6 && o.record[2] == base + 25 && prelock_mask(o) == 6,
+                  "locked member outside the agree mask: fused base%+lld, mask %u",
+                  static_cast<long long>(o.record[2] - base), prelock_mask(o));
+
+    // Membership still takes the centre of every joined stamp, and an outlier stays out of the mask
+    Plan z;
+    z.arrivals = {bench.arrival(0, 0, t, true, base), prelock(bench.arrival(1, 2, t, true, base + 10)),
+                  prelock(bench.arrival(2, 30, t, true, base + 10 + kTolerance + 1))};
+    o = bench.run(z);
+    checker.check(o.accepted && o.member == 3 && o.outlier == 4 && o.record[2] == base && prelock_mask(o) == 2,
+                  "pre-lock outlier beyond the tolerance of the joined median: member %u, mask %u", o.member,
+                  prelock_mask(o));
+    Plan zz = z;
+    zz.arrivals = {bench.arrival(0, 0, t, true, base), prelock(bench.arrival(1, 2, t, true, base + 10)),
+                   prelock(bench.arrival(2, 30, t, true, base + 10 + kTolerance))};
+    o = bench.run(zz);
+    checker.check(o.accepted && o.member == 7 && o.record[2] == base && prelock_mask(o) == 6,
+                  "pre-lock stamp at the tolerance stays a member: member %u, mask %u", o.member, prelock_mask(o));
+  }
+
   // Window edges, ineligible channels and repeated completions
   checker.progress("window and eligibility");
   {
@@ -637,6 +732,8 @@ int main(int argc, char** argv) {
 
   // Random groups with backpressure
   checker.progress("random groups");
+  std::mt19937_64 lock_rng(qf::plusarg(argc, argv, "seed", 1) + 0x10C6);
+  unsigned prelock_records = 0;
   for (int round = 0; round < 300; ++round) {
     Plan p;
     p.ready_percent = (round % 4 == 0) ? 100 : 5 + static_cast<int>(rng() % 90);
@@ -660,11 +757,13 @@ int main(int argc, char** argv) {
       uint64_t skew = rng() % 3300;
       uint64_t jitter = rng() % 200;
       p.arrivals.push_back(bench.arrival(c, skew, w, ok, stamp + skew + jitter));
+      p.arrivals.back().completion.stamp_locked = lock_rng() % 3 != 0;
     }
     int pick = static_cast<int>(rng() % 3);
     p.expected = pick == 0 ? t : (pick == 1 ? make_telegram(rng, true) : corrupt(rng, t, 1));
     if (p.arrivals.empty()) continue;
-    bench.run(p);
+    qf::VoteOutcome o = bench.run(p);
+    if (o.accepted && prelock_mask(o) != 0) ++prelock_records;
     if (round % 50 == 0) checker.progress("round %d, cycle %llu", round, ull(bench.cycle()));
   }
 
@@ -695,5 +794,7 @@ int main(int argc, char** argv) {
   checker.progress("%llu results checked, %u expected-word matches", ull(bench.results_checked()),
                    bench.expect_matches());
   checker.check(bench.expect_matches() > 100, "random groups exercised expect_match");
+  checker.progress("%u random records with a pre-lock member", prelock_records);
+  checker.check(prelock_records > 20, "random groups exercised pre-lock members");
   return checker.finish();
 }

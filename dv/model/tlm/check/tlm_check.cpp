@@ -186,6 +186,12 @@ FrameDone done_of(int channel, const Telegram& copy, uint64_t stamp) {
   return done;
 }
 
+FrameDone locked_done(int channel, const Telegram& copy, uint64_t stamp, bool locked) {
+  FrameDone done = done_of(channel, copy, stamp);
+  done.stamp_locked = locked;
+  return done;
+}
+
 void test_voter(qf::Checker& checker) {
   std::mt19937_64 rng(13);
   const Telegram good = make_telegram(0x0100, rng);
@@ -244,6 +250,39 @@ void test_voter(qf::Checker& checker) {
   auto pair = vote_group({{done_of(0, bad_two, 0), 0}, {done_of(2, good, 0), 0}}, VoteRules{});
   checker.check(!pair.accepted && pair.disagree[0] == 0 && pair.disagree[2] == 2, "two-member disagreement counts");
 
+  // Pre-lock sync stamps leave the fused stamp when a locked agreeing member exists
+  auto two_one = vote_group({{locked_done(0, good, 1000, true), 0}, {locked_done(1, good, 1040, false), 0}}, rules);
+  checker.check(two_one.accepted && two_one.prelock == 2 && two_one.fused == 1000,
+                "two members, one pre-lock 40 off: fused %llu mask %u", static_cast<unsigned long long>(two_one.fused),
+                two_one.prelock);
+  auto three_one = vote_group({{locked_done(0, good, 1000, true), 0}, {locked_done(1, good, 1040, false), 0},
+                               {locked_done(2, good, 1006, true), 0}},
+                              rules);
+  checker.check(three_one.prelock == 2 && three_one.fused == 1003, "three members, one pre-lock: fused %llu",
+                static_cast<unsigned long long>(three_one.fused));
+  auto three_two = vote_group({{locked_done(0, good, 1000, false), 0}, {locked_done(1, good, 1012, true), 0},
+                               {locked_done(2, good, 1080, false), 0}},
+                              rules);
+  checker.check(three_two.prelock == 5 && three_two.fused == 1012, "three members, one locked: fused %llu",
+                static_cast<unsigned long long>(three_two.fused));
+  auto all_pre = vote_group({{locked_done(0, good, 1000, false), 0}, {locked_done(1, good, 1040, false), 0},
+                             {locked_done(2, good, 1010, false), 0}},
+                            rules);
+  checker.check(all_pre.prelock == 7 && all_pre.fused == 1010, "all pre-lock: median %llu",
+                static_cast<unsigned long long>(all_pre.fused));
+  auto none_pre = vote_group({{locked_done(0, good, 1000, true), 0}, {locked_done(1, good, 1040, true), 0},
+                              {locked_done(2, good, 1010, true), 0}},
+                             rules);
+  checker.check(none_pre.prelock == 0 && none_pre.prelock_known && none_pre.fused == 1010, "none pre-lock: median %llu",
+                static_cast<unsigned long long>(none_pre.fused));
+  auto unknown = vote_group({{locked_done(0, good, 1000, true), 0}, {done_of(1, good, 1040), 0}}, rules);
+  checker.check(!unknown.prelock_known && unknown.fused == 1020, "unknown lock flag fuses every agreeing stamp");
+  auto pre_outlier = vote_group({{locked_done(0, good, 1000, true), 0}, {locked_done(1, good, 1010, false), 0},
+                                 {locked_done(2, good, 3891, false), 0}},
+                                rules);
+  checker.check(pre_outlier.outlier == 4 && pre_outlier.prelock == 2 && pre_outlier.fused == 1000,
+                "pre-lock outlier stays out of the mask");
+
   // Skip a completion that arrives while the group votes
   std::vector<Arrival> late = {{done_of(0, good, 0), 0}, {done_of(1, good, 0), 10}, {done_of(2, good, 0), 60}};
   rules.enabled = 3;
@@ -265,6 +304,10 @@ void test_records(qf::Checker& checker) {
                 static_cast<unsigned long long>(header.pack()));
   const Header back = Header::unpack(header.pack());
   checker.check(back.sequence == 5 && back.agree == 3 && back.outlier == 4, "header round trip");
+  header.prelock = 5;
+  checker.check(header.pack() == 0x16400140fd994000ull && Header::unpack(header.pack()).prelock == 5 &&
+                    Header::unpack(header.pack()).reserved == 0,
+                "prelock in header bits 16:14");
 
   // Self-test classification by content
   VoteResult vote;
@@ -287,6 +330,9 @@ void test_records(qf::Checker& checker) {
   // Fused values
   checker.check(fuse({10, 30, 20}, 7) == 20 && fuse({10, 31, 20}, 3) == 20 && fuse({5, 0, 9}, 5) == 7,
                 "median of three and mean of two");
+  checker.check(fuse_telegram({10, 50, 20}, 7, 2) == 15 && fuse_telegram({10, 50, 20}, 7, 6) == 10 &&
+                    fuse_telegram({10, 50, 20}, 7, 7) == 20 && fuse_telegram({10, 50, 20}, 3, 4) == 30,
+                "telegram fusion over the locked agreeing stamps");
 
   // Stream rule on a stall
   StreamMonitor monitor;
@@ -439,6 +485,25 @@ void test_predict(qf::Checker& checker) {
     checker.check(vote.agree == 5 && vote.member == 5 && vote.joined == 5, "telegram %zu masks", i);
     checker.check(vote.fused == first + 2 * kBitTicks, "telegram %zu fused stamp is the mean", i);
     checker.check(vote.stamp[1] == 0 && vote.stamp[2] == first + 4 * kBitTicks, "telegram %zu channel stamps", i);
+    checker.check(!vote.prelock_known, "telegram %zu lock unknown without flags", i);
+  }
+
+  // Timing lock on channel 2 only from its second telegram's sync word on
+  channels[1] = grid(air, 50000 + kBitTicks);
+  for (int c = 0; c < kChannels; ++c) channels[c].locked.assign(air.size(), 1);
+  for (size_t k = 0; k <= kPreambleBits + kTelegramBits; ++k) channels[2].locked[k] = 0;
+  const Prediction with_lock = predict(channels);
+  const auto locked = with_lock.accepted();
+  checker.check(locked.size() == 3, "%zu telegrams accepted with lock flags", locked.size());
+  for (size_t i = 0; i < locked.size(); ++i) {
+    const VoteResult& vote = *locked[i];
+    const uint64_t first = 50000 + (kPreambleBits + i * kTelegramBits) * kBitTicks;
+    const uint8_t want_prelock = i < 2 ? 4 : 0;
+    const uint64_t want_fused = i < 2 ? first + kBitTicks / 2 : first + kBitTicks;
+    checker.check(vote.prelock_known && vote.prelock == want_prelock && vote.fused == want_fused,
+                  "telegram %zu prelock %u fused %llu, expected %u %llu", i, vote.prelock,
+                  static_cast<unsigned long long>(vote.fused), want_prelock,
+                  static_cast<unsigned long long>(want_fused));
   }
 }
 
