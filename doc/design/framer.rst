@@ -16,8 +16,8 @@ Structure
    * - Module
      - Contents
    * - ``qf_framer_detect``
-     - Differential product, hard decision, ring of the last 32 stamps and
-       magnitudes, sliding magnitude sum, sync correlator
+     - Differential product, hard decision, ring of the last 32 stamps, lock
+       flags and magnitudes, sliding magnitude sum, sync correlator
    * - ``qf_framer``
      - Frame state machine, payload shift register, bit-serial CRC, bank
        writes, repeat compare, completion and status
@@ -50,10 +50,11 @@ A soft bit passes five register stages in ``qf_framer_detect`` and one in
 
 The product is formed from the two magnitudes so that the multiplier is
 unsigned and the sign logic stays out of the multiply stage. The ring is a
-32 x 80 ``qf_ram_2p`` (flops). Its read address runs one entry ahead of the
-write address, so each read returns the stamp of bit k-31 (the first bit of a
-sync word ending at bit k) and the magnitude that leaves the window at the
-next bit. The correlator is enabled only once 32 differential bits have been
+32 x 81 ``qf_ram_2p`` (flops). Its read address runs one entry ahead of the
+write address, so each read returns the stamp and the ``bit_i.locked`` flag of
+bit k-31 (the first bit of a sync word ending at bit k) and the magnitude that
+leaves the window at the next bit. The flag is latched with the sync stamp at
+the start of a capture and leaves as ``done_o.stamp_locked``. The correlator is enabled only once 32 differential bits have been
 seen since reset, because the window holds reset zeros before that.
 
 Frame control
@@ -154,7 +155,8 @@ Verification
 ``make unit-framer`` runs ``dv/unit/framer`` against the bit-true model
 ``dv/model/framer_model.h``. The model is written from the interface rules
 and predicts every completion (bank, CRC result, repeat match, sync errors,
-quality, stamp), the stored words and the status after every bit. A voter
+quality, stamp and its lock flag), the stored words and the status after every
+bit. A voter
 stand-in holds each completed bank for a random number of bits, sometimes
 across the next capture, and reads it back in a burst and at random.
 
@@ -186,17 +188,22 @@ across the next capture, and reads it back in a burst and at random.
        next passage decodes
    * - Soft levels halved (6 dB) from bit 500 of a telegram on
      - Capture kept, CRC-valid telegrams
+   * - Timing lock rising at sync bit 0, 1, 16 and 31, and the first sync bit
+       alone locked or unlocked
+     - ``stamp_locked`` equal to the flag of the first sync bit
    * - 24 random rounds with resets in mid-traffic, long holds, forced banks,
-       gaps of 2,558 to 6,562 cycles and fades inside telegrams
-     - Model, cycle by cycle
+       gaps of 2,558 to 6,562 cycles, fades inside telegrams and a lock flag
+       that flips on one bit in 40
+     - Model, cycle by cycle, completions with both flag values
    * - Three telegrams at 600 to 700 cycles per bit
      - Model
 
 Bits are spaced 10 to 30 cycles apart in most of the test to keep it short.
 The framer needs only 10, and the last section runs at the system's spacing.
 The last run of ``make unit-framer`` in the default simulator ended with
-``11684159 passed, 0 failed``. In the random rounds 14 captures ended on a gap
-and 9 phases were dropped on a fade.
+``13207858 passed, 0 failed``. In the random rounds 12 captures ended on a gap
+and 10 phases were dropped on a fade, and 126 completions carried a locked sync
+stamp and 41 a pre-lock one.
 
 Not done yet: block timing through the project's synthesis target, and a formal proof of
 the hold property.

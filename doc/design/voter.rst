@@ -19,7 +19,7 @@ Structure
    * - ``qf_voter``
      - Group collection, bank holds, vote sequence, record output, status
    * - ``qf_voter_centre``
-     - Median of three or mean of two stamps, two cycles
+     - Median of three, mean of two or single stamp, two cycles
    * - ``qf_voter_compare``
      - First pass pipeline: bitwise majority, pairwise equality,
        disagreement popcount, equality with the expected telegram
@@ -42,9 +42,9 @@ Vote sequence
      - Read 16 words from every member in lockstep, wait for the compare
        pipeline
    * - ``VoteDecide``
-     - Accept or reject, agree mask, classification, counters
+     - Accept or reject, agree mask, fused mask, classification, counters
    * - ``VoteFuse``
-     - Centre of the agreeing stamps
+     - Centre of the stamps in the fused mask
    * - ``VoteRecord``
      - Second pass, 25 words to ``rec_o``
 
@@ -56,6 +56,15 @@ of the sum and of the difference with their carry and borrow, and the second
 adds the carry into the upper half. When the stamps lie more than half the
 time range apart, the top bit of the halved sum is inverted, which gives the
 first stamp plus half the signed difference.
+
+Each join also keeps the completion's ``stamp_locked``. In ``VoteDecide`` the
+agree mask is ANDed with these flags, and the fused mask register takes the
+result, or the agree mask itself when the result is empty. ``VoteFuse`` hands
+that register to the centre unit where the agree mask went before, so the
+selection sits a register ahead of the median and mean stages and adds no
+logic to them. The membership centre in ``VoteCentre`` still takes every joined
+stamp. The header's ``prelock`` field is the member mask with the locked
+channels cleared.
 
 The distance test uses both ``stamp - centre`` and ``centre - stamp`` and
 checks that one of them has its top 48 bits clear and its low 16 bits within
@@ -126,6 +135,9 @@ Assertions
        record word waits for ready
    * - ``a_result_per_decision``
      - ``result_o.valid`` is high exactly in the cycle after each decision
+   * - ``a_fuse_locked``
+     - The fused mask is a non-empty part of the agree mask and holds no
+       pre-lock member while an agreeing member is locked
 
 Verification
 ------------
@@ -155,6 +167,19 @@ predicts every record word, the rejections and the status.
      - All members kept, with three channels and with two
    * - Stamp 2,881 and 2,880 ticks from the median
      - Outlier, member
+   * - Two members, either one pre-lock and 40 ticks off
+     - Fused stamp equal to the locked member's stamp, ``prelock`` 2 or 1,
+       both stamps in W3 and W4
+   * - Three members with one, two and three pre-lock, and with none
+     - Mean of the two locked, the one locked stamp, median of all three,
+       median of all three, ``prelock`` 2, 5, 7 and 0
+   * - Two members, both pre-lock
+     - Mean of the two, ``prelock`` 5
+   * - The only locked member holds a different telegram
+     - Mean of the two agreeing pre-lock stamps
+   * - Pre-lock stamp 2,881 and 2,880 ticks from the median of the joined
+       stamps
+     - Outlier left out of ``prelock``, member kept in it
    * - Completion one cycle after the window, unhealthy channel, repeated
        completion
      - Not joined
@@ -173,7 +198,8 @@ predicts every record word, the rejections and the status.
    * - A second telegram completes on all three channels while ready is held
        low for 3,000 cycles, and a repeated completion in the collect phase
      - First record intact, ``lost_count`` up by 3 and by 1
-   * - 300 random groups with random backpressure and stamps across the wrap
+   * - 300 random groups with random backpressure, stamps across the wrap and
+       one completion in three pre-lock
      - Model, word by word, and the result of every group against the model
    * - All three channels complete on every cycle for 22,000 cycles behind a
        held record
@@ -183,9 +209,10 @@ Every group is also checked for exactly one ``result_o`` and 16 reads of the
 expected telegram in step with the members' reads.
 
 Both simulators pass. The last run of ``make unit-voter`` ended with
-``1178272 passed, 0 failed``, and the longest vote took 73 cycles without the
+``1144212 passed, 0 failed``, and the longest vote took 73 cycles without the
 stalled cycles.
 
-Synthesis of the voter alone (``make synth-unit UNIT=voter``) gives 11,386 cells and a setup
-slack of +143 ps at the slow corner with ideal clocks. Not done yet: a formal proof of the
+Synthesis of the voter alone (``make synth-unit UNIT=voter``) gives 11,388 cells and a setup
+slack of +126 ps at the slow corner with ideal clocks, on a path from ``chan_enable_i`` into
+``lost_count``. Not done yet: a formal proof of the
 record invariant.
