@@ -924,6 +924,12 @@ Voter read port and holds
 ``read_i.enable``. In any other cycle it may change, because the framer uses
 the port for its repeat compare when ``read_i.enable`` is low.
 
+The repeat compare fetches one reference word between two bank words, so
+``read_i.enable`` must be low in at least one cycle of every 300. The voter
+never reads a channel for more than 16 cycles in a row. A port kept busy for
+longer can clear ``repeat_match`` of that telegram, and the assertion
+``a_reference_fetched`` reports it as a protocol error.
+
 ``hold_i[b]`` high means the voter holds bank b. The voter must raise it within
 600 cycles of ``done_o`` (before the next bit), never hold both banks, and
 never raise it for a bank that is being written. A word write into a held bank

@@ -120,8 +120,6 @@ Weaknesses
      - Through the Q = 4 winding at 12 dB the slip flag fires 0 to 243 times per channel per target part. A restart also clears the slip detector, which only an assertion checks, because tracking falls at a restart and no testbench can see the detector then.
    * - Framer
      - A field exit from a sync below about 8 dB still ends in a CRC failure, because the fade rule compares with the level at the last sync.
-   * - Framer
-     - The repeat check needs one free cycle on the bank read port every 64 bits. If the voter never left one, the repeat match would be cleared instead of stalling. The voter always leaves gaps, so this path is not tested.
    * - Front end
      - The sign bit is flagged as stuck when it never changed over a span of at least 1,024 codes, which can raise a false alarm for a healthy signal with an offset of a quarter of full scale or more.
    * - Front end and monitor

@@ -414,6 +414,11 @@ module qf_framer #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       bit_timeout || restart_take |-> !det_valid && !write_q && !finish_q && !done_q.valid);
 
+  // Each reference word is fetched before its word is written
+  a_reference_fetched :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_q && equal_q |-> !ref_pending_q && !ref_inflight_q);
+
   // Bits arrive after the previous telegram has closed
   a_bit_after_close :
   assert property (@(posedge clk_i) disable iff (!rst_ni) det_valid |-> !(write_q || finish_q));

@@ -18,6 +18,7 @@ namespace {
 constexpr int kDoneLatency = 9;
 constexpr int kMinSpacing = 10;
 constexpr int kPreambleBits = 56;
+constexpr int kPortFreePeriod = 300;
 
 struct Telegram {
   std::vector<uint8_t> bits;  // sync, payload and CRC in air order
@@ -130,6 +131,9 @@ class Bench {
   void set_locked(bool locked) { locked_ = locked; }
   void set_lock_flips(int rate) { lock_flip_rate_ = rate; }
 
+  // Keep the read port busy in every cycle but one in `period`, 0 to read only in bursts
+  void set_busy_port(int period) { busy_period_ = period; }
+
   // Make the next bit come this many cycles after the last one
   void set_gap(int cycles) { next_gap_ = cycles; }
 
@@ -198,6 +202,7 @@ class Bench {
     dut_->bit_stamp_i = stamp_;
     dut_->bit_locked_i = locked_;
     dut_->hold_i = hold_;
+    if (busy_period_ > 0) drive_busy();
     qf::FrameDone done;
     if (model_.step(level, stamp_, locked_, hold_, &done)) {
       expected_.push_back({cycle_ + kDoneLatency, done});
@@ -210,7 +215,9 @@ class Bench {
     dut_->bit_valid_i = 0;
     dut_->read_enable_i = 0;
     // Read the held bank in a burst, then now and then one word
-    if (hold_ && burst_word_ >= 0) {
+    if (busy_period_ > 0) {
+      drive_busy();
+    } else if (hold_ && burst_word_ >= 0) {
       if (burst_delay_ > 0) {
         --burst_delay_;
       } else {
@@ -230,6 +237,19 @@ class Bench {
     dut_->read_word_i = word;
     read_expect_ = hold_words_[word];
     read_due_ = cycle_ + 1;
+  }
+
+  // Read in every cycle but one in the busy period, the held bank when there is one
+  void drive_busy() {
+    dut_->read_enable_i = 0;
+    if (cycle_ % busy_period_ == 0) return;
+    if (hold_) {
+      drive_read(static_cast<int>(cycle_ % qf::kBankWords));
+    } else {
+      dut_->read_enable_i = 1;
+      dut_->read_bank_i = static_cast<int>(rng_() & 1);
+      dut_->read_word_i = static_cast<int>(rng_() % qf::kBankWords);
+    }
   }
 
   void tick() {
@@ -307,6 +327,7 @@ class Bench {
   int spacing_high_ = 30;
   bool long_holds_ = false;
   int next_gap_ = 0;
+  int busy_period_ = 0;
   uint64_t dropped_captures_ = 0;
   uint64_t restarted_captures_ = 0;
   std::deque<Expected> expected_;
@@ -641,6 +662,25 @@ int main(int argc, char** argv) {
                   log.size() == 1 && log[0].stamp_locked);
   }
   bench.set_locked(true);
+
+  // A read port left free in only one cycle of 300 still lets every repeat match, at the closest bits
+  checker.progress("read port free in one cycle of %d", kPortFreePeriod);
+  {
+    bench.reset(3);
+    bench.clear_log();
+    bench.set_spacing(kMinSpacing, kMinSpacing);
+    bench.set_busy_port(kPortFreePeriod);
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    for (int i = 0; i < 4; ++i) bench.send_bits(t.bits);
+    bench.flush();
+    bench.set_busy_port(0);
+    bench.set_spacing(kMinSpacing, 30);
+    const auto& log = bench.log();
+    bool ok = log.size() == 4;
+    for (size_t i = 0; ok && i < log.size(); ++i) ok = log[i].crc_ok && log[i].repeat_match == (i > 0);
+    checker.check(ok, "busy read port: four good telegrams, repeats from the second (%zu dones)", log.size());
+  }
 
   // Random traffic against the model: telegram changes, errors, long holds, resets
   checker.progress("random traffic");
