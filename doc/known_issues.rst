@@ -132,8 +132,6 @@ Weaknesses
      - The loop coupler of the top-level testbench passes the DAC through a second-order high-pass at 1 MHz and a 10 MHz low-pass, while the specification gives no pass band for the coupler, and ``make unit-dsm`` measures the ramp through a 4 MHz resonator with Q = 4 instead. The offset ramp (80 cycles a step at reset) keeps the first and last envelope samples within 0.23 dB of the steady envelope on the three models measured.
    * - Self-test injector
      - The carrier and timing loops are also held in restart while a self-test builds its telegram, but no test fails without that part of the rule. ``inj.abort_hold`` must not exceed ``pass.entry_hold``, and nothing enforces it.
-   * - Self-test injector
-     - A request in the same cycle as an abort and a request during reset are stated but not tested at the pins, because the register bus cannot place them on an exact cycle.
    * - Safety monitor
      - A channel's health levels leak only on its own good telegrams (design review SR-13), so a masked channel, or one that receives no telegrams, keeps its levels until it delivers a good telegram or its fault is cleared. The passage spread limit is an absolute time, so a slow passage can exceed it on entry. Two disagreeing stamps blame both channels.
    * - Safety monitor

@@ -1,4 +1,4 @@
-// Injector testbench: offset ramp, abort hold and a request with no channel enabled
+// Injector testbench: offset ramp, abort hold and request timing
 
 #include <algorithm>
 #include <cstdint>
@@ -44,9 +44,9 @@ class Bench {
   int abort_hold = 2;
   int repeat_count = 1;
 
-  void reset() {
+  void reset(bool request = false) {
     dut_->rst_ni = 0;
-    drive(false);
+    drive(request);
     for (int i = 0; i < 3; ++i) clock();
     dut_->rst_ni = 1;
     above = 0;
@@ -271,6 +271,62 @@ void test_no_channel(Bench& bench) {
   bench.enable = 7;
 }
 
+// A request in the cycle of an abort merges with the retry, and a request in reset is ignored
+void test_request_timing(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("request in the cycle of an abort");
+  bench.ramp_step = 0;
+  bench.abort_hold = 2;
+  bench.reset();
+  bench.run(10);
+  bench.step(true);
+  checker.check(bench.run_until([&] { return bench.dut().state_o == kSend; }, 100'000), "no send");
+  bench.run(3 * kEnvelopeCycles);
+
+  // Raise one channel above entry and request in the cycle of its second sample
+  bench.above = 1;
+  bench.run_until([&] { return bench.cycle() % kEnvelopeCycles == 0; }, kEnvelopeCycles);
+  bench.run(kEnvelopeCycles);
+  const uint64_t request_cycle = bench.cycle();
+  bench.step(true);
+  bench.step();
+  checker.check(bench.abort_pulses == 1 && bench.abort_cycle == request_cycle + 1,
+                "abort pulses %llu, last in cycle %llu, expected one in %llu", ull(bench.abort_pulses),
+                ull(bench.abort_cycle), ull(request_cycle + 1));
+  checker.check(bench.dut().state_o == kQuiet && bench.dut().pending_o && !bench.dut().active_o,
+                "after the abort with a request: state %u pending %d active %d", bench.dut().state_o,
+                bench.dut().pending_o, bench.dut().active_o);
+
+  // Check that one self-test follows the quiet time, and no second one
+  bench.above = 0;
+  const uint64_t field_gone = bench.cycle();
+  bench.clear_capture();
+  checker.check(bench.run_until([&] { return bench.active_fall != 0; }, 3'000'000), "no retry");
+  const uint64_t quiet_from = (field_gone / kEnvelopeCycles + 1) * kEnvelopeCycles;
+  checker.progress("retry prepared in cycle %llu, field gone in %llu", ull(bench.prepare_start), ull(field_gone));
+  checker.check(bench.prepare_start > quiet_from + kEnvelopeCycles,
+                "retry started in cycle %llu, before two quiet samples from %llu", ull(bench.prepare_start),
+                ull(quiet_from));
+  bench.run(10 * kEnvelopeCycles);
+  checker.check(bench.done_pulses == 1 && bench.abort_pulses == 0 && bench.dut().state_o == kIdle &&
+                    !bench.dut().pending_o,
+                "after the retry: %llu completions, %llu aborts, state %u pending %d", ull(bench.done_pulses),
+                ull(bench.abort_pulses), bench.dut().state_o, bench.dut().pending_o);
+
+  checker.progress("request during reset and in the first cycle after it");
+  bench.reset(true);
+  bench.run(4 * kEnvelopeCycles);
+  checker.check(bench.dut().state_o == kIdle && !bench.dut().pending_o && bench.prepare_start == 0,
+                "request held through reset: state %u pending %d", bench.dut().state_o, bench.dut().pending_o);
+  bench.reset();
+  bench.step(true);
+  checker.check(bench.dut().state_o == kQuiet && bench.dut().pending_o,
+                "request in the first cycle after reset: state %u pending %d", bench.dut().state_o,
+                bench.dut().pending_o);
+  checker.check(bench.run_until([&] { return bench.active_fall != 0; }, 3'000'000), "no self-test after reset");
+  bench.abort_hold = 2;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -280,6 +336,7 @@ int main(int argc, char** argv) {
     for (int step : {0, 1, 80, 4095}) test_ramp(bench, step);
     test_abort_hold(bench);
     test_no_channel(bench);
+    test_request_timing(bench);
   } catch (const std::exception& error) {
     checker.check(false, "exception: %s", error.what());
   }
