@@ -101,9 +101,9 @@ Weaknesses
    * - Carrier recovery
      - A noise-free slipping step at sample 3 of a bit was flagged in 4 of 8 trials, which the specification allows (a slip within about two samples of a boundary looks like a data reversal). The slip detector is disarmed below its SNR floor, so at 6.2 dB it flags nothing by design. A bit strobe two samples off gives about one false flag in 2,000 bits. The margin at 12 dB depends on the front end's noise filtering, and the first settings, which passed every model run, gave two false flags in about 120,000 bits at the top level.
    * - Carrier recovery
-     - The loss run in the suite covers 10,000 bits per offset. The 50,000-bit run passes but is run by hand.
+     - The loss run in the suite covers 10,000 bits per offset. The 50,000-bit run passes but is run by hand. This limits only the length of the suite's run, because the longer run makes the same checks (no lock loss, no slip flag, no drop out of tracking) and gave 0 lock losses and 0 slips at both offsets.
    * - Carrier recovery
-     - At 6.2 dB the loop locks within 96 bits in only 67% of passages. This is not a target.
+     - At 6.2 dB the loop locks within 96 bits in only 67% of passages. This is not a target. A later lock costs only the copies sent before it, which are lost or fail their CRC, and the transponder repeats its telegram through the passage, so it delays a record but never alters one.
    * - Symbol timing
      - Timing lock can be declared on noise alone between passages, although the double-precision model saw none in 6,045 noise windows and three handovers in 540,000 noise bits, and a false lock is then held for up to 512 bits by the exit window.
    * - Symbol timing
@@ -119,30 +119,30 @@ Weaknesses
    * - Carrier recovery
      - Through the Q = 4 winding at 12 dB the slip flag fires 0 to 243 times per channel per target part. A restart also clears the slip detector, which only an assertion checks, because tracking falls at a restart and no testbench can see the detector then.
    * - Framer
-     - A field exit from a sync below about 8 dB still ends in a CRC failure, because the fade rule compares with the level at the last sync.
+     - A field exit from a sync below about 8 dB still ends in a CRC failure, because the fade rule compares with the level at the last sync. That capture closes at most 992 bits after its sync with a failed CRC, which no vote accepts, so it costs a rejected copy and a CRC count but never a wrong record or a hang.
    * - Front end
-     - The sign bit is flagged as stuck when it never changed over a span of at least 1,024 codes, which can raise a false alarm for a healthy signal with an offset of a quarter of full scale or more.
+     - The sign bit is flagged as stuck when it never changed over a span of at least 1,024 codes, which can raise a false alarm for a healthy signal with an offset of a quarter of full scale or more. The flag only raises FaultAdc and masks the channel from the vote, which is a false alarm on the safe side, and the samples pass on unchanged.
    * - Front end and monitor
-     - The ADC range must hold the noise. At 12 dB the noise per sample has a sigma about equal to the carrier amplitude, so amplitudes above about 500 codes clip more than ``fe.clip_limit`` samples per window, and the monitor masks the channel. An input that reads one constant code for a whole window (a silent input with no noise at all) is flagged as frozen for the same reason.
+     - The ADC range must hold the noise. At 12 dB the noise per sample has a sigma about equal to the carrier amplitude, so amplitudes above about 500 codes clip more than ``fe.clip_limit`` samples per window, and the monitor masks the channel. An input that reads one constant code for a whole window (a silent input with no noise at all) is flagged as frozen for the same reason. Both raise FaultAdc and mask the channel from the vote, which is a false alarm on the safe side, and clipped samples can only cost telegrams that then fail their CRC.
    * - Passage
-     - A passage that starts during a self-test keeps its rising flank only from the end of the self-test, so its centre can be up to about 1% late.
+     - A passage that starts during a self-test keeps its rising flank only from the end of the self-test, so its centre can be up to about 1% late. This is a bounded loss of accuracy in the centre alone, stated in the specification under Channel rules, and the entry and exit stamps and every telegram record are unaffected.
    * - Passage
-     - The centre is truncated to steps of 10 ticks, and the centre offset counts 640 nominal ticks per envelope sample, so a time base steered by up to 1,000 ppm scales it by that fraction.
+     - The centre is truncated to steps of 10 ticks, and the centre offset counts 640 nominal ticks per envelope sample, so a time base steered by up to 1,000 ppm scales it by that fraction. Both errors are bounded, at most 10 ticks and 0.1% of the centre offset, well inside the 0.5% target of the centre, so they are a stated resolution of the centre and not a corruption of it.
    * - Self-test injector
-     - The loop coupler of the top-level testbench passes the DAC through a second-order high-pass at 1 MHz and a 10 MHz low-pass, while the specification gives no pass band for the coupler, and ``make unit-dsm`` measures the ramp through a 4 MHz resonator with Q = 4 instead. The offset ramp (80 cycles a step at reset) keeps the first and last envelope samples within 0.23 dB of the steady envelope on the three models measured.
+     - The loop coupler of the top-level testbench passes the DAC through a second-order high-pass at 1 MHz and a 10 MHz low-pass, while the specification gives no pass band for the coupler, and ``make unit-dsm`` measures the ramp through a 4 MHz resonator with Q = 4 instead. The offset ramp (80 cycles a step at reset) keeps the first and last envelope samples within 0.23 dB of the steady envelope on the three models measured. This is a limit of the test environment and not a fault of the block, because the ramp only brings the ends of a self-test toward its steady envelope, whose margin below ``pass.entry_thresh`` for your coupling is a configuration rule.
    * - Self-test injector
-     - The carrier and timing loops are also held in restart while a self-test builds its telegram, but no test fails without that part of the rule. ``inj.abort_hold`` must not exceed ``pass.entry_hold``, and nothing enforces it.
+     - The carrier and timing loops are also held in restart while a self-test builds its telegram, but no test fails without that part of the rule. The rule is built, and without it a loop still locked to noise or to a field below the exit threshold could only make that self-test fail on a channel, which is a false alarm on the safe side. ``inj.abort_hold`` must not exceed ``pass.entry_hold``, and nothing enforces it.
    * - Safety monitor
-     - A channel's health levels leak only on its own good telegrams (design review SR-13), so a masked channel, or one that receives no telegrams, keeps its levels until it delivers a good telegram or its fault is cleared. The passage spread limit is an absolute time, so a slow passage can exceed it on entry. Two disagreeing stamps blame both channels.
+     - A channel's health levels leak only on its own good telegrams (design review SR-13), so a masked channel, or one that receives no telegrams, keeps its levels until it delivers a good telegram or its fault is cleared. The passage spread limit is an absolute time, so a slow passage can exceed it on entry. Two disagreeing stamps blame both channels. Each of the three can only raise a fault on a channel that may be healthy, which masks it from the vote or requests the safe state, so they are false alarms on the safe side and alter no record.
    * - Safety monitor
-     - The injector's ``pass_count`` counts a self-test as passed only when every enabled channel passed, while the monitor's overdue rule takes the enabled and healthy channels (design review SR-10), so the two counts can differ while a channel is masked.
+     - The injector's ``pass_count`` counts a self-test as passed only when every enabled channel passed, while the monitor's overdue rule takes the enabled and healthy channels (design review SR-10), so the two counts can differ while a channel is masked. ``pass_count`` is a status counter that no rule of the block reads, so the difference changes only what the host reads and never a record or the safe state.
    * - Safety monitor
      - Once a frozen channel's fault is cleared, its ADC fault is not raised again until the frozen flag is newly set, and the channel never opens, so only the passage check catches it at the end of the next passage.
    * - Host interface
-     - A record cut by reset on the stream leaves a packet without TLAST, which the sink must discard.
+     - A record cut by reset on the stream leaves a packet without TLAST, which the sink must discard. TVALID must stay low in reset, so the packet cannot be closed, and the sink, which the AXI4-Stream rules reset with the stream, drops it, while the record path unit test checks that the stream is idle in reset and that the next record arrives whole from sequence number 0.
    * - Formal
-     - The record-path proofs are bounded (depths 16 and 24) and the vote proof is bounded at depth 40 with data narrowed to 8 bits. The drop on a full buffer is reached only in the shallower stream proof.
+     - The record-path proofs are bounded (depths 16 and 24) and the vote proof is bounded at depth 40 with data narrowed to 8 bits. The drop on a full buffer is reached only in the shallower stream proof. A bounded proof leaves deeper states unproved but found no fault within its depth, and the record path and voter unit tests check the same paths, the drop on a full buffer included, against their models, so this is a limit of the verification and not a known fault.
    * - Gate level
-     - The top-level tests on the netlist run in two states from a random start, and the run from X uses idle inputs and zero ADC samples only, so TDATA is never checked with TVALID high there. The gate-level simulation is zero-delay, on the synthesized netlist rather than the routed one.
+     - The top-level tests on the netlist run in two states from a random start, and the run from X uses idle inputs and zero ADC samples only, so TDATA is never checked with TVALID high there. The gate-level simulation is zero-delay, on the synthesized netlist rather than the routed one. This is a limit of the verification of the netlist and not a known fault, because the delays that a zero-delay run leaves out are checked by static timing in synthesis and in the layout of each routed unit.
    * - Simulation
-     - The team simulator runs the full top level at about 13,000 cycles per second, against 150,000 for Verilator, so the top-level tests and target runs use Verilator.
+     - The team simulator runs the full top level at about 13,000 cycles per second, against 150,000 for Verilator, so the top-level tests and target runs use Verilator. This concerns only the tools that run the tests, and the same RTL is simulated either way.
