@@ -5,6 +5,10 @@ TOP_TESTS += flow_clean flow_clean.backpressure flow_phase_step flow_entry_mid f
 flow_clean.backpressure_ARGS := +ready_percent=30
 flow_skew.two_late_ARGS := +part=1
 
+TOP_TESTS += flow_phase_step_bits.plus flow_phase_step_bits.minus
+flow_phase_step_bits.plus_ARGS := +offset_hz=5000
+flow_phase_step_bits.minus_ARGS := +offset_hz=-5000
+
 TOP_TESTS += flow_stopped flow_passage_split flow_frozen flow_tuned flow_tuned.offset
 flow_tuned.offset_ARGS := +offset_hz=-5000
 

@@ -162,6 +162,103 @@ QF_TEST(flow_phase_step) {
                      slips, losses);
 }
 
+// Steps 4, 8 and 12 samples into a bit, on channel c in telegram c + 1, each followed by a clean telegram
+QF_TEST(flow_phase_step_bits) {
+  const double offset = static_cast<double>(tb.args().value("offset_hz", 5000));
+  Scene scene = Scene::clean(tb.rng(), offset);
+  end_after(scene, 5);
+  const double period = bit_period_ns(offset);
+  const int samples[kChannels] = {4, 8, 12};
+  std::array<int, kChannels> telegram{};
+  std::array<int, kChannels> sample{};
+  for (int c = 0; c < kChannels; ++c) {
+    telegram[c] = c + 1;
+    sample[c] = samples[(c + (offset < 0 ? 2 : 0)) % kChannels];
+    const int64_t bit = stim::kPreambleBits + int64_t(telegram[c]) * stim::kTelegramBits + 500;
+    scene.setup.channel[c].phase_steps_ns = {scene.setup.start_ns + (bit + sample[c] / 16.0) * period};
+
+    // Expect the differential error at the stepped bit when the step falls in its first half, else at the next.
+    // At eight samples either bit may take it, and the record shows only the count.
+    scene.flipped[c] = {bit + (sample[c] > 8 ? 1 : 0)};
+    tb.checker().progress("channel %d: 180 degree step %d samples into bit %lld, in telegram %d", c, sample[c],
+                          static_cast<long long>(bit), telegram[c]);
+  }
+  scene.start(tb);
+  tb.reset();
+  scene.time_offset = measure_time_offset(tb);
+  Invariants invariants(tb);
+  scene.decide_all(scene.generator->field_off_ns());
+
+  // Compare every record with the model
+  Outcome outcome = run_scene(tb, scene, invariants, {}, 1.0);
+  const auto accepted = outcome.prediction.accepted();
+  if (!tb.checker().check(accepted.size() == 5, "model accepts %zu telegrams, expected 5", accepted.size())) return;
+  check_vote_counts(tb, outcome.prediction);
+  check_crc_counts(tb, outcome.prediction);
+  check_disagree_counts(tb, outcome.prediction);
+
+  // Read each stepped channel's copies from the records
+  for (int c = 0; c < kChannels; ++c) {
+    for (int t = telegram[c]; t < 5; ++t) {
+      if (!tb.checker().check(outcome.compare.matched[t] >= 0, "telegram %d has no record", t)) continue;
+      const Record& record = outcome.records[static_cast<size_t>(outcome.compare.matched[t])];
+      const unsigned bit = 1u << c;
+      const bool member = record.member() & bit;
+      const bool valid = record.crc_ok() & bit;
+      const bool agrees = record.agree() & bit;
+      tb.checker().progress("channel %d, telegram %d: member %d crc_ok %d agree %d, %u disagreeing bits, "
+                            "sync errors %u", c, t, member, valid, agrees, record.disagree(c), record.sync_errors(c));
+      if (t == telegram[c]) {
+        tb.checker().check(member && !valid && !agrees && record.disagree(c) == 1,
+                           "channel %d, step %d samples into a bit: member %d crc_ok %d agree %d with %u disagreeing "
+                           "bits, expected a member with one differential error", c, sample[c], member, valid, agrees,
+                           record.disagree(c));
+      } else {
+        tb.checker().check(member && valid && agrees && record.disagree(c) == 0 && record.sync_errors(c) == 0,
+                           "channel %d, telegram %d after its step: member %d crc_ok %d agree %d, %u disagreeing bits, "
+                           "sync errors %u, expected a valid agreeing member at a found sync", c, t, member, valid,
+                           agrees, record.disagree(c), record.sync_errors(c));
+      }
+      if (t == telegram[c] || !member) continue;
+
+      // Hold the stepped channel's stamp on the candidate of the others after its step
+      const tlm::VoteResult& vote = *accepted[static_cast<size_t>(t)];
+      const double truth = scene.boundary_ticks(c, scene.first_bit[c] + static_cast<int64_t>(vote.index[c]));
+      const double error = double(record.channel_stamp(c)) - truth;
+      double others = 0.0;
+      for (int o = 0; o < kChannels; ++o)
+        if (o != c) others += 0.5 * double(record.channel_stamp(o));
+      const double apart = double(record.channel_stamp(c)) - others;
+      tb.checker().progress("channel %d, telegram %d: stamp error %+.2f ticks, %+.2f ticks from the other channels", c,
+                            t, error, apart);
+      tb.checker().check(std::fabs(apart) < 20.0, "channel %d, telegram %d: stamp %+.1f ticks from the other channels, "
+                         "a candidate jump", c, t, apart);
+      tb.checker().check(std::fabs(error) <= 1.0, "channel %d, telegram %d: stamp error %+.2f ticks after the step, "
+                         "target one tick", c, t, error);
+    }
+  }
+
+  // Count one slip flag per channel and no lost lock
+  for (int c = 0; c < kChannels; ++c) {
+    const uint32_t carrier = tb.apb_read(QF_CR_COUNT_OFFSET(c));
+    const unsigned slips = field(carrier, QF_CR_COUNT_SLIP_MASK, QF_CR_COUNT_SLIP_LSB);
+    const unsigned carrier_losses = field(carrier, QF_CR_COUNT_LOCK_LOSS_MASK, QF_CR_COUNT_LOCK_LOSS_LSB);
+    const unsigned timing_losses =
+        field(tb.apb_read(QF_ST_COUNT_OFFSET(c)), QF_ST_COUNT_LOCK_LOSS_MASK, QF_ST_COUNT_LOCK_LOSS_LSB);
+    const uint32_t crc = tb.apb_read(QF_FR_CRC_OFFSET(c));
+    const unsigned failed = field(crc, QF_FR_CRC_FAIL_MASK, QF_FR_CRC_FAIL_LSB);
+    const unsigned syncs = field(tb.apb_read(QF_FR_STATUS_OFFSET(c)), QF_FR_STATUS_SYNC_MASK, QF_FR_STATUS_SYNC_LSB);
+    tb.checker().progress("channel %d: %u slip flags, %u carrier and %u timing lock losses, %u syncs, %u CRC failures",
+                          c, slips, carrier_losses, timing_losses, syncs, failed);
+    tb.checker().check(slips == 1 && carrier_losses == 0 && timing_losses == 0,
+                       "channel %d: %u slip flags, %u carrier and %u timing lock losses, expected 1, 0 and 0", c, slips,
+                       carrier_losses, timing_losses);
+    tb.checker().check(failed == 1 && syncs == outcome.prediction.counters[c].sync,
+                       "channel %d: %u CRC failures and %u syncs, expected 1 and %llu", c, failed, syncs,
+                       static_cast<unsigned long long>(outcome.prediction.counters[c].sync));
+  }
+}
+
 // Channel faults: a frozen channel, a noise-only channel, or both at once
 QF_TEST(flow_faults) {
   const int part = tb.args().part;
