@@ -4,10 +4,13 @@ TARGET_PARTS_stamp := 0 1 2 3 4
 TARGET_PARTS_stamp_exact := 0 1
 TARGET_PARTS_stamp_winding := 0 1 2 3 4
 TARGET_PARTS_stamp_winding_exact := 0 1
+TARGET_PARTS_stamp_winding_masked := 0 1 2 3 4
+TARGET_PARTS_slip := 0 1 2 3 4
 TARGET_PARTS_loss := 0 1 2 3 4 5 6 7 8
 TARGET_PARTS_acquisition := 0 1 2 3 4 5 6 7
 TARGET_PARTS_centre := $(shell seq 0 24)
-TARGET_NAMES := stamp stamp_exact stamp_winding stamp_winding_exact loss acquisition centre
+TARGET_NAMES := stamp stamp_exact stamp_winding stamp_winding_exact stamp_winding_masked slip loss acquisition \
+  centre
 
 define target_parts
 TARGET_TESTS += $(addprefix targets_$(1).,$(TARGET_PARTS_$(1)))

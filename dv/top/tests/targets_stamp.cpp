@@ -16,7 +16,7 @@ struct StampErrors {
 
 // Check one telegram record against the stimulus and collect its stamp errors
 void score_record(Harness& tb, const stim::Generator& generator, int64_t time_lag, const Record& record,
-                  StampErrors& errors) {
+                  unsigned enabled, StampErrors& errors) {
   if (!record.is_telegram()) return;
   int64_t telegram = 0;
   double error = stamp_error_ns(generator, record.fused_stamp(), time_lag, &telegram);
@@ -24,6 +24,28 @@ void score_record(Harness& tb, const stim::Generator& generator, int64_t time_la
                      static_cast<long long>(telegram));
   tb.checker().check(record.type() == 1, "telegram %lld: record type %u", static_cast<long long>(telegram), record.type());
   errors.fused.push_back(error);
+
+  // Expect the two enabled channels as members and their mean as the fused stamp
+  if (enabled != 0x7) {
+    uint64_t low = UINT64_MAX;
+    uint64_t high = 0;
+    for (int c = 0; c < kChannels; ++c) {
+      if (!(enabled >> c & 1u)) continue;
+      low = std::min(low, record.channel_stamp(c));
+      high = std::max(high, record.channel_stamp(c));
+    }
+    tb.checker().check(record.member() == enabled && record.outlier() == 0,
+                       "telegram %lld: member %u outlier %u with channels %u enabled", static_cast<long long>(telegram),
+                       record.member(), record.outlier(), enabled);
+    for (int c = 0; c < kChannels; ++c)
+      if (!(enabled >> c & 1u))
+        tb.checker().check(record.channel_stamp(c) == 0, "telegram %lld: disabled channel %d has stamp %llu",
+                           static_cast<long long>(telegram), c, static_cast<unsigned long long>(record.channel_stamp(c)));
+    tb.checker().check(record.fused_stamp() == low + (high - low) / 2,
+                       "telegram %lld: fused stamp %llu is not the mean of %llu and %llu", static_cast<long long>(telegram),
+                       static_cast<unsigned long long>(record.fused_stamp()), static_cast<unsigned long long>(low),
+                       static_cast<unsigned long long>(high));
+  }
 
   // Report every copy further than 20 ticks from the truth, with the masks that placed it
   std::array<double, kChannels> channel{};
@@ -66,20 +88,29 @@ void set_step_shift(Harness& tb, Path path) {
   tb.checker().check(!tb.apb_write(QF_ST_WINDOW_OFFSET, window), "ST_WINDOW write refused");
 }
 
-// Fused sync stamp within 25 ns RMS at 12 dB, 5 kHz offset and carrier phase noise, 40 telegrams per part
-void run_stamp(Harness& tb, Path path, uint64_t salt) {
+// Fused sync stamp within 25 ns RMS at 12 dB, 5 kHz offset and carrier phase noise, 40 telegrams per part.
+// A disabled channel leaves the vote to the other two.
+void run_stamp(Harness& tb, Path path, uint64_t salt, int disabled = -1) {
   const int telegrams = 40;
+  const unsigned enabled = disabled < 0 ? 0x7u : 0x7u & ~(1u << disabled);
   tb.set_ready_probability(0.7);
   std::mt19937_64 rng(tb.args().seed * 1000 + salt + tb.args().part);
   double offset = tb.args().part % 2 ? -5000.0 : 5000.0;
   stim::Setup setup = base_setup(rng, 12.0, offset);
   set_path(setup, path);
-  tb.checker().progress("part %d: %s, 12 dB, offset %+.0f Hz, phase noise %.0f Hz, %d telegrams", tb.args().part,
-                        path_name(path), offset, setup.linewidth_hz, telegrams);
+  tb.checker().progress("part %d: %s, 12 dB, offset %+.0f Hz, phase noise %.0f Hz, %d telegrams, channels %u enabled",
+                        tb.args().part, path_name(path), offset, setup.linewidth_hz, telegrams, enabled);
 
   tb.reset();
   set_step_shift(tb, path);
+  if (enabled != 0x7u)
+    tb.checker().check(!tb.apb_write(QF_CHAN_ENABLE_OFFSET, enabled << QF_CHAN_ENABLE_MASK_LSB),
+                       "CHAN_ENABLE write refused");
   configure_delays(tb, setup);
+  const unsigned shadow = (tb.apb_read(QF_CHAN_ENABLE_OFFSET) & QF_CHAN_ENABLE_MASK_MASK) >> QF_CHAN_ENABLE_MASK_LSB;
+  const bool match = tb.apb_read(QF_CFG_STATUS_OFFSET) & QF_CFG_STATUS_MATCH_MASK;
+  tb.checker().check(shadow == enabled && match, "CHAN_ENABLE reads %u with match %d, expected %u applied", shadow, match,
+                     enabled);
   int64_t time_lag = time_offset(tb);
   stim::Generator generator(setup);
   attach(tb, generator);
@@ -91,7 +122,7 @@ void run_stamp(Harness& tb, Path path, uint64_t salt) {
   while (tb.cycle() < end && static_cast<int>(errors.fused.size()) < telegrams) {
     Record record;
     if (!tb.wait_record(record, end - tb.cycle())) break;
-    score_record(tb, generator, time_lag, record, errors);
+    score_record(tb, generator, time_lag, record, enabled, errors);
     if (errors.fused.size() % 10 == 0 && !errors.fused.empty())
       tb.checker().progress("%zu telegrams, fused RMS so far %.2f ns", errors.fused.size(), rms(errors.fused));
   }
@@ -110,6 +141,12 @@ void run_stamp(Harness& tb, Path path, uint64_t salt) {
                           c, status.carrier_losses, status.slips, status.timing_losses, status.syncs,
                           (crc & QF_FR_CRC_OK_MASK) >> QF_FR_CRC_OK_LSB, (crc & QF_FR_CRC_FAIL_MASK) >> QF_FR_CRC_FAIL_LSB);
   }
+  const uint32_t votes = tb.apb_read(QF_VOTE_COUNT_OFFSET);
+  const uint32_t healthy = (tb.apb_read(QF_MON_STATUS_OFFSET) & QF_MON_STATUS_HEALTHY_MASK) >> QF_MON_STATUS_HEALTHY_LSB;
+  tb.checker().progress("groups accepted %u, rejected %u, healthy channels %u, fault word 0x%08X",
+                        (votes & QF_VOTE_COUNT_ACCEPTED_MASK) >> QF_VOTE_COUNT_ACCEPTED_LSB,
+                        (votes & QF_VOTE_COUNT_REJECTED_MASK) >> QF_VOTE_COUNT_REJECTED_LSB, healthy,
+                        tb.apb_read(QF_FAULT_OFFSET));
   double mean = 0.0;
   double squares = 0.0;
   for (double e : errors.fused) {
@@ -206,3 +243,5 @@ QF_TEST(targets_stamp_exact) { run_stamp_exact(tb, Path::LowPass, 500); }
 QF_TEST(targets_stamp_winding) { run_stamp(tb, Path::Winding, 700); }
 
 QF_TEST(targets_stamp_winding_exact) { run_stamp_exact(tb, Path::Winding, 900); }
+
+QF_TEST(targets_stamp_winding_masked) { run_stamp(tb, Path::Winding, 1100, tb.args().part % kChannels); }

@@ -12,6 +12,7 @@ LOSS_PB = 1e-2
 LOSS_BITS = 50000
 ACQUISITION_SHARE = 0.95
 CENTRE_RMS_SHARE = 0.005
+SLIP_STEPS = 100
 
 
 def sum_lines(logs, target, parts, tag):
@@ -83,11 +84,27 @@ def centre(rows):
             f"{100 * rms:.4f}% of contact RMS over {passages} passages (mean {100 * mean:+.4f}%)")
 
 
+def slip(rows):
+    steps = sum(int(r["steps"]) for r in rows)
+    one_error = sum(int(r["one_error"]) for r in rows)
+    recovered = sum(int(r["recovered"]) for r in rows)
+    stamps = sum(int(r["stamps"]) for r in rows)
+    jumps = sum(int(r["jumps"]) for r in rows)
+    squares = sum(float(r["squares"]) for r in rows)
+    rms = math.sqrt(squares / stamps) if stamps else math.inf
+    ok = (steps >= SLIP_STEPS and one_error == steps and recovered == steps and jumps == 0
+          and rms <= STAMP_RMS_NS)
+    return ok, (f"{one_error} of {steps} steps with one differential error, {recovered} followed by a valid copy, "
+                f"stamps after a step {rms:.2f} ns RMS over {stamps} with {jumps} off their candidate")
+
+
 JUDGES = {
     "stamp": ("stamp-sum", stamp),
     "stamp_exact": ("exact-sum", exact),
     "stamp_winding": ("stamp-sum", stamp),
     "stamp_winding_exact": ("exact-sum", exact),
+    "stamp_winding_masked": ("stamp-sum", stamp),
+    "slip": ("slip-sum", slip),
     "loss": ("loss-sum", loss),
     "acquisition": ("acquisition-sum", acquisition),
     "centre": ("centre-sum", centre),
