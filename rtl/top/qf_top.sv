@@ -322,4 +322,103 @@ module qf_top
       .status_o          (status.mon)
   );
 
+  // Record stream and DAC checks
+
+  localparam int unsigned CreditWidth = 16;
+  localparam int unsigned StampKinds = 4;
+  localparam int unsigned TelegramStampWord = 2;
+  localparam int unsigned PassageStampWord = 1;
+  localparam int unsigned WordIndexWidth = 6;
+  localparam int unsigned RecTypeWidth = $bits(qf_rec_type_e);
+
+  logic vote_pass;
+  logic vote_first_q;
+  logic vote_start_q;
+  logic telegram_start;
+  logic telegram_drop;
+  logic [CreditWidth-1:0] telegram_credit_q;
+  logic [CreditWidth:0] credit_available;
+  logic [1:0] credit_spent;
+
+  logic stream_beat;
+  logic [WordIndexWidth-1:0] stream_word_q;
+  qf_rec_type_e stream_type_q;
+  qf_rec_type_e stream_type;
+  logic telegram_record;
+  logic passage_record;
+  logic stamp_beat;
+  logic [1:0] stamp_kind;
+  logic [StampKinds-1:0] stamp_seen_q;
+  qf_time_t [StampKinds-1:0] stamp_last_q;
+
+  // Votes that allow a telegram record
+  assign vote_pass = vote_result.valid && vote_result.accepted && $countones(
+      vote_result.agree & vote_result.crc_ok & vote_result.member
+  ) >= 2;
+
+  // Type of the record on the stream, from its header on the first word
+  assign stream_beat = tvalid_o && tready_i;
+  assign stream_type = (stream_word_q == '0) ? qf_rec_type_e'(tdata_o[WordWidth-1-:RecTypeWidth])
+      : stream_type_q;
+
+  // Sort the record kinds
+  assign telegram_record = stream_type == RecTelegram || stream_type == RecSelfTest;
+  assign passage_record = stream_type == RecPassEntry || stream_type == RecPassExit
+      || stream_type == RecPassStopped;
+
+  // Telegram records that start on the stream or are dropped at a full buffer
+  assign telegram_start = stream_beat && stream_word_q == '0 && telegram_record;
+  assign telegram_drop = record_drop && vote_start_q;
+  assign credit_available = telegram_credit_q + (CreditWidth + 1)'(vote_pass);
+  assign credit_spent = 2'(telegram_start) + 2'(telegram_drop);
+
+  // Stamp word of each record kind. Telegram and self-test records share one order, and each
+  // passage record type keeps its own.
+  assign stamp_beat = stream_beat
+      && ((telegram_record && stream_word_q == WordIndexWidth'(TelegramStampWord))
+      || (passage_record && stream_word_q == WordIndexWidth'(PassageStampWord)));
+  assign stamp_kind = telegram_record ? '0 : 2'(stream_type - RecPassEntry + 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      vote_first_q <= 1'b1;
+      vote_start_q <= 1'b0;
+      telegram_credit_q <= '0;
+      stream_word_q <= '0;
+      stream_type_q <= RecTelegram;
+      stamp_seen_q <= '0;
+      stamp_last_q <= '0;
+    end else begin
+      vote_start_q <= vote_rec.valid && vote_rec_ready && vote_first_q;
+      if (vote_rec.valid && vote_rec_ready) begin
+        vote_first_q <= vote_rec.last;
+      end
+      telegram_credit_q <= CreditWidth'(credit_available - (CreditWidth + 1)'(credit_spent));
+      if (stream_beat) begin
+        stream_word_q <= tlast_o ? '0 : stream_word_q + 1'b1;
+        stream_type_q <= stream_type;
+      end
+      if (stamp_beat) begin
+        stamp_seen_q[stamp_kind] <= 1'b1;
+        stamp_last_q[stamp_kind] <= tdata_o;
+      end
+    end
+  end
+
+  // Every telegram record that starts on the stream or is dropped answers its own accepted vote
+  a_telegram_vouched :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      credit_spent != '0 |-> credit_available >= (CreditWidth + 1)'(credit_spent));
+
+  // The DAC elements rest while the DAC is disabled
+  a_dac_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !dac_en_o |-> dac_unit_o == '0);
+
+  // Stamps of one record kind rise from record to record, compared across the time base wrap
+  a_stamp_rises :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      stamp_beat && stamp_seen_q[stamp_kind] |-> $signed(
+      tdata_o - stamp_last_q[stamp_kind]
+  ) > 0);
+
 endmodule
