@@ -82,8 +82,8 @@ Verification
      - Register block alone. Reset value and access of every field from ``sw/qf_regs.h``, the header against the package struct layout and ``CfgReset``, every status field, full and partial strobes, PSLVERR for unmapped, unaligned and read-only accesses with no effect, ``pprot_i`` ignored, apply held by passage and by self-test, apply meeting a passage start, every interrupt cause, set against W1C in one cycle, masked causes, IRQ_ENABLE acting at once during a passage and untouched by the apply, overflow and lost count, latched time across a carry, reset in mid-transfer, access in and just after reset
      - 4522 passed, 0 failed (simulator and Verilator)
    * - ``make unit-record_path``
-     - Whole unit against the model in ``dv/model/host_record_model.h``. Ready per cycle against the model grant, every beat and TLAST, stable beats under stall, both sources at once, latency on an idle stream, drain at one word per cycle, overflow and sequence gaps, 72,000 cycles of random traffic with random TREADY and bubbles, reset in mid-record on the stream, BUF_STATUS and REC_SEQ through APB
-     - 274625 passed, 0 failed (simulator and Verilator)
+     - Whole unit against the model in ``dv/model/host_record_model.h``. Ready per cycle against the model grant, every beat and TLAST, stable beats under stall, both sources at once, latency on an idle stream, drain at one word per cycle, overflow and sequence gaps, 72,000 cycles of random traffic with random TREADY and bubbles, reset in mid-record on the stream, the sequence wrap over 65,544 short records sent back to back (about 197,000 cycles), BUF_STATUS and REC_SEQ through APB
+     - 1059250 passed, 0 failed (simulator and Verilator)
 
 Both run with assertions on, from a random initial state and on fixed seeds. The unit is clean under ``verilator --lint-only -Wall`` except for ``SYNCASYNCNET`` on ``rst_ni``, which every module with ``disable iff`` assertions raises. Under ``slang -Weverything`` one warning remains, for ``unused_prot``, which exists only to consume ``pprot_i``. The synthesis lint of the unit alone reports no latch, loop, undriven or multiply driven net.
 

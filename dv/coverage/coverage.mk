@@ -4,21 +4,23 @@ COV_DIR := $(BUILD)/coverage
 COV_FLAGS := --coverage-line --coverage-user
 COV_DUMP := dv/coverage/qf_coverage_dump.sv $(abspath dv/coverage/coverage_dump.cpp)
 COV_EXCLUDE := dv/coverage/exclusions.txt
-COV_POINTS := dv/coverage/qf_cover_points.sv
+COV_RECORD_POINTS := dv/coverage/qf_cover_record.sv
+COV_POINTS := dv/coverage/qf_cover_points.sv $(COV_RECORD_POINTS)
 COV_DEPS := dv/coverage/qf_coverage_dump.sv dv/coverage/coverage_dump.cpp $(COV_POINTS)
 
-# The test plan cover points bind into every build whose top is the receiver
+# The test plan cover points bind into every build whose top is the receiver. A unit names the
+# files of its own in NAME_COV_POINTS, such as the record builder's points for the record path.
 cov_points = $(if $(filter qf_top,$(1)),$(COV_POINTS))
 
 # Build each unit harness once with counters, with the dump module bound into its top
 define cov_bin_rules
 $(COV_DIR)/unit/$(1)/tb: $$($(2)_CPP) $$($(2)_FLIST) $(RTL_SOURCES) $(wildcard dv/common/*.h) $$($(2)_DEPS) \
-  dv/coverage/qf_coverage_dump.sv dv/coverage/coverage_dump.cpp $$(call cov_points,$$($(2)_TOP))
+  dv/coverage/qf_coverage_dump.sv dv/coverage/coverage_dump.cpp $$(call cov_points,$$($(2)_TOP)) $$($(2)_COV_POINTS)
 	@mkdir -p $(COV_DIR)/unit/$(1)
 	@echo "bind $$($(2)_TOP) qf_coverage_dump u_coverage_dump ();" > $(COV_DIR)/unit/$(1)/coverage_bind.sv
 	@echo "== coverage build unit $(1)"
 	@$(COVERAGE_VERILATE) $(VERILATE_FLAGS) $(COV_FLAGS) $$($(2)_VFLAGS) --top-module $$($(2)_TOP) -f $$($(2)_FLIST) \
-	  $(COV_DUMP) $$(call cov_points,$$($(2)_TOP)) $(COV_DIR)/unit/$(1)/coverage_bind.sv $$(abspath $$($(2)_CPP)) \
+	  $(COV_DUMP) $$(call cov_points,$$($(2)_TOP)) $$($(2)_COV_POINTS) $(COV_DIR)/unit/$(1)/coverage_bind.sv $$(abspath $$($(2)_CPP)) \
 	  --Mdir $(COV_DIR)/unit/$(1) -o tb \
 	  > $(COV_DIR)/unit/$(1)/build.log 2>&1 || { tail -40 $(COV_DIR)/unit/$(1)/build.log; exit 1; }
 endef
@@ -49,7 +51,7 @@ coverage-units:
 coverage-report:
 	@mkdir -p $(BUILD)/logs
 	@python3 dv/coverage/coverage_report.py --runs $(COV_DIR)/run --logs $(COV_DIR)/logs --logs $(BUILD)/logs \
-	  --exclude $(COV_EXCLUDE) --points $(COV_POINTS) --merged $(COV_DIR)/merged.dat --minimum 90 $(COV_RUNS) \
+	  --exclude $(COV_EXCLUDE) $(addprefix --points ,$(COV_POINTS)) --merged $(COV_DIR)/merged.dat --minimum 90 $(COV_RUNS) \
 	  2>&1 | tee $(BUILD)/logs/coverage.log; test $${PIPESTATUS[0]} -eq 0
 
 # The whole measurement from scratch

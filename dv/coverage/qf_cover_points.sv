@@ -119,11 +119,6 @@ module qf_cover_points
   c_record_dropped_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) qf_top.u_host.u_builder.ev_drop_q);
 
-  c_sequence_wrap :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      qf_top.u_host.u_builder.accept && qf_top.u_host.u_builder.first_q &&
-      (qf_top.u_host.u_builder.seq_q == 16'hFFFF));
-
   c_sources_together :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       (qf_top.u_host.u_builder.grant_q == GrantNone) && qf_top.u_host.u_builder.vote_rec_i.valid &&

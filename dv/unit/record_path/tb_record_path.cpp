@@ -79,6 +79,7 @@ class Bench {
   uint64_t records_seen() const { return records_seen_; }
   uint64_t words_seen() const { return words_seen_; }
   uint64_t gaps_seen() const { return gaps_seen_; }
+  uint64_t wraps_seen() const { return wraps_seen_; }
 
   void apb_idle() {
     dut_->psel_i = 0;
@@ -164,6 +165,7 @@ class Bench {
     if (beat_ == 0) {
       uint16_t seq = sequence_of(data);
       if (have_seq_ && seq != static_cast<uint16_t>(last_seq_ + 1)) ++gaps_seen_;
+      if (have_seq_ && last_seq_ == 0xFFFF && seq == 0) ++wraps_seen_;
       have_seq_ = true;
       last_seq_ = seq;
     }
@@ -251,6 +253,7 @@ class Bench {
   uint64_t records_seen_ = 0;
   uint64_t words_seen_ = 0;
   uint64_t gaps_seen_ = 0;
+  uint64_t wraps_seen_ = 0;
   uint64_t idle_valid_ = 0;
   int bubble_rate_ = 0;
 };
@@ -396,6 +399,48 @@ int main(int argc, char** argv) {
     for (int i = 0; i < 20; ++i) bench.step();
     check.check(bench.model().expected().empty(), "record after reset delivered");
     check_buffer_registers(bench, "after reset");
+  }
+
+  // Sequence wrap: 65,544 short records back to back with TREADY high, so that the counter passes
+  // 0xFFFF once and returns to where it started
+  check.progress("sequence wrap from %u", bench.model().next_sequence());
+  {
+    constexpr uint64_t kWrapRecords = 65536 + 8;
+    bench.set_tready(true);
+    const uint64_t start = bench.records_seen();
+    const uint64_t gaps = bench.gaps_seen();
+    const uint64_t wraps = bench.wraps_seen();
+    const uint16_t first = bench.model().next_sequence();
+    uint64_t added = 0;
+    uint64_t report = 16384;
+    uint64_t cycles = 0;
+    while (bench.records_seen() - start < kWrapRecords && cycles < 8 * kWrapRecords) {
+      if (added < kWrapRecords && bench.vote().queue.empty() && rng() % 2) {
+        bench.vote().add(rng, 1 + static_cast<int>(rng() % 3));
+        ++added;
+      }
+      if (added < kWrapRecords && bench.pass().queue.empty()) {
+        bench.pass().add(rng, 1 + static_cast<int>(rng() % 3));
+        ++added;
+      }
+      bench.step();
+      ++cycles;
+      if (bench.records_seen() - start >= report) {
+        check.progress("%llu records in %llu cycles, next sequence %u", Bench::ull(report), Bench::ull(cycles),
+                       bench.model().next_sequence());
+        report += 16384;
+      }
+    }
+    for (int i = 0; i < 100; ++i) bench.step();
+    check.check(bench.records_seen() - start == kWrapRecords, "%llu of %llu records delivered in %llu cycles",
+                Bench::ull(bench.records_seen() - start), Bench::ull(kWrapRecords), Bench::ull(cycles));
+    check.check(bench.model().expected().empty(), "wrap traffic fully delivered");
+    check.check(bench.wraps_seen() - wraps == 1, "sequence 0xFFFF followed by 0x0000 %llu times, expected once",
+                Bench::ull(bench.wraps_seen() - wraps));
+    check.check(bench.gaps_seen() == gaps, "%llu sequence gaps across the wrap", Bench::ull(bench.gaps_seen() - gaps));
+    check.check(bench.model().next_sequence() == static_cast<uint16_t>(first + kWrapRecords),
+                "model sequence %u after the wrap", bench.model().next_sequence());
+    check_buffer_registers(bench, "after the wrap");
   }
 
   check.progress("%llu records, %llu words, %llu sequence gaps", Bench::ull(bench.records_seen()),
