@@ -266,4 +266,28 @@ inline std::vector<Record> of_type(const std::vector<Record>& records, unsigned 
   return out;
 }
 
+// Model prediction of a transponder scene and its match with the records. The match owns the
+// prediction, because the accepted votes it hands out point into it.
+struct TransponderMatch {
+  tlm::Prediction prediction;
+  flow::Compare compare;
+
+  std::vector<const tlm::VoteResult*> accepted() const { return prediction.accepted(); }
+};
+
+// Decide the scene to its field end and compare its transponder records with the model
+inline TransponderMatch match_transponder(Harness& tb, flow::Scene& scene, const std::vector<Record>& records,
+                                          double stamp_tolerance = 20.0) {
+  TransponderMatch match;
+  scene.decide_all(scene.generator->field_off_ns());
+  match.prediction = scene.predict();
+  match.compare.stamp_tolerance = stamp_tolerance;
+  match.compare.check_odometer = false;
+  const std::vector<Record> telegrams = of_type(records, tlm::kRecTelegram);
+  flow::compare_telegrams(tb, scene, telegrams, match.accepted(), {}, match.compare);
+  tb.checker().progress("%zu transponder records, model accepts %zu", telegrams.size(),
+                        match.compare.matched.size());
+  return match;
+}
+
 }  // namespace qf::selftest

@@ -259,19 +259,12 @@ QF_TEST(selftest_abort) {
   // Expect the copy sent before the onset as a self-test record and the rest as telegrams
   const size_t copies = check_selftest_records(tb, records, injected, 7);
   tb.checker().check(copies == 1, "%zu self-test records, one copy sent before the transponder", copies);
-  scene.decide_all(scene.generator->field_off_ns());
-  const tlm::Prediction prediction = scene.predict();
-  const auto accepted = prediction.accepted();
-  flow::Compare compare;
-  compare.stamp_tolerance = 20.0;
-  compare.check_odometer = false;
-  const std::vector<Record> telegrams = of_type(records, tlm::kRecTelegram);
-  flow::compare_telegrams(tb, scene, telegrams, accepted, {}, compare);
-  tb.checker().progress("%zu transponder records, model accepts %zu", telegrams.size(), accepted.size());
+  const TransponderMatch match = match_transponder(tb, scene, records);
+  const size_t accepted = match.accepted().size();
   // The first telegram comes within the acquisition allowance of the onset, so it may be missed
-  for (size_t e = 1; e < accepted.size(); ++e)
-    tb.checker().check(compare.matched[e] >= 0, "transponder telegram %zu has no record", e);
-  tb.checker().check(accepted.size() >= 2, "model accepts %zu transponder telegrams", accepted.size());
+  for (size_t e = 1; e < accepted; ++e)
+    tb.checker().check(match.compare.matched[e] >= 0, "transponder telegram %zu has no record", e);
+  tb.checker().check(accepted >= 2, "model accepts %zu transponder telegrams", accepted);
   tb.checker().check(!of_type(records, tlm::kRecPassEntry).empty(), "no passage entry record for the transponder");
 
   // Aborted, so neither passed nor failed (DR-2)
@@ -360,14 +353,9 @@ QF_TEST(selftest_passage_wait) {
   tb.checker().check(check_selftest_records(tb, records, injected, 7) == 1, "one self-test record expected");
 
   // The transponder's telegrams all leave as transponder records
-  scene.decide_all(scene.generator->field_off_ns());
-  const tlm::Prediction prediction = scene.predict();
-  const auto accepted = prediction.accepted();
-  flow::Compare compare;
-  compare.stamp_tolerance = 20.0;
-  compare.check_odometer = false;
-  flow::compare_telegrams(tb, scene, of_type(records, tlm::kRecTelegram), accepted, {}, compare);
-  flow::check_all_delivered(tb, accepted, compare);
+  const TransponderMatch match = match_transponder(tb, scene, records);
+  const auto accepted = match.accepted();
+  flow::check_all_delivered(tb, accepted, match.compare);
   tb.checker().check(accepted.size() == 2, "model accepts %zu transponder telegrams", accepted.size());
 
   tlm::SelfTestCounters want;

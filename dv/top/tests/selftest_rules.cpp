@@ -69,15 +69,8 @@ void check_no_passage(Harness& tb, const char* when) {
 
 // Telegram records against the model, from the first telegram the receiver may take
 void compare_transponder(Harness& tb, flow::Scene& scene, const std::vector<Record>& records, int64_t from) {
-  scene.decide_all(scene.generator->field_off_ns());
-  const tlm::Prediction prediction = scene.predict();
-  const auto accepted = prediction.accepted();
-  flow::Compare compare;
-  compare.stamp_tolerance = 20.0;
-  compare.check_odometer = false;
-  const std::vector<Record> telegrams = of_type(records, tlm::kRecTelegram);
-  flow::compare_telegrams(tb, scene, telegrams, accepted, {}, compare);
-  tb.checker().progress("%zu transponder records, model accepts %zu", telegrams.size(), accepted.size());
+  const TransponderMatch match = match_transponder(tb, scene, records);
+  const auto accepted = match.accepted();
   for (size_t e = 0; e < accepted.size(); ++e) {
     const double sync = double(accepted[e]->fused);
     int64_t k = -1;
@@ -85,9 +78,10 @@ void compare_transponder(Harness& tb, flow::Scene& scene, const std::vector<Reco
       if (std::fabs(scene.generator->sync_ns(n) / kTickNs - double(scene.time_offset) - sync) < 512.0 * kCyclesPerBit)
         k = n;
     if (k >= from)
-      tb.checker().check(compare.matched[e] >= 0, "transponder telegram %lld has no record", static_cast<long long>(k));
+      tb.checker().check(match.compare.matched[e] >= 0, "transponder telegram %lld has no record",
+                         static_cast<long long>(k));
   }
-  for (const Record& record : telegrams)
+  for (const Record& record : of_type(records, tlm::kRecTelegram))
     tb.checker().check(record.flags() == 0, "record %u: transponder telegram with flags %u", record.sequence(),
                        record.flags());
 }
@@ -431,14 +425,9 @@ QF_TEST(selftest_loop_restart) {
   flow::drain(tb, 400000);
   const std::vector<Record> records = flow::collect(tb, invariants);
   tb.checker().check(check_selftest_records(tb, records, injected, 7) == 2, "one self-test record per self-test");
-  scene.decide_all(scene.generator->field_off_ns());
-  const tlm::Prediction prediction = scene.predict();
-  const auto accepted = prediction.accepted();
-  flow::Compare compare;
-  compare.stamp_tolerance = 1.0;
-  compare.check_odometer = false;
-  flow::compare_telegrams(tb, scene, of_type(records, tlm::kRecTelegram), accepted, {}, compare);
-  flow::check_all_delivered(tb, accepted, compare);
+  const TransponderMatch match = match_transponder(tb, scene, records, 1.0);
+  const auto accepted = match.accepted();
+  flow::check_all_delivered(tb, accepted, match.compare);
   tb.checker().check(accepted.size() == 3, "model accepts %zu telegrams, expected 3", accepted.size());
   for (const tlm::VoteResult* vote : accepted)
     tb.checker().check(vote->agree == 7, "model: agree %s, expected 111", flow::mask_text(vote->agree).c_str());
