@@ -516,6 +516,14 @@ Each channel's symbol timing takes one derotated sample per ``ref_i.valid`` and 
 bit per bit period on ``bit_o``. Samples must be at least 18 cycles apart. A unit
 time is 1/16 of an IQ sample (2.5 ticks nominally), and 256 units make one bit.
 
+Every bit boundary of the air interface lies on a positive-going zero crossing of the carrier,
+and a bit lasts exactly eight carrier cycles. Once the carrier loop is locked, the bit strobe is
+therefore slaved to the recovered carrier: it advances by eight recovered carrier cycles per bit,
+and the timing only chooses which of the 16 candidates (one per IQ sample) opens the bit. Before
+carrier lock a crossing loop steers the strobe from the reversals and zero crossings of the
+signal. The sections below describe acquisition, the slaved strobe and its move rule, lock and
+the output.
+
 Configuration (``cfg.st``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -527,7 +535,8 @@ Configuration (``cfg.st``)
      - Reset value
    * - ``kp_acq_shift``, ``kp_trk_shift``
      - Proportional gain, the crossing error in units shifted right by this amount, applied
-       to the bit phase once per counted crossing (acquisition, tracking)
+       to the bit phase once per counted crossing while the strobe is not slaved (acquisition,
+       tracking)
      - 2, 4
    * - ``ki_acq_shift``, ``ki_trk_shift``
      - Integral gain, the crossing error in units shifted right by this amount, added to the
@@ -578,6 +587,12 @@ Configuration (``cfg.st``)
      - While unlocked, a bad window returns the unit to acquisition only when ``quality`` is at
        or above this value (1/256-sample units)
      - 0x0100
+   * - ``move_window_log2``
+     - Move window length, 2^n bits of slaved strobe
+     - 7
+   * - ``move_margin``
+     - A gate sum must reach this many running amplitudes to move the strobe by one candidate
+     - 8
 
 Three channel fields are used (``cfg.chan[c]``), all in ticks and all with reset value 0:
 
@@ -705,6 +720,101 @@ The estimate agrees with the loop when, at the last sample, ``L >= acquire_thres
 2^acquire_shift`` and P lies within one sample of the loop's boundary (P ≤ 16 or P ≥ 240).
 While it agrees, a single good quality window declares timing lock, whatever ``lock_hold``.
 
+Slaved strobe
+~~~~~~~~~~~~~
+
+The unit takes the carrier loop's ``lock`` on ``carrier_lock_i``. At the first sample after the
+handover at which it is asserted, the strobe is slaved. From then on every sample advances the bit
+phase by exactly
+
+``16 + d / 2048`` units,
+
+where d is the change of ``ref_i.phase`` from the previous sample to this one, taken as a signed
+16-bit value. A carrier turn of the halved reference is 32 units, so a bit is exactly eight
+recovered carrier cycles, and the carrier frequency offset measured by the carrier loop is the
+bit-rate offset (5 kHz is 1,250 ppm). The sum of the advances follows the reference phase
+exactly, with no rounding carried from sample to sample. The crossing loop, its gains and its
+frequency integrator do not act on a slaved strobe.
+
+When the strobe is slaved, the bit phase is moved once onto the candidate nearest the averaged
+boundary phase (see Bit output and stamp), so that its fraction lies on the carrier-phase grid.
+If the reversal sum is then at least ``acquire_thresh · 2^acquire_shift`` long and puts the
+boundary half a sample (8 units) or more from the bit phase, the candidate nearest the reversal
+estimate is taken instead. A move of one sample or more drops the running bit, as at the
+handover.
+
+The candidate is then checked by an early-late gate at every bit boundary whose two bits have
+soft values of opposite sign. With f the bit phase at the strobed sample divided by 16, the real
+part is interpolated linearly between samples at half a sample after the boundary (x_new, at
+``0.5 - f`` samples from the strobed sample) and half a sample before it (x_old, at
+``-0.5 - f``). With s the sign of the soft value of the bit after the boundary, the gate sums are
+
+* ``G_late = Σ (-x_new · s)``, which grows when the boundary lies a sample or more later than the strobe,
+* ``G_early = Σ (x_old · s)``, which grows when it lies a sample or more earlier.
+
+Both sums are taken over a move window of ``2^move_window_log2`` bits of slaved strobe, which
+starts at the handover and does not restart when the carrier loop drops and regains lock. At the
+end of each window, with a the running mean of \|``ref_i.i``\| (see Acquisition and the crossing
+rule), the strobe moves by one candidate:
+
+* one sample later (the bit in progress lasts 17 samples) when ``G_late >= move_margin · a`` and ``G_late > G_early``,
+* otherwise one sample earlier (15 samples) when ``G_early >= move_margin · a``.
+
+The sums are then cleared. A move also moves the stamp by one candidate (40 ticks), and the
+strobe's fraction stays on the grid.
+
+.. list-table:: Move rule with the reset values (``make timing-strobe-study``, double-precision model, three channels at each of +5 and -5 kHz)
+   :header-rows: 1
+
+   * - Case
+     - Windows on the right candidate
+     - Larger gate sum, mean and sigma (a)
+     - Moves
+   * - 6.2 dB, 52,000 bits
+     - 2,390
+     - -21.3 and 4.8 (6.1 sigma below the margin)
+     - none
+   * - 10 dB, 20,000 bits
+     - 928
+     - -25.7 and 4.0 (7.8 sigma)
+     - none
+   * - 12 dB, 20,000 bits
+     - 930
+     - -27.0 and 3.6 (8.9 sigma)
+     - none
+   * - 12 dB through the Q = 4 winding, 8,000 bits
+     - 369
+     - -10.5 and 3.6 (4.9 sigma)
+     - none
+
+The same target displaced a locked strobe on the right candidate by one sample every 700 bits.
+At 6.2 dB 162 of 164 displacements and at 12 dB 168 of 174 were moved back by the first move,
+with a median delay of 145 to 152 bits and at most 231 bits, and no first move went the wrong
+way. The others were not moved back within the 2,048 bits or the end of the run that the study
+allows.
+
+A window of 2^7 bits keeps a false move beyond six standard deviations at 6.2 dB (below 10^-9
+per window for a Gaussian sum) while a strobe one sample off is moved back within two windows.
+
+The strobe stays slaved while ``carrier_lock_i`` is asserted:
+
+* When the carrier loop loses lock, the crossing loop takes the strobe from where it stands, with
+  its frequency integrator loaded with the mean bit-rate offset of the slaved strobe over the last
+  256 samples (the mean of ``d / 2048``, leak 2^-8 per sample), and with the gains in force. The
+  move window holds its sums. Timing lock is not dropped by this; the exit rule of Status decides
+  it. When the carrier loop locks again, the strobe is slaved again by the rule above.
+* A 180 degree slip of the reference (see Slip flag) does not move the strobe, because the
+  doubled phase, and with it ``ref_i.phase`` modulo a half turn, is continuous. A carrier phase step
+  of x degrees moves the reference, and with it the strobe, by x or x - 180 degrees, which is at
+  most ±8 units (half a sample). One gate window cannot move the candidate on a single step, so a
+  step costs one differential bit error and no bit. In the model, seven steps per channel at
+  12 dB and ±5 kHz gave 21 errors within two bits of a step over three channels and no slipped bit.
+* At field exit the carrier loop loses lock after its exit windows, the strobe is released as
+  above, and timing lock is dropped by its exit rule, as before.
+* ``restart_i`` returns the unit to acquisition, as described under Status. The strobe is
+  released, the move window and both gate sums are cleared, and the strobe is slaved again only
+  after the next handover.
+
 Status (``status.st[c]``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -755,11 +865,13 @@ the count of bad exit windows are cleared and ``quality`` reads 0xFFFF. No ``ev_
 asserted and ``lock_loss_count`` does not change. From the cycle after every cycle in which it
 is high, the reversal sum is zero. At the next sample, and at every sample while ``restart_i``
 stays high, the unit returns to acquisition, the bit-rate integrator is cleared, and the quality
-window and the carrier-phase average of the stamp restart. Acquisition then proceeds as after
-reset.
+window and the carrier-phase average of the stamp restart. A quality window whose mean is still
+being formed in a cycle in which ``restart_i`` is high is discarded: ``quality`` keeps 0xFFFF and
+the window counts toward no lock decision. Acquisition then proceeds as after reset.
 
-A locked loop must not lose timing lock over the 50,000 bits per channel of the implementation
-loss run at 6.2 dB and ±5 kHz, and must hold it at 10 and 12 dB.
+A locked unit must not lose timing lock over the 50,000 bits per channel of the implementation
+loss run at 6.2 dB and ±5 kHz, and must hold it at 10 and 12 dB. While locked with the strobe
+slaved, no bit may be lost or repeated.
 
 Bit output and stamp
 ~~~~~~~~~~~~~~~~~~~~
@@ -768,6 +880,11 @@ Bit output and stamp
 sample of the next bit. ``bit_o.level`` is the sum of ``ref_i.i`` over the samples of the bit,
 shifted right arithmetically by 4 and saturated to ±32,767, so a 16-sample bit carries the mean
 of its real part.
+
+``bit_o.locked`` is ``lock`` of the status as it stood when the bit's stamp was formed. A bit
+stamped before timing lock reaches the framer like any other, and its stamp may lie a candidate or
+more from the boundary. The framer passes the flag of the sync word's first bit on with its stamp,
+and the telegram record marks the copy (see the record layout under Host interface).
 
 ``bit_o.stamp`` is the raw stamp of the boundary at the start of the bit whose soft value
 ``bit_o.level`` carries. The antenna-plane time of that boundary is
@@ -784,7 +901,9 @@ sample and smoothed over the preceding bits. Between bits the smoothed value adv
 mean step of that window's reference phase, averaged over up to 32 bits, and each bit's estimate
 then moves it a quarter of the way towards it. The offset places the boundary on the candidate
 (a point of the carrier-phase grid, which repeats every 40 ticks) nearest the averaged boundary
-phase. That is the crossing estimate plus ``crossing_offset``, counted in half carrier periods
+phase. While the strobe is slaved, the candidate is the strobe's own: the estimate of each bit
+is taken as it is, with no average, and a move of the strobe moves the stamp by exactly one
+candidate. The average restarts when the strobe is released. That is the crossing estimate plus ``crossing_offset``, counted in half carrier periods
 modulo one bit and averaged over the bits since the last handover. The first bit after a
 restart is taken as it is, and each later bit adds ``(v - a) · 2^-k`` to the average ``a``,
 where ``2^k`` is the largest power of two not above the number of bits taken so far including
@@ -1541,7 +1660,7 @@ Channel ``c`` is bit ``c`` of each three-bit mask.
    * - W0
      - header
    * - W1
-     - bits 63:32 the received CRC of the accepted copy, bits 5:0 the sync errors of channels 2, 1, 0 (two bits each, channel 0 in bits 1:0)
+     - bits 63:32 the received CRC of the accepted copy, bits 10:8 the channels whose sync stamp was formed before timing lock (channel c in bit 8 + c, zero for a channel that did not join), bits 5:0 the sync errors of channels 2, 1, 0 (two bits each, channel 0 in bits 1:0)
    * - W2
      - fused timestamp of the sync word's first bit boundary
    * - W3 to W5

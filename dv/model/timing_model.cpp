@@ -131,7 +131,8 @@ bool TimingModel::reversal_agrees() const {
   return std::abs(reversal_sum_) >= config_.acquire_thresh && std::fabs(position) <= config_.assist_align;
 }
 
-bool TimingModel::step(double real, double imag, double phase_rad, double centre_time, ModelBit* bit) {
+bool TimingModel::step(double real, double imag, double phase_rad, double centre_time, ModelBit* bit,
+                       bool carrier_lock) {
   bool emitted = false;
   for (int index = 3; index > 0; --index) phase_history_[index] = phase_history_[index - 1];
   phase_history_[0] = phase_rad;
@@ -144,6 +145,40 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
       bit->lock = lock_;
       emitted = true;
     }
+    // Count the crossings of the boundary before this bit when the soft values show a reversal
+    // there, and only those that go the way of that reversal
+    if (slaved_ && std::signbit(acc_) != std::signbit(soft_before_)) {
+      int direction = std::signbit(acc_) ? 1 : 0;
+      move_.late += bins_last_[2][direction];
+      move_.centre += bins_last_[1][direction];
+      move_.early += bins_last_[0][direction];
+    }
+    if (slaved_ && gate_ready_ && std::signbit(acc_) != std::signbit(soft_before_) && amp_ > 0.0) {
+      double new_sign = std::signbit(acc_) ? -1.0 : 1.0;
+      move_.late_score -= gate_new_ * new_sign / amp_;
+      move_.early_score += gate_old_ * new_sign / amp_;
+      ++move_.reversals;
+    }
+    gate_ready_ = false;
+    gate_fill_ = 0;
+    gate_fraction_ = phase_ / 16.0;
+    gate_samples_[0] = history_real_[1];
+    gate_samples_[1] = history_real_[0];
+    gate_samples_[2] = real;
+    std::copy(&bins_next_[0][0], &bins_next_[0][0] + 6, &bins_last_[0][0]);
+    std::fill(&bins_next_[0][0], &bins_next_[0][0] + 6, 0);
+    soft_before_ = acc_;
+    // Average the boundary against the carrier grid while the loop steers, as the stamp does
+    if (!slaved_ && !hist_mode_) {
+      double constant = 0.5 + (3.0 - 0.5 * (config_.fir_taps - 1)) / 4.0;
+      double grid = (config_.analog_delay - config_.phase_delay) / kTicksPerSample -
+                    phase_history_[config_.phase_lag] / kPi - constant;
+      double deviation = -phase_ / 16.0 + config_.crossing_offset / kTicksPerSample - grid;
+      int count = std::min(++grid_count_, 128);
+      int power = 1;
+      while (power * 2 <= count) power *= 2;
+      grid_mean_ += (std::polar(1.0, 2.0 * kPi * deviation) - grid_mean_) / static_cast<double>(power);
+    }
     acc_ = real;
     start_time_ = refine(phase_history_[config_.phase_lag], centre_time, -phase_);
     coarse_time_ = centre_time - phase_ * kTicksPerSample / 16.0;
@@ -151,6 +186,26 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
   } else {
     acc_ += real;
   }
+
+  // Interpolate half a sample either side of the boundary once the sample after the strobe is in
+  if (gate_fill_ == 1) {
+    gate_samples_[3] = real;
+    double f = gate_fraction_;
+    auto at = [&](double t) {
+      double index = t + 2.0;
+      int low = static_cast<int>(std::floor(index));
+      double weight = index - low;
+      return (1.0 - weight) * gate_samples_[low] + weight * gate_samples_[std::min(low + 1, 3)];
+    };
+    gate_new_ = at(0.5 - f);
+    gate_old_ = at(-0.5 - f);
+    gate_ready_ = true;
+    gate_fill_ = -1;
+  } else if (gate_fill_ == 0) {
+    gate_fill_ = 1;
+  }
+  history_real_[1] = history_real_[0];
+  history_real_[0] = real;
 
   // Locate a crossing with a large enough step
   bool crossing = false;
@@ -204,6 +259,10 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
       jump = !small;
       hist_mode_ = false;
       ++handovers_;
+      move_bits_ = 0;
+      move_ = MoveWindow();
+      grid_mean_ = 0.0;
+      grid_count_ = 0;
       reversal_sum_ = std::complex<double>(0.0, magnitude);
       reversal_last_ = reversal_sum_;
       if (jump) start_valid_ = false;
@@ -233,15 +292,63 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
       }
     }
   } else {
-    double prop = counted ? std::ldexp(error, -kp) : 0.0;
-    if (counted) freq_ += std::ldexp(error, -ki);
-    freq_ = std::clamp(freq_, -0.064, 0.064);
-    advance = 16.0 - std::clamp(prop + freq_, -15.0, 15.0);
+    // Take the reference step that carries the grid from this sample to the next
+    int lag = std::max(config_.phase_lag, 1);
+    double reference_step =
+        std::remainder(phase_history_[lag - 1] - phase_history_[lag], 2.0 * kPi) * 16.0 / kPi;
+    rate_ += (reference_step - rate_) / 256.0;
+
+    // Slave at carrier lock onto the candidate nearest the present bit phase, release at its loss
+    bool slave_now = config_.slave && carrier_lock;
+    double snap = 0.0;
+    if (slave_now && !slaved_) {
+      double constant = 0.5 + (3.0 - 0.5 * (config_.fir_taps - 1)) / 4.0;
+      double grid = (config_.analog_delay - config_.phase_delay) / kTicksPerSample - phase_history_[lag] / kPi -
+                    constant;
+      double coarse = -phase_ / 16.0 + config_.crossing_offset / kTicksPerSample;
+      // Take the candidate nearest the averaged boundary, reached from the present bit phase
+      double shift = 0.0;
+      if (grid_count_ > 0) shift = std::remainder(coarse - grid - std::arg(grid_mean_) / (2.0 * kPi), 1.0);
+
+      // Take the reversal estimate instead when it puts the loop half a sample or more off
+      double position = std::remainder(std::arg(reversal_last_) * 128.0 / kPi - 64.0, 256.0);
+      if (std::abs(reversal_last_) >= config_.acquire_thresh && std::fabs(position) >= 8.0) {
+        coarse += position / 16.0;
+        shift = 0.0;
+        ++reversal_snaps_;
+      }
+      double candidate = grid + std::round(coarse - shift - grid);
+      snap = 16.0 * (-phase_ / 16.0 + config_.crossing_offset / kTicksPerSample - candidate);
+      slaved_ = true;
+      ++slavings_;
+    } else if (!slave_now && slaved_) {
+      slaved_ = false;
+      freq_ = std::clamp(-rate_, -0.064, 0.064);
+    }
+
+    if (slaved_) {
+      advance = 16.0 + reference_step + snap - 16.0 * move_pending_;
+      move_pending_ = 0;
+      if (crossing && std::fabs(error) <= config_.move_reach) {
+        int bin = error > config_.move_split ? 2 : error < -config_.move_split ? 0 : 1;
+        int direction = real < 0.0 ? 1 : 0;
+        double position = phase_ >= 128.0 ? phase_ - 256.0 : phase_;
+        ++(position < 0.0 ? bins_next_ : bins_last_)[bin][direction];
+      }
+    } else {
+      double prop = counted ? std::ldexp(error, -kp) : 0.0;
+      if (counted) freq_ += std::ldexp(error, -ki);
+      freq_ = std::clamp(freq_, -0.064, 0.064);
+      advance = 16.0 - std::clamp(prop + freq_, -15.0, 15.0);
+    }
     if (crossing && std::fabs(error) <= 2.0 * config_.window_half) {
       ++window_crossings_;
       window_sum_ += std::fabs(error);
+      if (lock_ && std::fabs(error) > config_.exit_far) ++exit_far_count_;
     }
   }
+  advance += displace_;
+  displace_ = 0.0;
 
   // Advance the bit phase
   double next = phase_ + advance;
@@ -250,6 +357,31 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
   strobe_ = jump ? next < 16.0 : wrapped;
   bool window_strobe = strobe_ && !hist_mode_ && !jump;
   phase_ = next;
+
+  // Close a move window and move the strobe by one candidate on a clear majority
+  if (window_strobe && slaved_ && ++move_bits_ >= (1 << config_.move_window_log2)) {
+    double late = config_.move_gate ? move_.late_score : move_.late - move_.centre;
+    double early = config_.move_gate ? move_.early_score : move_.early - move_.centre;
+    if (late >= config_.move_margin && late > early) {
+      move_.direction = 1;
+    } else if (early >= config_.move_margin) {
+      move_.direction = -1;
+    }
+    move_pending_ = move_.direction;
+    moves_ += move_.direction != 0;
+    move_windows_.push_back(move_);
+    move_ = MoveWindow();
+    move_bits_ = 0;
+  }
+
+  // Close an exit window and drop lock on too many far crossings
+  bool far_loss = false;
+  if (config_.far_exit && lock_ && window_strobe && ++exit_bits_ >= (1 << config_.exit_window_log2)) {
+    far_loss = exit_far_count_ >= config_.exit_thresh;
+    exit_bits_ = 0;
+    exit_far_count_ = 0;
+  }
+  if (!lock_) exit_bits_ = exit_far_count_ = 0;
 
   // Close a quality window and decide lock
   if (window_strobe && ++window_bits_ >= (1 << config_.quality_window_log2)) {
@@ -266,6 +398,8 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
         reacquire = good_ == 0 && quality_ >= config_.reacquire_thresh;
         good_ = 0;
       }
+    } else if (config_.far_exit) {
+      bad_ = 0;
     } else if (!good) {
       if (++bad_ >= 2 * hold) lock_ = false, bad_ = 0, good_ = 0, reacquire = true;
     } else {
@@ -276,6 +410,13 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
       freq_ = 0.0;
     }
   }
+  if (far_loss) {
+    lock_ = false;
+    good_ = bad_ = 0;
+    hist_mode_ = true;
+    freq_ = 0.0;
+  }
+  if (hist_mode_) slaved_ = false;
   if (!lock_) {
     tracking_ = false;
     gear_ = 0;

@@ -100,6 +100,30 @@ struct TimingModelConfig {
   double crossing_offset = 0.0;
   int fir_taps = 0;
   int phase_lag = 1;
+
+  // Strobe slaved to the carrier reference while the carrier loop is locked
+  bool slave = false;
+  int move_window_log2 = 7;
+  int move_margin = 8;
+  bool move_gate = true;  // early-late gate on the interpolated samples, else crossing counts
+  double move_split = 8.0;  // units, between the centre bin and the side bins
+  double move_reach = 24.0;  // units, outer edge of the side bins
+
+  // Exit on far crossings per exit window instead of two bad quality windows
+  bool far_exit = false;
+  int exit_window_log2 = 8;
+  double exit_far = 16.0;
+  int exit_thresh = 180;
+};
+
+struct MoveWindow {
+  int centre = 0;
+  int late = 0;
+  int early = 0;
+  double late_score = 0.0;   // gate values against the reversals, in running amplitudes
+  double early_score = 0.0;
+  int reversals = 0;
+  int direction = 0;  // +1 strobe moved later, -1 earlier
 };
 
 struct ModelBit {
@@ -114,7 +138,25 @@ class TimingModel {
   explicit TimingModel(const TimingModelConfig& config) : config_(config) {}
 
   // Take one derotated sample; returns true with a bit when one is dumped
-  bool step(double real, double imag, double phase_rad, double centre_time, ModelBit* bit);
+  bool step(double real, double imag, double phase_rad, double centre_time, ModelBit* bit) {
+    return step(real, imag, phase_rad, centre_time, bit, false);
+  }
+  // As above, with the carrier loop's lock, which slaves the strobe when enabled
+  bool step(double real, double imag, double phase_rad, double centre_time, ModelBit* bit, bool carrier_lock);
+
+  // Displace the strobe by the given units at the next sample, as a fault would
+  void displace(double units) { displace_ += units; }
+  bool slaved() const { return slaved_; }
+  int moves() const { return moves_; }
+  int slavings() const { return slavings_; }
+  int reversal_snaps() const { return reversal_snaps_; }
+  double bit_phase() const { return phase_; }
+  // Move windows closed since the last call
+  std::vector<MoveWindow> take_move_windows() {
+    std::vector<MoveWindow> taken;
+    taken.swap(move_windows_);
+    return taken;
+  }
 
   bool lock() const { return lock_; }
   double quality() const { return quality_; }
@@ -158,6 +200,32 @@ class TimingModel {
   std::complex<double> reversal_sum_ = 0.0;
   std::complex<double> reversal_last_ = 0.0;
   int handovers_ = 0;
+
+  bool slaved_ = false;
+  int slavings_ = 0;
+  double rate_ = 0.0;
+  double displace_ = 0.0;
+  int move_pending_ = 0;
+  int moves_ = 0;
+  int move_bits_ = 0;
+  MoveWindow move_ = {};
+  // Crossings around the last and the next boundary, by bin and direction (rising, falling)
+  int bins_last_[3][2] = {};
+  int bins_next_[3][2] = {};
+  double soft_before_ = 0.0;
+  std::complex<double> grid_mean_ = 0.0;  // boundary against the grid, one turn per sample
+  int grid_count_ = 0;
+  int reversal_snaps_ = 0;
+  double gate_samples_[4] = {};  // real parts of samples b-2 to b+1 around the last strobe b
+  int gate_fill_ = -1;           // samples taken since the strobe, -1 when no gate is open
+  double gate_fraction_ = 0.0;
+  double gate_new_ = 0.0;  // interpolated half a sample after the boundary
+  double gate_old_ = 0.0;  // and half a sample before it
+  bool gate_ready_ = false;
+  double history_real_[2] = {};
+  std::vector<MoveWindow> move_windows_;
+  int exit_bits_ = 0;
+  int exit_far_count_ = 0;
 };
 
 }  // namespace qf

@@ -48,3 +48,23 @@ timing-acquisition-study: $(BUILD)/loops/acquisition_study
 	  $(BUILD)/loops/acquisition_study +passages=300 +bits=300 +preamble=0 +variant=2 && \
 	  $(BUILD)/loops/acquisition_study +passages=90 +bits=2000 +noise_only=1 +variant=2; } 2>&1 \
 	  | tee $(BUILD)/logs/timing-acquisition-study.log; test $${PIPESTATUS[0]} -eq 0
+
+# False-move rate, true moves and bit errors of the strobe slaved to the carrier reference
+$(BUILD)/loops/strobe_study: dv/unit/timing_chain/strobe_study.cpp dv/model/timing_model.cpp \
+  dv/model/timing_model.h dv/model/carrier_model.cpp dv/model/carrier_model.h dv/model/frontend_model.h \
+  dv/model/stim/stim.cpp dv/model/stim/stim.h
+	@mkdir -p $(BUILD)/loops
+	$(CXX) -O2 -std=c++17 -Wall -I dv/common -I dv/model dv/unit/timing_chain/strobe_study.cpp \
+	  dv/model/timing_model.cpp dv/model/carrier_model.cpp dv/model/stim/stim.cpp -o $@
+
+.PHONY: timing-strobe-study
+STROBE_STUDY_RUNS := +ebn0_centi_db=620,+bits=52000 +ebn0_centi_db=1000,+bits=20000 +ebn0_centi_db=1200,+bits=20000 \
+  +ebn0_centi_db=620,+bits=20000,+displace_every=700,+check_moves=0 \
+  +ebn0_centi_db=1200,+bits=20000,+displace_every=700,+check_moves=0 \
+  +ebn0_centi_db=1200,+bits=8000,+steps=7 +ebn0_centi_db=1200,+bits=8000,+winding=1
+timing-strobe-study: $(BUILD)/loops/strobe_study
+	@mkdir -p $(BUILD)/logs
+	@status=0; for run in $(STROBE_STUDY_RUNS); do \
+	  $(BUILD)/loops/strobe_study $$(echo $$run | tr ',' ' ') || status=1; \
+	done 2>&1 | tee $(BUILD)/logs/timing-strobe-study.log; \
+	! grep -q "FAIL" $(BUILD)/logs/timing-strobe-study.log
