@@ -138,6 +138,9 @@ package qf_pkg;
     logic [15:0] exit_thresh;
     logic [7:0]  exit_hold;
     logic [15:0] reacquire_thresh;
+    logic [3:0]  confirm_window_log2;
+    logic [3:0]  move_window_log2;
+    logic [7:0]  move_margin;
   } qf_st_cfg_t;
 
   typedef struct packed {
@@ -243,7 +246,10 @@ package qf_pkg;
           exit_far: 8'd16,
           exit_thresh: 16'd180,
           exit_hold: 8'd1,
-          reacquire_thresh: 16'h0100
+          reacquire_thresh: 16'h0100,
+          confirm_window_log2: 4'd5,
+          move_window_log2: 4'd7,
+          move_margin: 8'd8
       },
       vote: '{window_cycles: 16'd3840, join_tolerance: 16'd2880},
       pass: '{
