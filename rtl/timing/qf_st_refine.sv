@@ -11,13 +11,16 @@ module qf_st_refine
     input  logic     [           15:0] phase_delay_i,
     input  logic     [           15:0] crossing_offset_i,
     input  logic                       restart_i,
+    input  logic                       own_i,
     input  logic                       start_i,
     input  logic     [           14:0] carrier_phase_i,
     input  logic     [            3:0] sample_index_i,
     input  logic     [CoarseWidth-1:0] coarse_i,
     input  qf_time_t                   anchor_time_i,
     output logic                       done_o,
-    output qf_time_t                   stamp_o
+    output qf_time_t                   stamp_o,
+    output logic     [           14:0] grid_base_o,
+    output logic                       config_change_o
 );
 
   // One IQ sample spans half a carrier period, so a sample is 2^15 phase units
@@ -105,6 +108,8 @@ module qf_st_refine
   logic signed [BitPhaseWidth-1:0] adjust_q;
   logic signed [RefinedWidth-1:0] shifted_pos_q;
   logic signed [GridWidth-1:0] choice_q;
+  logic own_q;
+  logic [GridWidth-1:0] grid_base_q;
 
   // Convert the group minus phase delay to carrier phase units
   // The factor 4096/5 is 768 * 16/15, and 16/15 is built from three shifted adds.
@@ -169,6 +174,7 @@ module qf_st_refine
       coarse_q <= coarse_i;
       index_q <= sample_index_i + SlotWidth'(crossing_whole);
       crossing_frac_q <= crossing_phase_q[GridWidth-1:0];
+      own_q <= own_i;
       anchor_time_q <= anchor_time_i + {{(TimeWidth - WholeTicksWidth) {crossing_ticks_q[WholeTicksWidth-1]}},
                                         crossing_ticks_q};
     end
@@ -270,9 +276,10 @@ module qf_st_refine
   end
 
   // Move the estimate onto the average, at most two samples
+  // A slaved strobe on a confirmed candidate lies on the grid, so its own estimate is taken.
   always_ff @(posedge clk_i) begin
     if (stage_q[5]) begin
-      adjust_q <= $signed(average_q - bit_phase_q);
+      adjust_q <= own_q ? '0 : $signed(average_q - bit_phase_q);
     end
     if (stage_q[6]) begin
       if (adjust_q > AdjustLimit) begin
@@ -332,6 +339,14 @@ module qf_st_refine
 
   assign done_o  = stage_q[12];
   assign stamp_o = stamp_q;
+
+  // Give the strobe the crossing offset less the delay difference, which places its grid
+  always_ff @(posedge clk_i) begin
+    grid_base_q <= crossing_phase_q[GridWidth-1:0] - delay_phase_q;
+  end
+
+  assign grid_base_o = grid_base_q;
+  assign config_change_o = config_change_q;
 
   // Refined offset stays within half a sample of the coarse range moved by up to two samples
   localparam int MinOffset = -((1 << CoarseWidth) * 5 / 2 + 20 + 2 * int'(TicksPerSample));

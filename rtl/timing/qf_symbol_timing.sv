@@ -10,6 +10,7 @@ module qf_symbol_timing #(
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  logic                  restart_i,
+    input  logic                  carrier_lock_i,
     input  qf_pkg::qf_st_cfg_t    cfg_i,
     input  qf_pkg::qf_chan_cfg_t  chan_cfg_i,
     input  qf_pkg::qf_time_t      time_i,
@@ -143,6 +144,21 @@ module qf_symbol_timing #(
   logic [4:0] kp_shift;
   logic [4:0] ki_shift;
   logic [PhaseWidth:0] phase_sum;
+
+  logic slaved;
+  logic confirmed;
+  logic [PhaseWidth-1:0] slaved_advance;
+  logic slaved_back;
+  logic advance_back_q;
+  logic strobe_release;
+  logic signed [FreqWidth-1:0] release_freq;
+  logic [14:0] grid_base;
+  logic config_change;
+  logic refine_restart;
+  logic own_hold_q;
+  logic locked_hold_q;
+  logic start_locked_q;
+  logic bit_locked_q;
 
   // Take each derotated sample
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -282,7 +298,9 @@ module qf_symbol_timing #(
       freq_q <= '0;
     end else if (step_q == StepPhase && reacquire_pending_q) begin
       freq_q <= '0;
-    end else if (step_q == StepFreq) begin
+    end else if (strobe_release) begin
+      freq_q <= release_freq;
+    end else if (step_q == StepFreq && !slaved) begin
       if (freq_sum_q > CorrWidth'(FreqLimit)) begin
         freq_q <= FreqLimit;
       end else if (freq_sum_q < -CorrWidth'(FreqLimit)) begin
@@ -317,7 +335,47 @@ module qf_symbol_timing #(
       .position_o    (acquire_position)
   );
 
+  // Slave the strobe to the carrier reference
+  qf_st_strobe #(
+      .StepWidth (StepWidth),
+      .PhaseWidth(PhaseWidth),
+      .PhaseFrac (PhaseFrac),
+      .FreqWidth (FreqWidth),
+      .ErrorWidth(ErrorWidth),
+      .AmpWidth  (SampleWidth)
+  ) u_strobe (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .restart_i       (restart_i),
+      .cfg_i           (cfg_i),
+      .step_i          (step_q),
+      .sample_valid_i  (ref_i.valid),
+      .sample_real_i   (real_q),
+      .sample_phase_i  (ref_i.phase),
+      .carrier_lock_i  (carrier_lock_i),
+      .timing_lock_i   (status_o.lock),
+      .acquire_mode_i  (acquire_mode_q),
+      .reacquire_i     (reacquire_pending_q),
+      .bit_phase_i     (phase_q),
+      .strobe_i        (strobe_q),
+      .level_negative_i(acc_q[AccWidth-1]),
+      .amplitude_i     (amp_q[AmpWidth-1:AmpFrac]),
+      .counted_i       (counted_q),
+      .error_i         (error_q),
+      .freq_i          (freq_q),
+      .grid_base_i     (grid_base),
+      .config_change_i (config_change),
+      .slaved_o        (slaved),
+      .confirmed_o     (confirmed),
+      .advance_o       (slaved_advance),
+      .advance_back_o  (slaved_back),
+      .release_o       (strobe_release),
+      .release_freq_o  (release_freq)
+  );
+
   // Advance the bit phase, skipping or repeating a sample as it crosses one
+  // A slaved strobe moved later can step back by a fraction of a unit in the second half of a bit,
+  // where the carry of the sum then marks no boundary.
   assign phase_sum = {1'b0, phase_q} + {1'b0, advance_q};
 
   // A handover shift of less than one sample moves the strobe by at most one sample, as the
@@ -328,14 +386,19 @@ module qf_symbol_timing #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       advance_q <= PhaseOne;
+      advance_back_q <= 1'b0;
       phase_jump_q <= 1'b0;
       handover_q <= 1'b0;
     end else if (step_q == StepAdvance) begin
-      handover_q   <= acquire_take && !acquire_skip;
+      handover_q <= acquire_take && !acquire_skip;
       phase_jump_q <= acquire_take && !acquire_skip && !shift_small;
+      advance_back_q <= 1'b0;
       if (acquire_mode_q) begin
         advance_q <= (acquire_take && !acquire_skip)
             ? PhaseOne - ({acquire_position, PhaseFrac'(0)}) : PhaseOne;
+      end else if (slaved) begin
+        advance_q <= slaved_advance;
+        advance_back_q <= slaved_back;
       end else begin
         advance_q <= PhaseOne - corr_clamped_q;
       end
@@ -357,7 +420,7 @@ module qf_symbol_timing #(
         if (phase_jump_q) begin
           strobe_q <= phase_sum[PhaseWidth-1-:UnitWidth] < UnitWidth'(UnitsPerSample);
         end else begin
-          strobe_q <= phase_sum[PhaseWidth];
+          strobe_q <= phase_sum[PhaseWidth] ^ advance_back_q;
         end
         if (reacquire_pending_q) begin
           acquire_mode_q <= 1'b1;
@@ -398,7 +461,8 @@ module qf_symbol_timing #(
       end else begin
         bit_level_q <= SoftWidth'(level_wide);
       end
-      bit_stamp_q <= start_stamp_q;
+      bit_stamp_q  <= start_stamp_q;
+      bit_locked_q <= start_locked_q;
     end
   end
 
@@ -432,13 +496,20 @@ module qf_symbol_timing #(
     end
   end
 
+  // Mark the stamp formed under timing lock on a confirmed candidate, which is also the stamp that
+  // takes the strobe's own candidate
   always_ff @(posedge clk_i) begin
     if (refine_start) begin
       coarse_hold_q <= phase_q[PhaseFrac+:CoarseWidth];
       index_hold_q  <= sample_count_q;
       anchor_hold_q <= sample_time_q;
+      own_hold_q    <= slaved && confirmed;
+      locked_hold_q <= slaved && confirmed && status_o.lock;
     end
   end
+
+  // Restart the stamp average when the strobe is released
+  assign refine_restart = quality_clear || strobe_release;
 
   qf_st_refine #(
       .CoarseWidth(CoarseWidth)
@@ -448,14 +519,17 @@ module qf_symbol_timing #(
       .analog_delay_i   (chan_cfg_i.analog_delay),
       .phase_delay_i    (chan_cfg_i.phase_delay),
       .crossing_offset_i(chan_cfg_i.crossing_offset),
-      .restart_i        (quality_clear),
+      .restart_i        (refine_restart),
+      .own_i            (own_hold_q),
       .start_i          (phase_done),
       .carrier_phase_i  (phase_estimate),
       .sample_index_i   (index_hold_q),
       .coarse_i         (coarse_hold_q),
       .anchor_time_i    (anchor_hold_q),
       .done_o           (refine_done),
-      .stamp_o          (refine_stamp)
+      .stamp_o          (refine_stamp),
+      .grid_base_o      (grid_base),
+      .config_change_o  (config_change)
   );
 
   // Hold bits and stamps back until the first handover after reset or a restart
@@ -499,7 +573,8 @@ module qf_symbol_timing #(
 
   always_ff @(posedge clk_i) begin
     if (refine_done) begin
-      start_stamp_q <= refine_stamp;
+      start_stamp_q  <= refine_stamp;
+      start_locked_q <= locked_hold_q;
     end
   end
 
@@ -526,6 +601,7 @@ module qf_symbol_timing #(
   always_comb begin
     bit_o = '0;
     bit_o.valid = bit_valid_q;
+    bit_o.locked = bit_locked_q;
     bit_o.level = bit_level_q;
     bit_o.stamp = bit_stamp_q;
   end
@@ -555,7 +631,20 @@ module qf_symbol_timing #(
 
   a_advance_forward :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_q == StepPhase && !phase_jump_q |-> advance_q != '0
+      step_q == StepPhase && !phase_jump_q && !slaved |-> advance_q != '0
       && advance_q[PhaseWidth-1-:UnitWidth] < UnitWidth'(2 * UnitsPerSample));
+
+  // A slaved advance stays within two samples either way, and a step back comes late in a bit
+  a_advance_slaved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_q == StepPhase && slaved && !advance_back_q |-> advance_q[PhaseWidth-1-:UnitWidth] < UnitWidth'(4 * UnitsPerSample));
+
+  a_advance_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_q == StepPhase && advance_back_q |-> phase_q[PhaseWidth-1] && !phase_jump_q);
+
+  // The bit output follows the first sample of the next bit by two cycles
+  a_bit_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bit_o.valid |-> $past(ref_i.valid, 2));
 
 endmodule

@@ -121,15 +121,16 @@ module qf_top
     );
 
     qf_symbol_timing u_timing (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_n),
-        .restart_i (loop_restart),
-        .cfg_i     (cfg.st),
-        .chan_cfg_i(cfg.chan[c]),
-        .time_i    (time_now),
-        .ref_i     (cr_ref[c]),
-        .bit_o     (st_bit[c]),
-        .status_o  (status.st[c])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_n),
+        .restart_i     (loop_restart),
+        .carrier_lock_i(status.cr[c].lock),
+        .cfg_i         (cfg.st),
+        .chan_cfg_i    (cfg.chan[c]),
+        .time_i        (time_now),
+        .ref_i         (cr_ref[c]),
+        .bit_o         (st_bit[c]),
+        .status_o      (status.st[c])
     );
 
     qf_framer u_framer (

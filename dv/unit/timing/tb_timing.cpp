@@ -32,6 +32,11 @@ struct RunOptions {
   long restart_at_bit = -1;
   int restart_cycles = 1;
   long settle_bits = 0;
+  long carrier_lock_bit = 24;     // the carrier loop's lock, from this boundary on (-1 never)
+  long carrier_unlock_bit = -1;   // and until this one
+  long change_at_bit = -1;        // change the crossing offset at this boundary
+  int change_crossing_offset = 0;
+  double change_shift = 0.0;      // stamp shift in ticks after the change
 };
 
 struct BitRecord {
@@ -47,6 +52,8 @@ struct RunResult {
   std::vector<double> coarse_errors;
   long lock_bit = -1;
   long model_lock_bit = -1;
+  long slaved_bit = -1;
+  int slavings = 0;
   long relock_bit = -1;
   int loss_events = 0;
   int lock_rises = 0;
@@ -85,6 +92,7 @@ class Bench {
     dut_->clk_i = 0;
     dut_->rst_ni = 0;
     dut_->restart_i = 0;
+    dut_->carrier_lock_i = 0;
     dut_->ref_valid_i = 0;
     dut_->eval();
     chain_.fir_taps = static_cast<int>(dut_->fir_taps_o);
@@ -125,6 +133,7 @@ class Bench {
     stimulus_config.first_boundary += static_cast<double>(start) + time_offset_;
     qf::TimingStimulus stimulus(stimulus_config, chain_);
     qf::TimingModelConfig model_config = config_;
+    model_config.slave = true;
     model_config.analog_delay = options.analog_delay;
     model_config.phase_delay = options.phase_delay;
     model_config.crossing_offset = options.crossing_offset;
@@ -149,10 +158,24 @@ class Bench {
     uint64_t reset_cycle = options.reset_at_bit < 0
                                ? 0
                                : static_cast<uint64_t>(stimulus.boundary_time(options.reset_at_bit) - time_offset_);
+    uint64_t change_cycle = options.change_at_bit < 0
+                                ? 0
+                                : static_cast<uint64_t>(stimulus.boundary_time(options.change_at_bit) - time_offset_);
+    bool change_done = options.change_at_bit < 0;
+    bool was_slaved = false;
     long sample = 0;
 
     while (cycle_ < end) {
       long bit_now = stimulus.nearest_boundary(static_cast<double>(cycle_) + time_offset_);
+      carrier_lock_ = options.carrier_lock_bit >= 0 && bit_now >= options.carrier_lock_bit &&
+                      (options.carrier_unlock_bit < 0 || bit_now < options.carrier_unlock_bit);
+
+      // Change the crossing offset while the strobe is slaved
+      if (!change_done && cycle_ >= change_cycle) {
+        dut_->crossing_offset_i = static_cast<uint16_t>(options.change_crossing_offset);
+        model->set_delays(options.analog_delay, options.phase_delay, options.change_crossing_offset);
+        change_done = true;
+      }
 
       // Reset the unit alone in mid-traffic
       if (!reset_done && cycle_ >= reset_cycle) {
@@ -192,7 +215,7 @@ class Bench {
       tick();
 
       if (model_emitted && model_bit.lock) {
-        double antenna = model_bit.boundary_time - options.analog_delay - options.expected_shift;
+        double antenna = model_bit.boundary_time - options.analog_delay - shift_at(options, stimulus, model_bit.boundary_time);
         long boundary = stimulus.nearest_boundary(antenna);
         if (boundary >= options.settle_bits) result.model_errors.push_back(antenna - stimulus.boundary_time(boundary));
       }
@@ -200,13 +223,13 @@ class Bench {
 
       // Compare each stamp with the true boundary at the antenna
       if (dut_->bit_valid_o) {
-        double antenna = static_cast<double>(dut_->bit_stamp_o) - chain_.lat_boundary - options.analog_delay -
-                         options.expected_shift;
+        double raw = static_cast<double>(dut_->bit_stamp_o) - chain_.lat_boundary;
+        double antenna = raw - options.analog_delay - shift_at(options, stimulus, raw);
         BitRecord record;
         record.boundary = stimulus.nearest_boundary(antenna);
         record.error = antenna - stimulus.boundary_time(record.boundary);
         record.level = static_cast<int16_t>(dut_->bit_level_o);
-        record.lock = dut_->lock_o;
+        record.lock = dut_->bit_locked_o;
         result.bits.push_back(record);
       }
       if (dut_->coarse_valid_o && dut_->lock_o) {
@@ -220,6 +243,11 @@ class Bench {
         if (check_relock && result.relock_bit < 0) result.relock_bit = bit_now;
       }
       if (dut_->lock_o && bit_now % 64 == 0) result.locked_quality.push_back(dut_->quality_o);
+      if (dut_->slaved_o && !was_slaved) {
+        ++result.slavings;
+        if (result.slaved_bit < 0) result.slaved_bit = bit_now;
+      }
+      was_slaved = dut_->slaved_o;
       was_locked = dut_->lock_o;
       if (dut_->ev_lock_loss_o) ++result.loss_events;
     }
@@ -259,6 +287,13 @@ class Bench {
   }
 
  private:
+  // Stamp shift that the crossing offset in force gives a boundary near the given time. A change
+  // of the offset reaches the bits that open after it.
+  static double shift_at(const RunOptions& options, const qf::TimingStimulus& stimulus, double time) {
+    if (options.change_at_bit < 0) return options.expected_shift;
+    return time < stimulus.boundary_time(options.change_at_bit) ? options.expected_shift : options.change_shift;
+  }
+
   bool drive_sample(qf::TimingStimulus* stimulus, qf::TimingModel* model, uint64_t first_valid, long* sample,
                     qf::ModelBit* model_bit) {
     bool emitted = false;
@@ -270,8 +305,10 @@ class Bench {
       dut_->ref_i_i = ref.i;
       dut_->ref_q_i = ref.q;
       dut_->ref_phase_i = ref.phase;
+      dut_->carrier_lock_i = carrier_lock_;
       qf::ModelBit scratch;
-      emitted = model->step(ref.i, ref.q, ref.phase_rad, ref.centre_time, model_bit ? model_bit : &scratch) &&
+      emitted = model->step(ref.i, ref.q, ref.phase_rad, ref.centre_time, model_bit ? model_bit : &scratch,
+                            carrier_lock_) &&
                 model_bit != nullptr;
       ++*sample;
     }
@@ -294,6 +331,7 @@ class Bench {
   qf::TimingModelConfig config_;
   uint64_t cycle_ = 0;
   uint64_t time_offset_ = 0x1234'5678'9ABCull;
+  bool carrier_lock_ = false;
 };
 
 qf::TimingStimulusConfig clean_stimulus(double position, double offset_hz, long bits, uint64_t seed) {
@@ -418,6 +456,42 @@ int main(int argc, char** argv) {
     }
   }
 
+  // Crossing offset changed while the strobe is slaved. The strobe moves to the nearest candidate
+  // of the new grid and confirms it again, so the later stamps move by the shift the new offset
+  // gives, and no locked stamp lies between the two grids.
+  {
+    auto config = clean_stimulus(5.4, 2500.0, 400, seed + 38);
+    config.group_delay = 102;
+    config.phase_delay = 0;
+    config.envelope_delay = 71;
+    qf::TimingStimulus reference(config, chain);
+    RunOptions options;
+    options.analog_delay = 102;
+    options.crossing_offset = 31;
+    options.settle_bits = kSyncFirstBit;
+    options.change_at_bit = 200;
+    options.change_crossing_offset = 0;
+    options.change_shift = -40.0;
+    RunResult result = bench.run(config, options);
+    long before = 0;
+    long after = 0;
+    for (const BitRecord& record : result.bits) {
+      if (!record.lock) continue;
+      before += record.boundary < options.change_at_bit;
+      after += record.boundary >= options.change_at_bit;
+    }
+    checker.progress("crossing offset 31 to 0 at bit 200 while slaved (slaved at bit %ld): %ld locked stamps before, "
+                     "%ld after the change",
+                     result.slaved_bit, before, after);
+    bench.check_bits("crossing offset changed while slaved", result, kSyncFirstBit, config.amplitude, &reference, 1.0);
+    checker.check(result.slaved_bit >= 0 && result.slaved_bit < options.change_at_bit,
+                  "crossing offset change: slaved at bit %ld", result.slaved_bit);
+    checker.check(before > 50 && after > 100, "crossing offset change: %ld locked stamps before and %ld after", before,
+                  after);
+    checker.check(!result.model_errors.empty() && max_abs(result.model_errors) <= 1.0,
+                  "crossing offset change: model stamp error %.2f ticks", max_abs(result.model_errors));
+  }
+
   // Quality of a clean lock and of noise alone
   {
     auto config = clean_stimulus(1.7, 0.0, 300, seed + 40);
@@ -432,7 +506,9 @@ int main(int argc, char** argv) {
     noise.noise = true;
     noise.eb_n0_db = 12.0;
     noise.fade_bit = 0;
-    RunResult quiet = bench.run(noise, plain);
+    RunOptions silent;
+    silent.carrier_lock_bit = -1;
+    RunResult quiet = bench.run(noise, silent);
     checker.progress("noise alone: lock rises %d, last quality %u", quiet.lock_rises, quiet.quality);
     checker.check(quiet.lock_rises == 0, "noise alone locked %d times", quiet.lock_rises);
   }
@@ -481,7 +557,9 @@ int main(int argc, char** argv) {
     config.noise = true;
     config.eb_n0_db = 20.0;
     config.fade_bit = 200;
-    RunResult result = bench.run(config, plain);
+    RunOptions options;
+    options.carrier_unlock_bit = 200 + 64;
+    RunResult result = bench.run(config, options);
     checker.progress("fade after bit 200: lock rises %d, loss events %d, loss count %u", result.lock_rises,
                      result.loss_events, result.loss_count);
     checker.check(result.lock_rises == 1 && result.loss_events == 1 && result.loss_count == 1,

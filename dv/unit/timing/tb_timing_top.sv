@@ -6,6 +6,7 @@ module tb_timing_top
     input  logic               clk_i,
     input  logic               rst_ni,
     input  logic               restart_i,
+    input  logic               carrier_lock_i,
     input  logic        [ 4:0] kp_acq_shift_i,
     input  logic        [ 4:0] ki_acq_shift_i,
     input  logic        [ 4:0] kp_trk_shift_i,
@@ -26,6 +27,7 @@ module tb_timing_top
     input  logic signed [15:0] ref_q_i,
     input  logic        [15:0] ref_phase_i,
     output logic               bit_valid_o,
+    output logic               bit_locked_o,
     output logic signed [15:0] bit_level_o,
     output qf_time_t           bit_stamp_o,
     output logic               lock_o,
@@ -33,6 +35,8 @@ module tb_timing_top
     output logic        [15:0] quality_o,
     output logic        [15:0] lock_loss_count_o,
     output logic               ev_lock_loss_o,
+    output logic               slaved_o,
+    output logic               window_divide_o,
     output logic               coarse_valid_o,
     output logic signed [14:0] coarse_error_o,
     output logic        [31:0] lat_front_end_o,
@@ -65,7 +69,10 @@ module tb_timing_top
           exit_far: CfgReset.st.exit_far,
           exit_thresh: CfgReset.st.exit_thresh,
           exit_hold: CfgReset.st.exit_hold,
-          reacquire_thresh: CfgReset.st.reacquire_thresh
+          reacquire_thresh: CfgReset.st.reacquire_thresh,
+          confirm_window_log2: CfgReset.st.confirm_window_log2,
+          move_window_log2: CfgReset.st.move_window_log2,
+          move_margin: CfgReset.st.move_margin
       };
   assign chan_cfg = '{
           gain: 16'h0100,
@@ -76,18 +83,20 @@ module tb_timing_top
   assign ref_sample = '{valid: ref_valid_i, i: ref_i_i, q: ref_q_i, phase: ref_phase_i};
 
   qf_symbol_timing u_dut (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .restart_i (restart_i),
-      .cfg_i     (cfg),
-      .chan_cfg_i(chan_cfg),
-      .time_i    (time_i),
-      .ref_i     (ref_sample),
-      .bit_o     (bit_out),
-      .status_o  (status)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .restart_i     (restart_i),
+      .carrier_lock_i(carrier_lock_i),
+      .cfg_i         (cfg),
+      .chan_cfg_i    (chan_cfg),
+      .time_i        (time_i),
+      .ref_i         (ref_sample),
+      .bit_o         (bit_out),
+      .status_o      (status)
   );
 
   assign bit_valid_o = bit_out.valid;
+  assign bit_locked_o = bit_out.locked;
   assign bit_level_o = bit_out.level;
   assign bit_stamp_o = bit_out.stamp;
   assign lock_o = status.lock;
@@ -95,6 +104,10 @@ module tb_timing_top
   assign quality_o = status.quality;
   assign lock_loss_count_o = status.lock_loss_count;
   assign ev_lock_loss_o = status.ev_lock_loss;
+  assign slaved_o = u_dut.u_strobe.slaved_q;
+
+  // Expose the start of each quality window's division
+  assign window_divide_o = u_dut.u_quality.divide_start_q;
 
   // Expose the distance between the crossing estimate and the chosen candidate
   assign coarse_valid_o = u_dut.u_refine.stage_q[3];

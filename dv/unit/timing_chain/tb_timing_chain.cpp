@@ -66,7 +66,8 @@ struct Stamp {
   double average_ticks = 0.0;  // averaged boundary phase minus the true boundary
   int16_t level = 0;
   int sent = 0;  // bit sent at this boundary
-  bool st_lock = false;
+  bool locked = false;  // stamp formed under timing lock on a confirmed candidate
+  bool slaved = false;
 };
 
 struct Outcome {
@@ -78,6 +79,10 @@ struct Outcome {
   int st_lock_rises = 0;
   int st_lock_falls = 0;
   std::vector<double> st_lock_fall_bits;
+  double slaved_bit = -1.0;
+  double locked_bit = -1.0;  // first stamp formed under lock on a confirmed candidate
+  int slavings = 0;
+  int moves = 0;
 };
 
 double rms(const std::vector<double>& values) {
@@ -204,6 +209,7 @@ class Chain {
     int16_t last_level = 0;
     bool have_level = false;
     bool was_locked = false;
+    bool was_slaved = false;
     long last_boundary = -1000;
     unsigned last_quality = 0xFFFF;
     double coarse_minus_candidate = 0.0;
@@ -226,6 +232,16 @@ class Chain {
         outcome.st_lock_fall_bits.push_back(bit_now);
       }
       was_locked = dut_->st_lock_o;
+      if (dut_->st_slaved_o && !was_slaved) {
+        ++outcome.slavings;
+        if (outcome.slaved_bit < 0.0) outcome.slaved_bit = bit_now;
+        if (trace_) std::printf("slaved at bit %.1f\n", bit_now);
+      }
+      was_slaved = dut_->st_slaved_o;
+      if (dut_->st_moved_o) {
+        ++outcome.moves;
+        if (trace_) std::printf("strobe moved by one candidate at bit %.1f\n", bit_now);
+      }
       if (quality_trace_ && dut_->st_quality_o != last_quality) {
         std::printf("quality bit %.1f value %u timing lock %d carrier lock %d\n", bit_now, dut_->st_quality_o,
                     dut_->st_lock_o ? 1 : 0, dut_->cr_lock_o ? 1 : 0);
@@ -253,12 +269,14 @@ class Chain {
       stamp.coarse_ticks = coarse_minus_candidate + stamp.error_ticks;
       stamp.average_ticks = average_minus_candidate + stamp.error_ticks;
       stamp.level = static_cast<int16_t>(dut_->comp_level_o);
-      stamp.st_lock = dut_->st_lock_o;
+      stamp.locked = dut_->comp_locked_o;
+      stamp.slaved = dut_->st_slaved_o;
+      if (stamp.locked && outcome.locked_bit < 0.0) outcome.locked_bit = bit_now;
       stamp.sent = generator.bit_value(stamp.boundary);
       outcome.stamps.push_back(stamp);
       if (trace_)
         std::printf("stamp boundary %ld bit %d error %+.3f level %d lock %d\n", stamp.boundary,
-                    generator.bit_value(stamp.boundary), stamp.error_ticks, stamp.level, stamp.st_lock ? 1 : 0);
+                    generator.bit_value(stamp.boundary), stamp.error_ticks, stamp.level, stamp.locked ? 1 : 0);
 
       // Decode the bits differentially and look for the sync word
       if (have_level && stamp.boundary == last_boundary + 1) {
@@ -325,7 +343,7 @@ class Chain {
 std::vector<double> locked_errors(const Outcome& outcome, long from_boundary) {
   std::vector<double> errors;
   for (const Stamp& stamp : outcome.stamps)
-    if (stamp.st_lock && stamp.boundary >= from_boundary) errors.push_back(stamp.error_ticks);
+    if (stamp.locked && stamp.boundary >= from_boundary) errors.push_back(stamp.error_ticks);
   return errors;
 }
 
@@ -383,7 +401,7 @@ void test_noise(qf::Checker& checker, Chain& chain, long bits, bool winding) {
     int over_20 = 0;
     int coarse_over_20 = 0;
     for (const Stamp& stamp : outcome.stamps) {
-      if (!stamp.st_lock || stamp.boundary < 100) continue;
+      if (!stamp.locked || stamp.boundary < 100) continue;
       errors_ns.push_back(stamp.error_ticks * kTickNs);
       coarse.push_back(stamp.coarse_ticks);
       over_20 += std::fabs(stamp.error_ticks) > 20.0;
@@ -395,9 +413,12 @@ void test_noise(qf::Checker& checker, Chain& chain, long bits, bool winding) {
     checker.progress("12 dB %+.0f Hz%s: crossing estimate after the offset minus true boundary: mean %+.2f, rms %.2f "
                      "ticks, %d beyond 20 ticks",
                      offset, path, mean(coarse), rms(coarse), coarse_over_20);
-    checker.progress("12 dB %+.0f Hz%s: timing lock first at bit %.1f, held for %zu of %ld boundaries from bit 100, "
-                     "%d lock losses",
-                     offset, path, outcome.st_lock_bit, errors_ns.size(), expected, outcome.st_lock_falls);
+    checker.progress("12 dB %+.0f Hz%s: timing lock first at bit %.1f, slaved at bit %.1f (%d times), first locked "
+                     "stamp at bit %.1f, %d moves by one candidate",
+                     offset, path, outcome.st_lock_bit, outcome.slaved_bit, outcome.slavings, outcome.locked_bit,
+                     outcome.moves);
+    checker.progress("12 dB %+.0f Hz%s: %zu locked stamps of %ld boundaries from bit 100, %d lock losses", offset, path,
+                     errors_ns.size(), expected, outcome.st_lock_falls);
 
     checker.check(!errors_ns.empty() && rms(errors_ns) <= kTargetRmsNs,
                   "12 dB %+.0f Hz%s: stamp rms %.2f ns over %zu locked stamps, target %.0f ns", offset, path,
@@ -488,7 +509,7 @@ void test_slip(qf::Checker& checker, Chain& chain, long bits, int runs, uint64_t
     const Stamp* previous = nullptr;
     for (const Stamp& stamp : outcome.stamps) {
       if (outcome.st_lock_bit < 0.0 || stamp.cycle_bit < outcome.st_lock_bit) continue;
-      if (stamp.st_lock) {
+      if (stamp.locked) {
         ++total_locked;
         averaged.push_back(stamp.average_ticks);
         if (std::fabs(stamp.average_ticks) > std::fabs(worst_average)) {
@@ -498,7 +519,7 @@ void test_slip(qf::Checker& checker, Chain& chain, long bits, int runs, uint64_t
         }
         coarse_far += std::fabs(stamp.coarse_ticks) > 20.0;
       }
-      if (stamp.st_lock && std::fabs(stamp.error_ticks) > 20.0 && ++far <= 8)
+      if (stamp.locked && std::fabs(stamp.error_ticks) > 20.0 && ++far <= 8)
         checker.progress("run %d: boundary %ld at bit %.1f stamped %+.1f ticks off, crossing estimate %+.1f, "
                          "averaged %+.1f", index, stamp.boundary, stamp.cycle_bit, stamp.error_ticks,
                          stamp.coarse_ticks, stamp.average_ticks);
@@ -507,7 +528,7 @@ void test_slip(qf::Checker& checker, Chain& chain, long bits, int runs, uint64_t
         if (step != 1) {
           ++slips;
           checker.progress("run %d: stamps step from boundary %ld to %ld at bit %.1f, lock %d", index,
-                           previous->boundary, stamp.boundary, stamp.cycle_bit, stamp.st_lock ? 1 : 0);
+                           previous->boundary, stamp.boundary, stamp.cycle_bit, stamp.locked ? 1 : 0);
         } else if (stamp.boundary > qf::stim::kPreambleBits) {
           int decision = (stamp.level < 0) != (previous->level < 0) ? 1 : 0;
           errors += decision != stamp.sent;
@@ -516,9 +537,10 @@ void test_slip(qf::Checker& checker, Chain& chain, long bits, int runs, uint64_t
       }
       previous = &stamp;
     }
-    checker.progress("run %d, %+.0f Hz: timing lock at bit %.1f, %d lock losses, %d slips, %d locked stamps beyond 20 "
-                     "ticks, %ld bit errors in %ld",
-                     index, passage.offset_hz, outcome.st_lock_bit, outcome.st_lock_falls, slips, far, errors, decided);
+    checker.progress("run %d, %+.0f Hz: timing lock at bit %.1f, slaved at bit %.1f (%d times), %d moves, %d lock "
+                     "losses, %d slips, %d locked stamps beyond 20 ticks, %ld bit errors in %ld",
+                     index, passage.offset_hz, outcome.st_lock_bit, outcome.slaved_bit, outcome.slavings, outcome.moves,
+                     outcome.st_lock_falls, slips, far, errors, decided);
     checker.check(outcome.st_lock_bit >= 0.0, "run %d: no timing lock", index);
     checker.check(outcome.st_lock_falls == 0, "run %d: %d timing lock losses", index, outcome.st_lock_falls);
     checker.check(slips == 0, "run %d: %d dropped or repeated bits after lock", index, slips);
@@ -577,10 +599,10 @@ void test_hold(qf::Checker& checker, Chain& chain, long bits, long tail) {
     const Stamp* previous = nullptr;
     for (const Stamp& stamp : outcome.stamps) {
       if (stamp.boundary >= bits) break;
-      if (stamp.st_lock) {
+      if (stamp.locked) {
         ++locked;
         coarse_far += std::fabs(stamp.coarse_ticks) > kHoldCoarseTicks;
-        if (previous != nullptr && previous->st_lock && stamp.boundary == previous->boundary + 1 &&
+        if (previous != nullptr && previous->locked && stamp.boundary == previous->boundary + 1 &&
             stamp.boundary > qf::stim::kPreambleBits) {
           int decision = (stamp.level < 0) != (previous->level < 0) ? 1 : 0;
           errors += decision != stamp.sent;
@@ -591,9 +613,10 @@ void test_hold(qf::Checker& checker, Chain& chain, long bits, long tail) {
     }
     double rate = decided ? static_cast<double>(errors) / decided : 1.0;
     double drop_after = drop_bit < 0.0 ? -1.0 : drop_bit - static_cast<double>(bits);
-    checker.progress("%+.0f Hz: timing lock at bit %.1f, %d losses under signal, %ld locked boundaries, %ld with the "
-                     "loop's boundary beyond %.0f ticks",
-                     offset, outcome.st_lock_bit, losses, locked, coarse_far, kHoldCoarseTicks);
+    checker.progress("%+.0f Hz: timing lock at bit %.1f, slaved at bit %.1f (%d times), %d moves, %d losses under "
+                     "signal, %ld locked boundaries, %ld with the loop's boundary beyond %.0f ticks",
+                     offset, outcome.st_lock_bit, outcome.slaved_bit, outcome.slavings, outcome.moves, losses, locked,
+                     coarse_far, kHoldCoarseTicks);
     checker.progress("%+.0f Hz: %ld bit errors in %ld locked decisions, rate %.2e (limit %.0e)", offset, errors, decided,
                      rate, kHoldRate);
     checker.progress("%+.0f Hz: lock dropped %.1f bits after the field ended (limit %.0f)", offset, drop_after,
@@ -658,7 +681,7 @@ void test_winding_exact(qf::Checker& checker, Chain& chain, int positions, doubl
       if (stamp.boundary < qf::stim::kPreambleBits) continue;
       errors.push_back(stamp.error_ticks);
       over += std::fabs(stamp.error_ticks) > kNoiseFreeTicks;
-      unlocked += !stamp.st_lock;
+      unlocked += !stamp.locked;
     }
     std::vector<double> locked = locked_errors(outcome, qf::stim::kPreambleBits);
     checker.progress("%+.0f Hz position %.3f ns: timing lock bit %.1f, %zu stamps (%d unlocked), mean %+.2f, "

@@ -13,12 +13,16 @@ module tb_timing_chain_top
     input  logic        [         15:0] crossing_offset_i,
     input  logic        [          3:0] step_shift_i,
     output logic                        bit_valid_o,
+    output logic                        bit_locked_o,
     output logic        [SoftWidth-1:0] bit_level_o,
     output qf_time_t                    bit_stamp_o,
     output logic                        comp_valid_o,
     output qf_time_t                    comp_stamp_o,
     output logic        [SoftWidth-1:0] comp_level_o,
+    output logic                        comp_locked_o,
     output logic                        st_lock_o,
+    output logic                        st_slaved_o,
+    output logic                        st_moved_o,
     output logic        [         15:0] st_quality_o,
     output logic                        cr_lock_o,
     output logic                        ref_valid_o,
@@ -38,7 +42,7 @@ module tb_timing_chain_top
   qf_fe_status_t fe_status;
   qf_cr_status_t cr_status;
   qf_st_status_t st_status;
-  logic [SoftWidth-1:0] comp_level;
+  logic [SoftWidth:0] comp_payload;
 
   assign chan_cfg = '{
           gain: ChanCfgReset.gain,
@@ -76,20 +80,21 @@ module tb_timing_chain_top
   );
 
   qf_symbol_timing u_timing (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .restart_i (1'b0),
-      .cfg_i     (st_cfg),
-      .chan_cfg_i(chan_cfg),
-      .time_i    (time_i),
-      .ref_i     (cr_ref),
-      .bit_o     (st_bit),
-      .status_o  (st_status)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .restart_i     (1'b0),
+      .carrier_lock_i(cr_status.lock),
+      .cfg_i         (st_cfg),
+      .chan_cfg_i    (chan_cfg),
+      .time_i        (time_i),
+      .ref_i         (cr_ref),
+      .bit_o         (st_bit),
+      .status_o      (st_status)
   );
 
   // Refer the stamp to the antenna plane
   qf_event_comp #(
-      .payload_t  (logic [SoftWidth-1:0]),
+      .payload_t  (logic [SoftWidth:0]),
       .PathLatency(LatBoundary)
   ) u_comp (
       .clk_i         (clk_i),
@@ -97,17 +102,23 @@ module tb_timing_chain_top
       .analog_delay_i(analog_delay_i),
       .req_valid_i   (st_bit.valid),
       .req_stamp_i   (st_bit.stamp),
-      .req_payload_i (st_bit.level),
+      .req_payload_i ({st_bit.locked, st_bit.level}),
       .rsp_valid_o   (comp_valid_o),
       .rsp_stamp_o   (comp_stamp_o),
-      .rsp_payload_o (comp_level)
+      .rsp_payload_o (comp_payload)
   );
 
   assign bit_valid_o = st_bit.valid;
+  assign bit_locked_o = st_bit.locked;
   assign bit_level_o = st_bit.level;
   assign bit_stamp_o = st_bit.stamp;
-  assign comp_level_o = comp_level;
+  assign comp_level_o = comp_payload[SoftWidth-1:0];
+  assign comp_locked_o = comp_payload[SoftWidth];
   assign st_lock_o = st_status.lock;
+
+  // Expose the slaved strobe and its moves by one candidate
+  assign st_slaved_o = u_timing.u_strobe.slaved_q;
+  assign st_moved_o = u_timing.u_strobe.move_apply_q != '0 && u_timing.step_q == 5'd7;
   assign st_quality_o = st_status.quality;
   assign cr_lock_o = cr_status.lock;
   assign ref_valid_o = cr_ref.valid;

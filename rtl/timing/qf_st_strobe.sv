@@ -1,0 +1,453 @@
+// Strobe slaved to the carrier
+
+// Only the move fields of the configuration are read here
+/* verilator lint_off UNUSEDSIGNAL */
+module qf_st_strobe
+  import qf_pkg::*;
+#(
+    parameter int unsigned StepWidth = 5,
+    parameter int unsigned PhaseWidth = 32,
+    parameter int unsigned PhaseFrac = 24,
+    parameter int unsigned FreqWidth = 32,
+    parameter int unsigned ErrorWidth = 10,
+    parameter int unsigned AmpWidth = 17
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         restart_i,
+    input  qf_st_cfg_t                   cfg_i,
+    input  logic        [ StepWidth-1:0] step_i,
+    input  logic                         sample_valid_i,
+    input  logic signed [   IqWidth-1:0] sample_real_i,
+    input  logic        [          15:0] sample_phase_i,
+    input  logic                         carrier_lock_i,
+    input  logic                         timing_lock_i,
+    input  logic                         acquire_mode_i,
+    input  logic                         reacquire_i,
+    input  logic        [PhaseWidth-1:0] bit_phase_i,
+    input  logic                         strobe_i,
+    input  logic                         level_negative_i,
+    input  logic        [  AmpWidth-1:0] amplitude_i,
+    input  logic                         counted_i,
+    input  logic signed [ErrorWidth-1:0] error_i,
+    input  logic signed [ FreqWidth-1:0] freq_i,
+    input  logic        [          14:0] grid_base_i,
+    input  logic                         config_change_i,
+    output logic                         slaved_o,
+    output logic                         confirmed_o,
+    output logic        [PhaseWidth-1:0] advance_o,
+    output logic                         advance_back_o,
+    output logic                         release_o,
+    output logic signed [ FreqWidth-1:0] release_freq_o
+);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam int unsigned UnitsPerSample = 16;
+  localparam int unsigned GridWidth = 15;
+  localparam int unsigned DeltaWidth = 16;
+  localparam int unsigned DeltaShift = PhaseFrac - 11;
+  localparam int unsigned StepSumWidth = DeltaWidth + 1;
+  localparam logic [PhaseWidth-1:0] PhaseOne = PhaseWidth'(UnitsPerSample) << PhaseFrac;
+  localparam logic [PhaseWidth-1:0] PhaseTwo = PhaseWidth'(2 * UnitsPerSample) << PhaseFrac;
+  localparam logic signed [FreqWidth-1:0] FreqLimit = FreqWidth'(1073742);
+  localparam int unsigned RateShift = 8;
+
+  // The stamp's candidate grid relative to the bit phase. It is the grid offset of the
+  // refinement, which places the boundary stamp reference of LatBoundary.
+  localparam int GridOffsetRaw = 16384 + (7 - int'(FirTaps)) * 4096;
+  localparam int GridOffsetInt = ((GridOffsetRaw % 32768) + 32768) % 32768;
+  localparam logic [GridWidth-1:0] GridOffset = GridWidth'(GridOffsetInt);
+
+  // Gate values are kept at 256 times the sample scale
+  localparam int unsigned WeightWidth = 8;
+  localparam int unsigned DiffWidth = IqWidth + 1;
+  localparam int unsigned GateWidth = IqWidth + WeightWidth + 1;
+  localparam int unsigned MaxWindowLog2 = 15;
+  localparam int unsigned WindowCountWidth = MaxWindowLog2 + 1;
+  localparam int unsigned GateSumWidth = GateWidth + MaxWindowLog2 + 1;
+  localparam int unsigned AmpSumWidth = AmpWidth + MaxWindowLog2;
+  localparam int unsigned ThreshWidth = AmpSumWidth + 8 + 2;
+  localparam int unsigned CompareWidth = (ThreshWidth > GateSumWidth ? ThreshWidth : GateSumWidth) + 2;
+  localparam int unsigned CrossSumWidth = ErrorWidth + MaxWindowLog2 + 6;
+  localparam int unsigned CrossCountWidth = MaxWindowLog2 + 6;
+
+  // Steps after the sample arrives
+  localparam logic [StepWidth-1:0] StepDecide = 5'd1;
+  localparam logic [StepWidth-1:0] StepGrid = 5'd2;
+  localparam logic [StepWidth-1:0] StepReference = 5'd3;
+  localparam logic [StepWidth-1:0] StepSnap = 5'd4;
+  localparam logic [StepWidth-1:0] StepSum = 5'd5;
+  localparam logic [StepWidth-1:0] StepShift = 5'd6;
+  localparam logic [StepWidth-1:0] StepMove = 5'd7;
+  localparam logic [StepWidth-1:0] StepCrossing = 5'd11;
+  localparam logic [StepWidth-1:0] StepLast = 5'd17;
+
+  logic [DeltaWidth-1:0] phase_now_q;
+  logic [DeltaWidth-1:0] phase_prev_q;
+  logic carrier_lock_q;
+  logic signed [IqWidth-1:0] real_q[3];
+
+  logic slaved_q;
+  logic confirmed_q;
+  logic snap_q;
+  logic start_q;
+  logic release_q;
+  logic resnap_pending_q;
+  logic signed [DeltaWidth-1:0] delta_q;
+  logic [GridWidth-1:0] grid_q;
+  logic [GridWidth-1:0] grid_ref_q;
+  logic signed [GridWidth-1:0] snap_shift_q;
+  logic signed [StepSumWidth-1:0] step_sum_q;
+  logic [PhaseWidth-1:0] step_phase_q;
+  logic [PhaseWidth-1:0] base_q;
+  logic [PhaseWidth-1:0] advance_q;
+  logic signed [FreqWidth-1:0] rate_q;
+  logic signed [FreqWidth-1:0] rate_diff_q;
+  logic signed [FreqWidth:0] rate_negated_q;
+  logic signed [FreqWidth-1:0] release_freq_q;
+
+  logic [1:0] gate_fill_q;
+  logic gate_ready_q;
+  logic gate_high_q;
+  logic [WeightWidth-1:0] gate_weight_q;
+  logic signed [IqWidth-1:0] gate_sample_q[4];
+  logic signed [DiffWidth-1:0] diff_new_q;
+  logic signed [DiffWidth-1:0] diff_old_q;
+  logic signed [IqWidth-1:0] base_new_q;
+  logic signed [IqWidth-1:0] base_old_q;
+  logic signed [GateWidth-1:0] product_new_q;
+  logic signed [GateWidth-1:0] product_old_q;
+  logic signed [GateWidth-1:0] gate_new_q;
+  logic signed [GateWidth-1:0] gate_old_q;
+  logic level_before_q;
+  logic [WeightWidth-1:0] fraction;
+
+  logic confirm_window_q;
+  logic [3:0] window_log2_q;
+  logic [7:0] window_margin_q;
+  logic [WindowCountWidth-1:0] window_bits_q;
+  logic signed [GateSumWidth-1:0] late_sum_q;
+  logic signed [GateSumWidth-1:0] early_sum_q;
+  logic [AmpSumWidth-1:0] amp_sum_q;
+  logic signed [CrossSumWidth-1:0] cross_sum_q;
+  logic [CrossCountWidth-1:0] cross_count_q;
+  logic window_close_q;
+  logic window_decide_q;
+  logic signed [ThreshWidth:0] thresh_q;
+  logic signed [CrossSumWidth-1:0] cross_bound_q;
+  logic signed [1:0] move_pending_q;
+  logic signed [1:0] move_apply_q;
+  logic window_open;
+  logic next_confirm;
+  logic window_end;
+  logic slave_start;
+  logic slave_release;
+  logic reversal;
+
+  // Take the reference phase, the carrier lock and the real part of each sample
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carrier_lock_q <= 1'b0;
+    end else if (sample_valid_i) begin
+      carrier_lock_q <= carrier_lock_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sample_valid_i) begin
+      phase_now_q  <= sample_phase_i;
+      phase_prev_q <= phase_now_q;
+    end
+    if (step_i == StepDecide) begin
+      real_q[0] <= sample_real_i;
+      real_q[1] <= real_q[0];
+      real_q[2] <= real_q[1];
+    end
+  end
+
+  // Slave at carrier and timing lock, release at the loss of carrier lock
+  // A change of the delays or the crossing offset while slaved snaps the strobe onto the new grid
+  // at the next sample and confirms the candidate again.
+  assign slave_start = !slaved_q && carrier_lock_q && timing_lock_i && !acquire_mode_i && !reacquire_i;
+  assign slave_release = slaved_q && !carrier_lock_q;
+  assign window_open = slave_start || (slaved_q && !slave_release && resnap_pending_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slaved_q <= 1'b0;
+      confirmed_q <= 1'b0;
+      snap_q <= 1'b0;
+      start_q <= 1'b0;
+      release_q <= 1'b0;
+      resnap_pending_q <= 1'b0;
+    end else begin
+      release_q <= 1'b0;
+      if (config_change_i) begin
+        resnap_pending_q <= 1'b1;
+      end
+      if (restart_i) begin
+        slaved_q <= 1'b0;
+        confirmed_q <= 1'b0;
+        snap_q <= 1'b0;
+        start_q <= 1'b0;
+        resnap_pending_q <= 1'b0;
+      end else if (step_i == StepDecide) begin
+        snap_q <= window_open;
+        start_q <= slave_start;
+        resnap_pending_q <= config_change_i;
+        if (slave_start) begin
+          slaved_q <= 1'b1;
+        end else if (slave_release) begin
+          slaved_q <= 1'b0;
+          confirmed_q <= 1'b0;
+          release_q <= 1'b1;
+        end else if (window_open) begin
+          confirmed_q <= 1'b0;
+        end
+      end else if (step_i == StepLast && reacquire_i) begin
+        slaved_q <= 1'b0;
+        confirmed_q <= 1'b0;
+      end else if (window_decide_q && confirm_window_q && cross_count_q != '0) begin
+        confirmed_q <= 1'b1;
+      end
+    end
+  end
+
+  // Form the slaved advance, 16 units plus the reference step over 2048
+  always_ff @(posedge clk_i) begin
+    if (step_i == StepDecide) begin
+      delta_q <= $signed(phase_now_q - phase_prev_q);
+      grid_q  <= grid_base_i + GridOffset;
+    end
+    if (step_i == StepGrid) begin
+      grid_ref_q <= grid_q + phase_prev_q[GridWidth-1:0];
+    end
+    if (step_i == StepReference) begin
+      snap_shift_q <= $signed(grid_ref_q - bit_phase_i[PhaseFrac+4-1-:GridWidth]);
+    end
+    if (step_i == StepSnap) begin
+      step_sum_q <= StepSumWidth'(delta_q) + (snap_q ? StepSumWidth'(snap_shift_q) : '0);
+    end
+    if (step_i == StepSum) begin
+      step_phase_q <= (PhaseWidth'(step_sum_q) <<< DeltaShift)
+          - (snap_q ? PhaseWidth'(bit_phase_i[DeltaShift-1:0]) : '0);
+    end
+    if (step_i == StepShift) begin
+      if (move_apply_q > 0) begin
+        base_q <= '0;
+      end else if (move_apply_q < 0) begin
+        base_q <= PhaseTwo;
+      end else begin
+        base_q <= PhaseOne;
+      end
+    end
+    if (step_i == StepMove) begin
+      advance_q <= base_q + step_phase_q;
+    end
+  end
+
+  // Move by one candidate in the middle of a bit, so that the running bit lasts 17 or 15 samples
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      move_pending_q <= '0;
+      move_apply_q   <= '0;
+    end else if (restart_i || (step_i == StepDecide && (window_open || slave_release))) begin
+      move_pending_q <= '0;
+      move_apply_q   <= '0;
+    end else if (window_decide_q) begin
+      move_pending_q <= move_direction();
+    end else if (step_i == StepSnap) begin
+      move_apply_q <= '0;
+      if (move_pending_q != '0 && bit_phase_i[PhaseWidth-1]) begin
+        move_apply_q   <= move_pending_q;
+        move_pending_q <= '0;
+      end
+    end
+  end
+
+  // Average the slaved rate for the crossing loop's integrator at release
+  // The average starts from that integrator when the strobe is slaved.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_q <= '0;
+    end else if (step_i == StepGrid && start_q) begin
+      rate_q <= -freq_i;
+    end else if (step_i == StepSnap) begin
+      rate_q <= rate_q + (rate_diff_q >>> RateShift);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_i == StepReference) begin
+      rate_diff_q <= (FreqWidth'(delta_q) <<< DeltaShift) - rate_q;
+    end
+    if (step_i == StepSum) begin
+      rate_negated_q <= -(FreqWidth + 1)'(rate_q);
+    end
+    if (step_i == StepShift) begin
+      if (rate_negated_q > (FreqWidth + 1)'(FreqLimit)) begin
+        release_freq_q <= FreqLimit;
+      end else if (rate_negated_q < -(FreqWidth + 1)'(FreqLimit)) begin
+        release_freq_q <= -FreqLimit;
+      end else begin
+        release_freq_q <= FreqWidth'(rate_negated_q);
+      end
+    end
+  end
+
+  // Interpolate the real part half a sample after and before each boundary
+  // With f the bit phase at the strobe over 16, the later point lies between the strobed sample
+  // and the next one when f <= 0.5, else between the sample before and the strobed one. The
+  // earlier point lies one sample before it with the same weight.
+  assign fraction = bit_phase_i[PhaseFrac+4-1-:WeightWidth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_fill_q  <= '0;
+      gate_ready_q <= 1'b0;
+    end else if (restart_i) begin
+      gate_fill_q  <= '0;
+      gate_ready_q <= 1'b0;
+    end else if (step_i == StepDecide) begin
+      if (strobe_i) begin
+        gate_fill_q  <= 2'd1;
+        gate_ready_q <= 1'b0;
+      end else if (gate_fill_q == 2'd1) begin
+        gate_fill_q <= 2'd2;
+      end
+    end else if (step_i == StepMove && gate_fill_q == 2'd2) begin
+      gate_fill_q  <= '0;
+      gate_ready_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_i == StepDecide && strobe_i) begin
+      gate_sample_q[0] <= real_q[1];
+      gate_sample_q[1] <= real_q[0];
+      gate_sample_q[2] <= sample_real_i;
+      gate_high_q <= fraction <= WeightWidth'(128);
+      gate_weight_q <= (fraction <= WeightWidth'(128)) ? WeightWidth'(128) - fraction
+                                                        : WeightWidth'(384 - 256) - fraction;
+    end
+    if (step_i == StepDecide && !strobe_i && gate_fill_q == 2'd1) begin
+      gate_sample_q[3] <= sample_real_i;
+    end
+    if (step_i == StepSnap && gate_fill_q == 2'd2) begin
+      diff_new_q <= gate_high_q ? DiffWidth'(gate_sample_q[3]) - DiffWidth'(gate_sample_q[2])
+                                : DiffWidth'(gate_sample_q[2]) - DiffWidth'(gate_sample_q[1]);
+      diff_old_q <= gate_high_q ? DiffWidth'(gate_sample_q[2]) - DiffWidth'(gate_sample_q[1])
+                                : DiffWidth'(gate_sample_q[1]) - DiffWidth'(gate_sample_q[0]);
+      base_new_q <= gate_high_q ? gate_sample_q[2] : gate_sample_q[1];
+      base_old_q <= gate_high_q ? gate_sample_q[1] : gate_sample_q[0];
+    end
+    if (step_i == StepSum && gate_fill_q == 2'd2) begin
+      product_new_q <= GateWidth'(diff_new_q * $signed({1'b0, gate_weight_q}));
+      product_old_q <= GateWidth'(diff_old_q * $signed({1'b0, gate_weight_q}));
+    end
+    if (step_i == StepShift && gate_fill_q == 2'd2) begin
+      gate_new_q <= (GateWidth'(base_new_q) <<< WeightWidth) + product_new_q;
+      gate_old_q <= (GateWidth'(base_old_q) <<< WeightWidth) + product_old_q;
+    end
+  end
+
+  // Sum the gate over the boundaries whose two bits have soft values of opposite sign
+  assign reversal = level_negative_i != level_before_q;
+  assign window_end = slaved_q && strobe_i && (window_bits_q + 1'b1 >= (WindowCountWidth'(1) << window_log2_q));
+
+  always_ff @(posedge clk_i) begin
+    if (step_i == StepDecide && strobe_i) begin
+      level_before_q <= level_negative_i;
+    end
+  end
+
+  // A window that opens at slaving, and one that follows a confirmation window without a counted
+  // crossing, confirms the candidate. The move fields are taken when a window opens.
+  assign next_confirm = restart_i || (step_i == StepDecide && window_open) || (confirm_window_q && cross_count_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_bits_q <= '0;
+      late_sum_q <= '0;
+      early_sum_q <= '0;
+      amp_sum_q <= '0;
+      cross_sum_q <= '0;
+      cross_count_q <= '0;
+      confirm_window_q <= 1'b1;
+      window_log2_q <= '0;
+      window_margin_q <= '0;
+      window_close_q <= 1'b0;
+      window_decide_q <= 1'b0;
+    end else begin
+      window_decide_q <= window_close_q;
+      window_close_q  <= 1'b0;
+      if (restart_i || (step_i == StepDecide && window_open) || window_decide_q) begin
+        window_bits_q <= '0;
+        late_sum_q <= '0;
+        early_sum_q <= '0;
+        amp_sum_q <= '0;
+        cross_sum_q <= '0;
+        cross_count_q <= '0;
+        confirm_window_q <= next_confirm;
+        window_log2_q <= next_confirm ? cfg_i.confirm_window_log2 : cfg_i.move_window_log2;
+        window_margin_q <= cfg_i.move_margin;
+      end else if (slaved_q) begin
+        if (step_i == StepDecide && strobe_i) begin
+          window_bits_q  <= window_bits_q + 1'b1;
+          window_close_q <= window_end;
+          if (gate_ready_q && reversal) begin
+            late_sum_q <= late_sum_q + (level_negative_i ? GateSumWidth'(gate_new_q) : -GateSumWidth'(gate_new_q));
+            early_sum_q <= early_sum_q + (level_negative_i ? -GateSumWidth'(gate_old_q) : GateSumWidth'(gate_old_q));
+            amp_sum_q <= amp_sum_q + AmpSumWidth'(amplitude_i);
+          end
+        end
+        if (step_i == StepCrossing && counted_i && confirm_window_q && !(&cross_count_q)) begin
+          cross_sum_q   <= cross_sum_q + CrossSumWidth'(error_i);
+          cross_count_q <= cross_count_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Take the margin and the half-sample bound of the closing window
+  always_ff @(posedge clk_i) begin
+    if (window_close_q) begin
+      thresh_q <= {1'b0, ThreshWidth'(window_margin_q * amp_sum_q) << 2};
+      cross_bound_q <= CrossSumWidth'(cross_count_q) <<< 3;
+    end
+  end
+
+  // Decide the move of the closing window
+  // A confirmation window moves to the candidate nearest the mean crossing, and a later window
+  // moves when a gate sum reaches its margin.
+  function automatic logic signed [1:0] move_direction();
+    if (confirm_window_q) begin
+      if (cross_count_q == '0) return 2'sd0;
+      if (cross_sum_q >= cross_bound_q) return 2'sd1;
+      if (cross_sum_q <= -cross_bound_q) return -2'sd1;
+      return 2'sd0;
+    end
+    if (CompareWidth'(late_sum_q) >= CompareWidth'(thresh_q) && late_sum_q > early_sum_q) return 2'sd1;
+    if (CompareWidth'(early_sum_q) >= CompareWidth'(thresh_q)) return -2'sd1;
+    return 2'sd0;
+  endfunction
+
+  assign slaved_o = slaved_q;
+  assign confirmed_o = confirmed_q;
+  assign advance_o = advance_q;
+  assign advance_back_o = advance_q[PhaseWidth-1];
+  assign release_o = release_q;
+  assign release_freq_o = release_freq_q;
+
+  // A later move makes the only negative advance, and it comes in the second half of a bit
+  a_back_late :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slaved_q && step_i == StepLast && advance_q[PhaseWidth-1] |-> move_apply_q > 0);
+
+  a_confirmed_slaved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) confirmed_q |-> slaved_q);
+
+  a_window_decide :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_decide_q |-> step_i == StepReference);
+
+endmodule
