@@ -47,6 +47,9 @@ module qf_st_quality
   logic quality_valid;
   logic [QualityWidth-1:0] divide_quotient;
   logic [QualityWidth-1:0] quotient;
+  logic in_flight_q;
+  logic discard_q;
+  logic window_taken;
 
   logic [QualityWidth-1:0] quality_q;
   logic lock_q;
@@ -136,11 +139,32 @@ module qf_st_quality
 
   assign quotient = saturate_q ? QualityMax : divide_quotient;
 
+  // Discard a window whose mean is still being formed when a restart comes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= 1'b0;
+      discard_q   <= 1'b0;
+    end else begin
+      if (window_end && !clear_i) begin
+        in_flight_q <= 1'b1;
+      end else if (quality_valid) begin
+        in_flight_q <= 1'b0;
+      end
+      if (restart_i && ((window_end && !clear_i) || in_flight_q)) begin
+        discard_q <= 1'b1;
+      end else if (quality_valid) begin
+        discard_q <= 1'b0;
+      end
+    end
+  end
+
+  assign window_taken = quality_valid && !discard_q;
+
   // Enter lock on consecutive good windows
   assign window_good = quotient < cfg_i.lock_thresh;
   assign window_reacquire = quotient >= cfg_i.reacquire_thresh;
   assign hold_target = (cfg_i.lock_hold == '0) ? 8'd1 : cfg_i.lock_hold;
-  assign lock_enter = quality_valid && !lock_q && window_good
+  assign lock_enter = window_taken && !lock_q && window_good
       && (good_count_q + 1'b1 >= hold_target || assist_i);
 
   // Count far crossings over exit windows while locked
@@ -194,13 +218,13 @@ module qf_st_quality
         lock_q <= 1'b0;
         good_count_q <= '0;
       end else begin
-        if (quality_valid) begin
+        if (window_taken) begin
           quality_q <= quotient;
         end
         if (lock_enter) begin
           lock_q <= 1'b1;
           good_count_q <= '0;
-        end else if (quality_valid && !lock_q) begin
+        end else if (window_taken && !lock_q) begin
           if (window_good) begin
             good_count_q <= good_count_q + 1'b1;
           end else begin
@@ -264,6 +288,9 @@ module qf_st_quality
 
   a_exit_unlocked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !lock_q |=> exit_bits_q == '0 && far_count_q == '0);
+
+  a_discard_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) discard_q |-> in_flight_q);
 
   a_loss_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ev_lock_loss_q |=> !ev_lock_loss_q);

@@ -32,6 +32,8 @@ class Bench {
   explicit Bench(VerilatedContext* context) : dut_(new Vtb_timing_reset_top(context)) {
     dut_->clk_i = 0;
     dut_->rst_ni = 0;
+    dut_->restart_i = 0;
+    dut_->carrier_lock_i = 0;
     dut_->ref_valid_i = 0;
     dut_->eval();
     chain_.fir_taps = static_cast<int>(dut_->fir_taps_o);
@@ -95,7 +97,12 @@ class Bench {
   }
 
   void set_reset(bool active) { dut_->rst_ni = active ? 0 : 1; }
+  void set_restart(bool active) { dut_->restart_i = active ? 1 : 0; }
+  void set_carrier_lock(bool active) { dut_->carrier_lock_i = active ? 1 : 0; }
   bool lock() const { return dut_->lock_o; }
+  bool slaved() const { return dut_->slaved_o; }
+  unsigned quality() const { return dut_->quality_o; }
+  bool window_divide() const { return dut_->window_divide_o; }
 
  private:
   std::unique_ptr<Vtb_timing_reset_top> dut_;
@@ -209,6 +216,53 @@ void check_after_reset(qf::Checker* checker, Bench* bench, qf::TimingStimulus* s
   checker->check(misplaced == 0, "%s: %d locked stamps off their boundary by more than 1 tick", name, misplaced);
 }
 
+// Restart in the cycle after a quality window ends, while its mean is being divided. The window
+// must be discarded, so quality reads 0xFFFF until a window after the restart ends, and lock can
+// come no earlier than one whole window after the restart.
+void check_restart_in_division(qf::Checker* checker, Bench* bench, uint64_t seed) {
+  auto stimulus = bench->start(clean_stimulus(5.1, 2500.0, 300, seed));
+  Stamp stamp;
+  bench->set_reset(true);
+  for (int i = 0; i < 20; ++i) bench->step(nullptr, no_jitter, &stamp);
+  bench->set_reset(false);
+  uint64_t end = bench->cycle() + static_cast<uint64_t>(300 * stimulus->bit_period());
+  bool divided = false;
+  bool restarted = false;
+  uint64_t restart_cycle = 0;
+  uint64_t lock_cycle = 0;
+  int quality_changes = 0;
+  unsigned first_quality = 0xFFFF;
+  uint64_t first_quality_cycle = 0;
+  while (bench->cycle() < end) {
+    bench->set_restart(divided && !restarted);
+    if (divided && !restarted) {
+      restarted = true;
+      restart_cycle = bench->cycle();
+    }
+    bench->step(stimulus.get(), no_jitter, &stamp);
+    bench->set_restart(false);
+    if (!divided && bench->window_divide()) divided = true;
+    if (!restarted) continue;
+    if (bench->quality() != 0xFFFF && quality_changes++ == 0) {
+      first_quality = bench->quality();
+      first_quality_cycle = bench->cycle();
+    }
+    if (bench->lock() && lock_cycle == 0) lock_cycle = bench->cycle();
+  }
+  double window_cycles = 16.0 * stimulus->bit_period();
+  double quality_after = (static_cast<double>(first_quality_cycle) - static_cast<double>(restart_cycle)) / window_cycles;
+  double lock_after = (static_cast<double>(lock_cycle) - static_cast<double>(restart_cycle)) / window_cycles;
+  checker->progress("restart while a window is divided: first quality 0x%04X %.2f windows after the restart, lock "
+                    "%.2f windows after it",
+                    first_quality, quality_after, lock_after);
+  checker->check(restarted, "restart in division: no quality window ended");
+  checker->check(first_quality_cycle == 0 || quality_after >= 1.0,
+                 "restart in division: quality 0x%04X taken %.2f windows after the restart", first_quality,
+                 quality_after);
+  checker->check(lock_cycle != 0 && lock_after >= 1.0, "restart in division: lock %.2f windows after the restart",
+                 lock_after);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -221,6 +275,9 @@ int main(int argc, char** argv) {
   const qf::ChainConstants& chain = bench.chain();
   checker.progress("FirTaps %d, LatFrontEnd %d, LatCarrier %d, LatBoundary %d", chain.fir_taps,
                    chain.lat_front_end, chain.lat_carrier, chain.lat_boundary);
+
+  // Restart while the first quality window is divided
+  check_restart_in_division(&checker, &bench, seed + 40);
 
   // Power-up with traffic already running
   {
