@@ -125,6 +125,29 @@ double TimingModel::refine(double phase_rad, double centre_time, double coarse_u
   return centre_time + kTicksPerSample * candidate;
 }
 
+void TimingModel::open_window(bool confirm) {
+  move_ = MoveWindow();
+  move_.confirm = confirm;
+  move_bits_ = 0;
+  crossing_sum_ = 0.0;
+  window_log2_ = confirm ? config_.confirm_window_log2 : config_.move_window_log2;
+  window_margin_ = config_.move_margin;
+}
+
+void TimingModel::release() {
+  slaved_ = false;
+  confirmed_ = false;
+  move_pending_ = 0;
+  freq_ = std::clamp(-rate_, -0.064, 0.064);
+}
+
+void TimingModel::set_delays(double analog_delay, double phase_delay, double crossing_offset) {
+  config_.analog_delay = analog_delay;
+  config_.phase_delay = phase_delay;
+  config_.crossing_offset = crossing_offset;
+  resnap_ = slaved_;
+}
+
 bool TimingModel::reversal_agrees() const {
   double position = std::fmod(std::arg(reversal_sum_) * 128.0 / kPi - 64.0 + 768.0, 256.0);
   if (position >= 128.0) position -= 256.0;
@@ -142,21 +165,15 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
     if (start_valid_) {
       bit->boundary_time = start_time_;
       bit->level = acc_ / 16.0;
-      bit->lock = lock_;
+      bit->lock = start_locked_;
       emitted = true;
     }
-    // Count the crossings of the boundary before this bit when the soft values show a reversal
-    // there, and only those that go the way of that reversal
-    if (slaved_ && std::signbit(acc_) != std::signbit(soft_before_)) {
-      int direction = std::signbit(acc_) ? 1 : 0;
-      move_.late += bins_last_[2][direction];
-      move_.centre += bins_last_[1][direction];
-      move_.early += bins_last_[0][direction];
-    }
-    if (slaved_ && gate_ready_ && std::signbit(acc_) != std::signbit(soft_before_) && amp_ > 0.0) {
+    // Take the gate of the boundary before this bit when the soft values show a reversal there
+    if (slaved_ && gate_ready_ && std::signbit(acc_) != std::signbit(soft_before_)) {
       double new_sign = std::signbit(acc_) ? -1.0 : 1.0;
-      move_.late_score -= gate_new_ * new_sign / amp_;
-      move_.early_score += gate_old_ * new_sign / amp_;
+      move_.late_score -= gate_new_ * new_sign;
+      move_.early_score += gate_old_ * new_sign;
+      move_.amplitude_sum += amp_;
       ++move_.reversals;
     }
     gate_ready_ = false;
@@ -165,22 +182,10 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
     gate_samples_[0] = history_real_[1];
     gate_samples_[1] = history_real_[0];
     gate_samples_[2] = real;
-    std::copy(&bins_next_[0][0], &bins_next_[0][0] + 6, &bins_last_[0][0]);
-    std::fill(&bins_next_[0][0], &bins_next_[0][0] + 6, 0);
     soft_before_ = acc_;
-    // Average the boundary against the carrier grid while the loop steers, as the stamp does
-    if (!slaved_ && !hist_mode_) {
-      double constant = 0.5 + (3.0 - 0.5 * (config_.fir_taps - 1)) / 4.0;
-      double grid = (config_.analog_delay - config_.phase_delay) / kTicksPerSample -
-                    phase_history_[config_.phase_lag] / kPi - constant;
-      double deviation = -phase_ / 16.0 + config_.crossing_offset / kTicksPerSample - grid;
-      int count = std::min(++grid_count_, 128);
-      int power = 1;
-      while (power * 2 <= count) power *= 2;
-      grid_mean_ += (std::polar(1.0, 2.0 * kPi * deviation) - grid_mean_) / static_cast<double>(power);
-    }
     acc_ = real;
     start_time_ = refine(phase_history_[config_.phase_lag], centre_time, -phase_);
+    start_locked_ = lock_ && (!config_.slave || (slaved_ && confirmed_));
     coarse_time_ = centre_time - phase_ * kTicksPerSample / 16.0;
     start_valid_ = true;
   } else {
@@ -259,10 +264,6 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
       jump = !small;
       hist_mode_ = false;
       ++handovers_;
-      move_bits_ = 0;
-      move_ = MoveWindow();
-      grid_mean_ = 0.0;
-      grid_count_ = 0;
       reversal_sum_ = std::complex<double>(0.0, magnitude);
       reversal_last_ = reversal_sum_;
       if (jump) start_valid_ = false;
@@ -296,44 +297,43 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
     int lag = std::max(config_.phase_lag, 1);
     double reference_step =
         std::remainder(phase_history_[lag - 1] - phase_history_[lag], 2.0 * kPi) * 16.0 / kPi;
-    rate_ += (reference_step - rate_) / 256.0;
 
-    // Slave at carrier lock onto the candidate nearest the present bit phase, release at its loss
-    bool slave_now = config_.slave && carrier_lock;
+    // Slave at carrier and timing lock onto the candidate nearest the present bit phase, and release
+    // at the loss of carrier lock. The rate average starts from the crossing loop's integrator,
+    // which it replaces at release.
+    bool slave_now = config_.slave && carrier_lock && lock_;
     double snap = 0.0;
-    if (slave_now && !slaved_) {
+    if (slave_now && (!slaved_ || resnap_)) {
       double constant = 0.5 + (3.0 - 0.5 * (config_.fir_taps - 1)) / 4.0;
       double grid = (config_.analog_delay - config_.phase_delay) / kTicksPerSample - phase_history_[lag] / kPi -
                     constant;
       double coarse = -phase_ / 16.0 + config_.crossing_offset / kTicksPerSample;
-      // Take the candidate nearest the averaged boundary, reached from the present bit phase
-      double shift = 0.0;
-      if (grid_count_ > 0) shift = std::remainder(coarse - grid - std::arg(grid_mean_) / (2.0 * kPi), 1.0);
-
-      // Take the reversal estimate instead when it puts the loop half a sample or more off
-      double position = std::remainder(std::arg(reversal_last_) * 128.0 / kPi - 64.0, 256.0);
-      if (std::abs(reversal_last_) >= config_.acquire_thresh && std::fabs(position) >= 8.0) {
-        coarse += position / 16.0;
-        shift = 0.0;
-        ++reversal_snaps_;
+      double candidate = grid + std::round(coarse - grid);
+      snap = 16.0 * (coarse - candidate);
+      if (!slaved_) {
+        rate_ = -freq_;
+        ++slavings_;
       }
-      double candidate = grid + std::round(coarse - shift - grid);
-      snap = 16.0 * (-phase_ / 16.0 + config_.crossing_offset / kTicksPerSample - candidate);
       slaved_ = true;
-      ++slavings_;
-    } else if (!slave_now && slaved_) {
-      slaved_ = false;
-      freq_ = std::clamp(-rate_, -0.064, 0.064);
+      confirmed_ = false;
+      move_pending_ = 0;
+      open_window(true);
+    } else if (!(config_.slave && carrier_lock) && slaved_) {
+      release();
     }
+    resnap_ = false;
+    rate_ += (reference_step - rate_) / 256.0;
 
     if (slaved_) {
-      advance = 16.0 + reference_step + snap - 16.0 * move_pending_;
-      move_pending_ = 0;
-      if (crossing && std::fabs(error) <= config_.move_reach) {
-        int bin = error > config_.move_split ? 2 : error < -config_.move_split ? 0 : 1;
-        int direction = real < 0.0 ? 1 : 0;
-        double position = phase_ >= 128.0 ? phase_ - 256.0 : phase_;
-        ++(position < 0.0 ? bins_next_ : bins_last_)[bin][direction];
+      // Move by one candidate in the middle of a bit, so that the running bit lasts 17 or 15 samples
+      advance = 16.0 + reference_step + snap;
+      if (move_pending_ != 0 && phase_ >= 128.0) {
+        advance -= 16.0 * move_pending_;
+        move_pending_ = 0;
+      }
+      if (!confirmed_ && counted) {
+        crossing_sum_ += error;
+        ++move_.crossings;
       }
     } else {
       double prop = counted ? std::ldexp(error, -kp) : 0.0;
@@ -358,20 +358,31 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
   bool window_strobe = strobe_ && !hist_mode_ && !jump;
   phase_ = next;
 
-  // Close a move window and move the strobe by one candidate on a clear majority
-  if (window_strobe && slaved_ && ++move_bits_ >= (1 << config_.move_window_log2)) {
-    double late = config_.move_gate ? move_.late_score : move_.late - move_.centre;
-    double early = config_.move_gate ? move_.early_score : move_.early - move_.centre;
-    if (late >= config_.move_margin && late > early) {
-      move_.direction = 1;
-    } else if (early >= config_.move_margin) {
-      move_.direction = -1;
+  // Close a move window. The confirmation window takes the candidate nearest the mean crossing,
+  // the later windows move on a clear gate sum.
+  if (window_strobe && slaved_ && ++move_bits_ >= (1 << window_log2_)) {
+    if (move_.confirm) {
+      if (move_.crossings > 0) {
+        move_.crossing_mean = crossing_sum_ / move_.crossings;
+        if (crossing_sum_ >= 8.0 * move_.crossings) {
+          move_.direction = 1;
+        } else if (crossing_sum_ <= -8.0 * move_.crossings) {
+          move_.direction = -1;
+        }
+        confirmed_ = true;
+      }
+    } else {
+      double threshold = window_margin_ * move_.amplitude_sum / 64.0;
+      if (move_.late_score >= threshold && move_.late_score > move_.early_score) {
+        move_.direction = 1;
+      } else if (move_.early_score >= threshold) {
+        move_.direction = -1;
+      }
     }
     move_pending_ = move_.direction;
     moves_ += move_.direction != 0;
     move_windows_.push_back(move_);
-    move_ = MoveWindow();
-    move_bits_ = 0;
+    open_window(!confirmed_);
   }
 
   // Close an exit window and drop lock on too many far crossings
@@ -416,7 +427,10 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
     hist_mode_ = true;
     freq_ = 0.0;
   }
-  if (hist_mode_) slaved_ = false;
+  if (hist_mode_ && slaved_) {
+    release();
+    freq_ = 0.0;
+  }
   if (!lock_) {
     tracking_ = false;
     gear_ = 0;

@@ -103,11 +103,9 @@ struct TimingModelConfig {
 
   // Strobe slaved to the carrier reference while the carrier loop is locked
   bool slave = false;
+  int confirm_window_log2 = 5;
   int move_window_log2 = 7;
-  int move_margin = 8;
-  bool move_gate = true;  // early-late gate on the interpolated samples, else crossing counts
-  double move_split = 8.0;  // units, between the centre bin and the side bins
-  double move_reach = 24.0;  // units, outer edge of the side bins
+  int move_margin = 8;  // 1/64 running amplitude per counted reversal
 
   // Exit on far crossings per exit window instead of two bad quality windows
   bool far_exit = false;
@@ -117,19 +115,20 @@ struct TimingModelConfig {
 };
 
 struct MoveWindow {
-  int centre = 0;
-  int late = 0;
-  int early = 0;
-  double late_score = 0.0;   // gate values against the reversals, in running amplitudes
+  double late_score = 0.0;  // gate values against the reversals
   double early_score = 0.0;
+  double amplitude_sum = 0.0;  // running amplitude at each counted reversal
   int reversals = 0;
+  bool confirm = false;  // confirmation window, decided on the mean crossing error
+  double crossing_mean = 0.0;  // units, confirmation windows only
+  int crossings = 0;
   int direction = 0;  // +1 strobe moved later, -1 earlier
 };
 
 struct ModelBit {
   double boundary_time = 0.0;
   double level = 0.0;
-  bool lock = false;
+  bool lock = false;  // timing lock and a confirmed candidate when the stamp was formed
 };
 
 // Symbol timing in double precision, same steps as the RTL without quantization
@@ -146,10 +145,12 @@ class TimingModel {
 
   // Displace the strobe by the given units at the next sample, as a fault would
   void displace(double units) { displace_ += units; }
+  // Change the delays or the crossing offset from the next sample on
+  void set_delays(double analog_delay, double phase_delay, double crossing_offset);
   bool slaved() const { return slaved_; }
+  bool confirmed() const { return confirmed_; }
   int moves() const { return moves_; }
   int slavings() const { return slavings_; }
-  int reversal_snaps() const { return reversal_snaps_; }
   double bit_phase() const { return phase_; }
   // Move windows closed since the last call
   std::vector<MoveWindow> take_move_windows() {
@@ -167,6 +168,8 @@ class TimingModel {
 
  private:
   bool reversal_agrees() const;
+  void open_window(bool confirm);
+  void release();
   double refine(double phase_rad, double centre_time, double coarse_units) const;
 
   TimingModelConfig config_;
@@ -202,20 +205,20 @@ class TimingModel {
   int handovers_ = 0;
 
   bool slaved_ = false;
+  bool confirmed_ = false;
+  bool resnap_ = false;
+  bool start_locked_ = false;
   int slavings_ = 0;
   double rate_ = 0.0;
   double displace_ = 0.0;
   int move_pending_ = 0;
   int moves_ = 0;
   int move_bits_ = 0;
+  int window_log2_ = 0;  // length and margin of the open move window
+  int window_margin_ = 0;
   MoveWindow move_ = {};
-  // Crossings around the last and the next boundary, by bin and direction (rising, falling)
-  int bins_last_[3][2] = {};
-  int bins_next_[3][2] = {};
+  double crossing_sum_ = 0.0;
   double soft_before_ = 0.0;
-  std::complex<double> grid_mean_ = 0.0;  // boundary against the grid, one turn per sample
-  int grid_count_ = 0;
-  int reversal_snaps_ = 0;
   double gate_samples_[4] = {};  // real parts of samples b-2 to b+1 around the last strobe b
   int gate_fill_ = -1;           // samples taken since the strobe, -1 when no gate is open
   double gate_fraction_ = 0.0;

@@ -49,7 +49,10 @@ struct Tally {
   long candidate_errors = 0;
   long windows_right = 0;
   long false_moves = 0;
-  std::vector<double> side_margin;  // larger side bin less the centre bin, per window on the right candidate
+  std::vector<double> side_margin;  // larger gate sum per counted reversal, 1/64 amplitude, right candidate
+  long confirmations = 0;
+  long confirm_moves = 0;
+  std::vector<double> confirm_mean;  // mean crossing error of each confirmation window, units
   long displacements = 0;
   long corrected = 0;
   long wrong_first_moves = 0;
@@ -82,6 +85,12 @@ class Channel {
 
     // Judge the move windows closed on the right candidate
     for (const MoveWindow& window : timing_.take_move_windows()) {
+      if (window.confirm) {
+        ++tally->confirmations;
+        tally->confirm_moves += window.direction != 0;
+        tally->confirm_mean.push_back(window.crossing_mean);
+        continue;
+      }
       if (!timing_.lock() || !right_ || displaced_) {
         if (displaced_ && window.direction != 0) {
           if (window.direction == displaced_) {
@@ -95,7 +104,8 @@ class Channel {
         continue;
       }
       ++tally->windows_right;
-      tally->side_margin.push_back(std::max(window.late_score, window.early_score));
+      double larger = std::max(window.late_score, window.early_score);
+      tally->side_margin.push_back(window.amplitude_sum > 0.0 ? 64.0 * larger / window.amplitude_sum : 0.0);
       tally->false_moves += window.direction != 0;
     }
     if (!emitted) return;
@@ -107,14 +117,14 @@ class Channel {
     double period_ns = generator.bit_period_ns();
     long index = std::lround((antenna_ticks * stim::kTickNs - boundary_ns) / period_ns);
     double stamp_error = antenna_ticks - generator.boundary_ns(index) / stim::kTickNs;
-    bool locked = bit.lock && timing_.slaved();
+    bool locked = bit.lock;
     if (locked) {
       ++tally->stamps;
       right_ = std::fabs(stamp_error) <= kCandidateTicks;
       tally->candidate_errors += !right_;
       if (!right_ && std::getenv("STROBE_TRACE"))
-        std::printf("candidate error bit %ld stamp error %.1f ticks slaved %d moves %d slavings %d reversal snaps %d\n", index,
-                    stamp_error, timing_.slaved(), timing_.moves(), timing_.slavings(), timing_.reversal_snaps());
+        std::printf("candidate error bit %ld stamp error %.1f ticks slaved %d moves %d slavings %d\n", index,
+                    stamp_error, timing_.slaved(), timing_.moves(), timing_.slavings());
     }
 
     // Decode differentially against the bits on air
@@ -242,6 +252,18 @@ double sigma_of(const std::vector<double>& values) {
   return values.size() < 2 ? 0.0 : std::sqrt(sum / (values.size() - 1));
 }
 
+std::vector<double> squares(const std::vector<double>& values) {
+  std::vector<double> result;
+  for (double value : values) result.push_back(value * value);
+  return result;
+}
+
+double max_abs_of(const std::vector<double>& values) {
+  double worst = 0.0;
+  for (double value : values) worst = std::max(worst, std::fabs(value));
+  return worst;
+}
+
 double percentile(std::vector<double> values, double share) {
   if (values.empty()) return -1.0;
   std::sort(values.begin(), values.end());
@@ -294,6 +316,9 @@ int main(int argc, char** argv) {
       total.wrong_first_moves += tally.wrong_first_moves;
       total.correction_bits.insert(total.correction_bits.end(), tally.correction_bits.begin(),
                                    tally.correction_bits.end());
+      total.confirmations += tally.confirmations;
+      total.confirm_moves += tally.confirm_moves;
+      total.confirm_mean.insert(total.confirm_mean.end(), tally.confirm_mean.begin(), tally.confirm_mean.end());
       total.step_errors += tally.step_errors;
       total.step_slips += tally.step_slips;
       total.lock_losses += tally.lock_losses;
@@ -308,8 +333,11 @@ int main(int argc, char** argv) {
     checker.progress("%.1f dB %+.0f Hz: Pb %.3e (%ld of %ld), %ld slips, %ld candidate errors in %ld locked stamps",
                      options.ebn0_db, offset, pb, total.errors, total.decided, total.slips, total.candidate_errors,
                      total.stamps);
-    checker.progress("%.1f dB %+.0f Hz: %zu move windows on the right candidate, side less centre mean %.2f, sigma "
-                     "%.2f, worst %.0f, margin %d is %.1f sigma away, %ld false moves",
+    checker.progress("%.1f dB %+.0f Hz: %ld confirmations, %ld of them moved, mean crossing error rms %.2f, worst %.2f "
+                     "units", options.ebn0_db, offset, total.confirmations, total.confirm_moves,
+                     std::sqrt(mean_of(squares(total.confirm_mean))), max_abs_of(total.confirm_mean));
+    checker.progress("%.1f dB %+.0f Hz: %zu move windows on the right candidate, larger gate sum per reversal mean "
+                     "%.2f, sigma %.2f, worst %.1f (1/64 amplitude), margin %d is %.1f sigma away, %ld false moves",
                      options.ebn0_db, offset, total.side_margin.size(), mean, sigma, worst, options.move_margin,
                      sigma > 0.0 ? (options.move_margin - mean) / sigma : 0.0, total.false_moves);
     if (options.displace_every > 0) {
