@@ -517,12 +517,11 @@ bit per bit period on ``bit_o``. Samples must be at least 18 cycles apart. A uni
 time is 1/16 of an IQ sample (2.5 ticks nominally), and 256 units make one bit.
 
 Every bit boundary of the air interface lies on a positive-going zero crossing of the carrier,
-and a bit lasts exactly eight carrier cycles. Once the carrier loop is locked, the bit strobe is
-therefore slaved to the recovered carrier: it advances by eight recovered carrier cycles per bit,
-and the timing only chooses which of the 16 candidates (one per IQ sample) opens the bit. Before
-carrier lock a crossing loop steers the strobe from the reversals and zero crossings of the
-signal. The sections below describe acquisition, the slaved strobe and its move rule, lock and
-the output.
+and a bit lasts exactly eight carrier cycles. A crossing loop first steers the bit strobe from
+the reversals and zero crossings of the signal. Once the carrier loop and the timing are both
+locked, the strobe is slaved to the recovered carrier: it advances by eight recovered carrier
+cycles per bit, and the timing only chooses which of the 16 candidates (one per IQ sample) opens
+the bit. The unit takes the carrier loop's ``lock`` on the input ``carrier_lock_i``.
 
 Configuration (``cfg.st``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -587,11 +586,15 @@ Configuration (``cfg.st``)
      - While unlocked, a bad window returns the unit to acquisition only when ``quality`` is at
        or above this value (1/256-sample units)
      - 0x0100
-   * - ``move_window_log2``
+   * - ``confirm_window_log2`` (4 bits)
+     - Confirmation window length, 2^n bits of slaved strobe
+     - 5
+   * - ``move_window_log2`` (4 bits)
      - Move window length, 2^n bits of slaved strobe
      - 7
-   * - ``move_margin``
-     - A gate sum must reach this many running amplitudes to move the strobe by one candidate
+   * - ``move_margin`` (8 bits)
+     - Margin of a gate sum, in 1/64 of the running mean of \|``ref_i.i``\| per counted
+       reversal
      - 8
 
 Three channel fields are used (``cfg.chan[c]``), all in ticks and all with reset value 0:
@@ -615,7 +618,7 @@ Three channel fields are used (``cfg.chan[c]``), all in ticks and all with reset
 
 Configuration changes take effect on the next sample. A change of ``analog_delay``,
 ``phase_delay`` or ``crossing_offset`` reaches the stamps of bits that start at least 30 cycles
-after the change.
+after the change, and a slaved strobe is moved onto the new grid (see Slaved strobe).
 
 Analog paths
 ~~~~~~~~~~~~
@@ -723,97 +726,103 @@ While it agrees, a single good quality window declares timing lock, whatever ``l
 Slaved strobe
 ~~~~~~~~~~~~~
 
-The unit takes the carrier loop's ``lock`` on ``carrier_lock_i``. At the first sample after the
-handover at which it is asserted, the strobe is slaved. From then on every sample advances the bit
-phase by exactly
+The strobe is slaved at the first sample at which ``carrier_lock_i`` (taken with
+``ref_i.valid``) and the timing ``lock`` are both 1, outside acquisition. From then on every sample advances the bit phase
+by exactly
 
 ``16 + d / 2048`` units,
 
 where d is the change of ``ref_i.phase`` from the previous sample to this one, taken as a signed
 16-bit value. A carrier turn of the halved reference is 32 units, so a bit is exactly eight
 recovered carrier cycles, and the carrier frequency offset measured by the carrier loop is the
-bit-rate offset (5 kHz is 1,250 ppm). The sum of the advances follows the reference phase
-exactly, with no rounding carried from sample to sample. The crossing loop, its gains and its
-frequency integrator do not act on a slaved strobe.
+bit-rate offset (5 kHz is 1,250 ppm, d = 40.96 per sample). The bit phase keeps 24 fraction bits
+and d / 2048 needs 11, so the sum of the advances follows the reference phase exactly. The
+crossing loop, its gains and its frequency integrator do not act on a slaved strobe.
 
-When the strobe is slaved, the bit phase is moved once onto the candidate nearest the averaged
-boundary phase (see Bit output and stamp), so that its fraction lies on the carrier-phase grid.
-If the reversal sum is then at least ``acquire_thresh · 2^acquire_shift`` long and puts the
-boundary half a sample (8 units) or more from the bit phase, the candidate nearest the reversal
-estimate is taken instead. A move of one sample or more drops the running bit, as at the
-handover.
+At the sample at which it is slaved, the strobe is moved onto the candidate nearest its present
+bit phase. The bit phase p (in units) that a sample reaches lies on a candidate when
 
-The candidate is then checked by an early-late gate at every bit boundary whose two bits have
-soft values of opposite sign. With f the bit phase at the strobed sample divided by 16, the real
-part is interpolated linearly between samples at half a sample after the boundary (x_new, at
-``0.5 - f`` samples from the strobed sample) and half a sample before it (x_old, at
-``-0.5 - f``). With s the sign of the soft value of the bit after the boundary, the gate sums are
+``p · 2048 = P + G + C - D`` modulo 2^15,
+
+where P is ``ref_i.phase`` of the sample before it, ``G = 16384 + (7 - FirTaps) · 4096``, and C
+and D are ``crossing_offset`` and ``analog_delay - phase_delay`` times 4096/5, rounded (phase
+units of 2^15 per 40 ticks). These are the candidates of the stamp, moved by the crossing offset.
+The move is less than half a sample, so the running bit is only lengthened or shortened by it.
+The strobe is not slaved at a sample at which the unit returns to acquisition.
+
+The candidate is then confirmed over a confirmation window of ``2^confirm_window_log2`` bits. The
+window sums the error e of every crossing counted by the crossing rule (within
+±``window_half``, see Acquisition) and counts them. At its end, with n crossings and the sum E:
+
+* E ≥ 8n (the mean crossing lies half a sample or more later) moves the strobe one sample later,
+* E ≤ -8n moves it one sample earlier,
+* otherwise the strobe stays,
+
+and in each of these cases the candidate is confirmed. A window with no counted crossing
+confirms nothing, and another confirmation window follows. The mean crossing error measures the
+slaved strobe directly, whatever the average of the stamp held before slaving, and resolves one
+sample against the crossing loop's jitter at 6.2 dB.
+
+Once confirmed, the candidate is checked by an early-late gate at every bit boundary whose two
+bits have soft values of opposite sign. With f the bit phase at the strobed sample divided by
+16, the real part is interpolated linearly between samples half a sample after the boundary
+(x_new, at ``0.5 - f`` samples from the strobed sample) and half a sample before it (x_old, at
+``-0.5 - f``), with a weight of 8 fraction bits. With s the sign of the soft value of the bit after
+the boundary, the gate sums are
 
 * ``G_late = Σ (-x_new · s)``, which grows when the boundary lies a sample or more later than the strobe,
 * ``G_early = Σ (x_old · s)``, which grows when it lies a sample or more earlier.
 
-Both sums are taken over a move window of ``2^move_window_log2`` bits of slaved strobe, which
-starts at the handover and does not restart when the carrier loop drops and regains lock. At the
-end of each window, with a the running mean of \|``ref_i.i``\| (see Acquisition and the crossing
-rule), the strobe moves by one candidate:
+Both sums are taken over a move window of ``2^move_window_log2`` bits, together with A, the sum of
+the running mean of \|``ref_i.i``\| (see the crossing rule) at each counted reversal. At the end
+of each window, with ``M = move_margin · A / 64``, the strobe moves by one candidate:
 
-* one sample later (the bit in progress lasts 17 samples) when ``G_late >= move_margin · a`` and ``G_late > G_early``,
-* otherwise one sample earlier (15 samples) when ``G_early >= move_margin · a``.
+* one sample later when ``G_late >= M`` and ``G_late > G_early``,
+* otherwise one sample earlier when ``G_early >= M``.
 
-The sums are then cleared. A move also moves the stamp by one candidate (40 ticks), and the
-strobe's fraction stays on the grid.
+The margin therefore scales with the number of reversals in the window. The first move window
+opens at the confirmation. Every window opens with its sums cleared, and the window lengths and
+the margin are taken when it opens, so a new value takes effect at the next window. A move is
+applied at the first sample of the next bit whose bit phase is 128 units or more, so that the
+bit in progress lasts 17 samples (later) or 15 (earlier). That bit's stamp was formed before the
+move, so it lies a candidate from the next one. No bit is dropped or repeated by a move.
 
 .. list-table:: Move rule with the reset values (``make timing-strobe-study``, double-precision model, three channels at each of +5 and -5 kHz)
    :header-rows: 1
 
    * - Case
      - Windows on the right candidate
-     - Larger gate sum, mean and sigma (a)
+     - Larger gate sum per reversal, mean and sigma (1/64 amplitude)
      - Moves
    * - 6.2 dB, 52,000 bits
-     - 2,390
-     - -21.3 and 4.8 (6.1 sigma below the margin)
-     - none
-   * - 10 dB, 20,000 bits
-     - 928
-     - -25.7 and 4.0 (7.8 sigma)
-     - none
-   * - 12 dB, 20,000 bits
-     - 930
-     - -27.0 and 3.6 (8.9 sigma)
-     - none
-   * - 12 dB through the Q = 4 winding, 8,000 bits
-     - 369
-     - -10.5 and 3.6 (4.9 sigma)
-     - none
-
-The same target displaced a locked strobe on the right candidate by one sample every 700 bits.
-At 6.2 dB 162 of 164 displacements and at 12 dB 168 of 174 were moved back by the first move,
-with a median delay of 145 to 152 bits and at most 231 bits, and no first move went the wrong
-way. The others were not moved back within the 2,048 bits or the end of the run that the study
-allows.
-
-A window of 2^7 bits keeps a false move beyond six standard deviations at 6.2 dB (below 10^-9
-per window for a Gaussian sum) while a strobe one sample off is moved back within two windows.
+     - see Strobe study
+     - see Strobe study
+     - see Strobe study
 
 The strobe stays slaved while ``carrier_lock_i`` is asserted:
 
-* When the carrier loop loses lock, the crossing loop takes the strobe from where it stands, with
-  its frequency integrator loaded with the mean bit-rate offset of the slaved strobe over the last
-  256 samples (the mean of ``d / 2048``, leak 2^-8 per sample), and with the gains in force. The
-  move window holds its sums. Timing lock is not dropped by this; the exit rule of Status decides
-  it. When the carrier loop locks again, the strobe is slaved again by the rule above.
-* A 180 degree slip of the reference (see Slip flag) does not move the strobe, because the
-  doubled phase, and with it ``ref_i.phase`` modulo a half turn, is continuous. A carrier phase step
-  of x degrees moves the reference, and with it the strobe, by x or x - 180 degrees, which is at
-  most ±8 units (half a sample). One gate window cannot move the candidate on a single step, so a
-  step costs one differential bit error and no bit. In the model, seven steps per channel at
-  12 dB and ±5 kHz gave 21 errors within two bits of a step over three channels and no slipped bit.
-* At field exit the carrier loop loses lock after its exit windows, the strobe is released as
-  above, and timing lock is dropped by its exit rule, as before.
-* ``restart_i`` returns the unit to acquisition, as described under Status. The strobe is
-  released, the move window and both gate sums are cleared, and the strobe is slaved again only
-  after the next handover.
+* When the carrier loop loses lock (``carrier_lock_i`` 0 at a sample), the strobe is released
+  at that sample. The crossing loop takes it from where it stands, with its frequency integrator
+  loaded with the negated mean slaved advance less 16 units, averaged with a leak of 2^-8 per
+  sample from the crossing integrator's value at slaving, and with the gains in force. The
+  average of the stamp restarts. Timing lock is not dropped by this; the exit rule of Status
+  decides it. The strobe is slaved again, and confirmed again, at the next sample at which
+  both locks hold.
+* Every return to acquisition releases the strobe, with the integrator cleared, and the strobe
+  is slaved again only after the next handover and timing lock.
+* A change of ``analog_delay``, ``phase_delay`` or ``crossing_offset`` while slaved moves the
+  strobe at the next sample from its present bit phase onto the nearest candidate of the new
+  grid, clears any pending move and confirms the candidate again.
+* ``restart_i`` releases the strobe at once and clears both windows and any pending move.
+* A 180 degree step of the received carrier does not move the strobe, because the doubled phase,
+  and with it ``ref_i.phase`` modulo a half turn, is continuous. The step costs one differential
+  bit error and no bit. A step of x degrees below 90 moves the reference, and with it the strobe,
+  by x (at most 8 units).
+* A cycle slip of the carrier loop itself (a 180 degree walk of the reference against an
+  unchanged carrier, from noise or a tracked phase ramp) adds a half turn to the sum of d, which
+  moves the strobe by one sample while the boundaries stay. This is a limitation: the strobe
+  stays a candidate off, with its stamps 40 ticks off and still marked locked, until the gate
+  moves it back at the end of the first or second whole move window.
 
 Status (``status.st[c]``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -881,10 +890,13 @@ sample of the next bit. ``bit_o.level`` is the sum of ``ref_i.i`` over the sampl
 shifted right arithmetically by 4 and saturated to ±32,767, so a 16-sample bit carries the mean
 of its real part.
 
-``bit_o.locked`` is ``lock`` of the status as it stood when the bit's stamp was formed. A bit
-stamped before timing lock reaches the framer like any other, and its stamp may lie a candidate or
-more from the boundary. The framer passes the flag of the sync word's first bit on with its stamp,
-and the telegram record marks the copy (see the record layout under Host interface).
+``bit_o.locked`` is 1 when the bit's stamp was formed under timing lock on a confirmed
+candidate: at the ``ref_i.valid`` of the bit's first sample, ``lock`` was 1 and the strobe was
+slaved with its candidate confirmed (see Slaved strobe). It is 0 for every other bit, including
+the bits stamped while the strobe is released or its candidate is being confirmed. Such bits reach
+the framer like any other, and their stamps may lie a candidate or more from the boundary. The
+framer passes the flag of the sync word's first bit on with its stamp, and the telegram record
+marks the copy (see the record layout under Host interface).
 
 ``bit_o.stamp`` is the raw stamp of the boundary at the start of the bit whose soft value
 ``bit_o.level`` carries. The antenna-plane time of that boundary is
@@ -901,15 +913,16 @@ sample and smoothed over the preceding bits. Between bits the smoothed value adv
 mean step of that window's reference phase, averaged over up to 32 bits, and each bit's estimate
 then moves it a quarter of the way towards it. The offset places the boundary on the candidate
 (a point of the carrier-phase grid, which repeats every 40 ticks) nearest the averaged boundary
-phase. While the strobe is slaved, the candidate is the strobe's own: the estimate of each bit
-is taken as it is, with no average, and a move of the strobe moves the stamp by exactly one
-candidate. The average restarts when the strobe is released. That is the crossing estimate plus ``crossing_offset``, counted in half carrier periods
+phase. That is the crossing estimate plus ``crossing_offset``, counted in half carrier periods
 modulo one bit and averaged over the bits since the last handover. The first bit after a
 restart is taken as it is, and each later bit adds ``(v - a) · 2^-k`` to the average ``a``,
 where ``2^k`` is the largest power of two not above the number of bits taken so far including
 this one, and ``k`` is at most 7. The estimate of the bit itself is moved by at most
 80 ticks towards the average. The average restarts at each handover and at each change of
-``analog_delay``, ``phase_delay`` or ``crossing_offset``. The offset lies between -177 and
+``analog_delay``, ``phase_delay`` or ``crossing_offset``, and when the strobe is released. A bit
+stamped while the strobe is slaved on a confirmed candidate takes the strobe's own candidate:
+its estimate is taken as it is, with no average, so a move of the strobe moves the stamp by
+exactly one candidate. The average keeps running meanwhile. The offset lies between -177 and
 +140 ticks plus ``40 · floor(crossing_offset / 40)`` ticks. The stamp is exact to one tick on a
 noise-free stimulus when the averaged boundary phase lies within 20 ticks of the antenna time
 plus ``analog_delay``. The stamp stays within one tick while the reference phase is within

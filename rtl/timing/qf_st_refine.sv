@@ -326,8 +326,11 @@ module qf_st_refine
     end
   end
 
-  assign stamp_low = $signed({2'b00, anchor_time_q[StampLowWidth-1:0]}) +
-      $signed({{(StampLowWidth + 2 - OffsetWidth) {offset_q[OffsetWidth-1]}}, offset_q});
+  assign stamp_low = $signed(
+      {2'b00, anchor_time_q[StampLowWidth-1:0]}
+  ) + $signed(
+      {{(StampLowWidth + 2 - OffsetWidth) {offset_q[OffsetWidth-1]}}, offset_q}
+  );
 
   always_comb begin
     case (stamp_low[StampLowWidth+1:StampLowWidth])

@@ -5,12 +5,12 @@
 module qf_st_strobe
   import qf_pkg::*;
 #(
-    parameter int unsigned StepWidth = 5,
+    parameter int unsigned StepWidth  = 5,
     parameter int unsigned PhaseWidth = 32,
-    parameter int unsigned PhaseFrac = 24,
-    parameter int unsigned FreqWidth = 32,
+    parameter int unsigned PhaseFrac  = 24,
+    parameter int unsigned FreqWidth  = 32,
     parameter int unsigned ErrorWidth = 10,
-    parameter int unsigned AmpWidth = 17
+    parameter int unsigned AmpWidth   = 17
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -298,7 +298,8 @@ module qf_st_strobe
   // Interpolate the real part half a sample after and before each boundary
   // With f the bit phase at the strobe over 16, the later point lies between the strobed sample
   // and the next one when f <= 0.5, else between the sample before and the strobed one. The
-  // earlier point lies one sample before it with the same weight.
+  // earlier point lies one sample before it with the same weight, 0.5 - f or 1.5 - f, which is
+  // 128 - 256 f modulo 256 either way.
   assign fraction = bit_phase_i[PhaseFrac+4-1-:WeightWidth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -327,8 +328,7 @@ module qf_st_strobe
       gate_sample_q[1] <= real_q[0];
       gate_sample_q[2] <= sample_real_i;
       gate_high_q <= fraction <= WeightWidth'(128);
-      gate_weight_q <= (fraction <= WeightWidth'(128)) ? WeightWidth'(128) - fraction
-                                                        : WeightWidth'(384 - 256) - fraction;
+      gate_weight_q <= WeightWidth'(128) - fraction;
     end
     if (step_i == StepDecide && !strobe_i && gate_fill_q == 2'd1) begin
       gate_sample_q[3] <= sample_real_i;
@@ -427,7 +427,8 @@ module qf_st_strobe
       if (cross_sum_q <= -cross_bound_q) return -2'sd1;
       return 2'sd0;
     end
-    if (CompareWidth'(late_sum_q) >= CompareWidth'(thresh_q) && late_sum_q > early_sum_q) return 2'sd1;
+    if (CompareWidth'(late_sum_q) >= CompareWidth'(thresh_q) && late_sum_q > early_sum_q)
+      return 2'sd1;
     if (CompareWidth'(early_sum_q) >= CompareWidth'(thresh_q)) return -2'sd1;
     return 2'sd0;
   endfunction

@@ -34,6 +34,7 @@ struct RunOptions {
   long settle_bits = 0;
   long carrier_lock_bit = 24;     // the carrier loop's lock, from this boundary on (-1 never)
   long carrier_unlock_bit = -1;   // and until this one
+  long carrier_relock_bit = -1;   // and again from this one
   long change_at_bit = -1;        // change the crossing offset at this boundary
   int change_crossing_offset = 0;
   double change_shift = 0.0;      // stamp shift in ticks after the change
@@ -168,7 +169,8 @@ class Bench {
     while (cycle_ < end) {
       long bit_now = stimulus.nearest_boundary(static_cast<double>(cycle_) + time_offset_);
       carrier_lock_ = options.carrier_lock_bit >= 0 && bit_now >= options.carrier_lock_bit &&
-                      (options.carrier_unlock_bit < 0 || bit_now < options.carrier_unlock_bit);
+                      (options.carrier_unlock_bit < 0 || bit_now < options.carrier_unlock_bit ||
+                       (options.carrier_relock_bit >= 0 && bit_now >= options.carrier_relock_bit));
 
       // Change the crossing offset while the strobe is slaved
       if (!change_done && cycle_ >= change_cycle) {
@@ -490,6 +492,31 @@ int main(int argc, char** argv) {
                   after);
     checker.check(!result.model_errors.empty() && max_abs(result.model_errors) <= 1.0,
                   "crossing offset change: model stamp error %.2f ticks", max_abs(result.model_errors));
+  }
+
+  // Carrier lock dropped for 50 bits while slaved. The crossing loop takes the strobe from where it
+  // stands, and the strobe is slaved and confirmed again when the carrier loop locks again.
+  {
+    auto config = clean_stimulus(7.7, -5000.0, 500, seed + 45);
+    qf::TimingStimulus reference(config, chain);
+    RunOptions options;
+    options.carrier_unlock_bit = 200;
+    options.carrier_relock_bit = 250;
+    RunResult result = bench.run(config, options);
+    long steps = 0;
+    long after = 0;
+    for (size_t index = 1; index < result.bits.size(); ++index) {
+      steps += result.bits[index].boundary != result.bits[index - 1].boundary + 1;
+      after += result.bits[index].lock && result.bits[index].boundary >= 250;
+    }
+    checker.progress("carrier lock dropped from bit 200 to 250: slaved %d times, %ld locked stamps after bit 250, %ld "
+                     "dropped or repeated bits, %d lock losses",
+                     result.slavings, after, steps, result.loss_events);
+    bench.check_bits("carrier lock dropped and regained", result, kSyncFirstBit, config.amplitude, &reference, 1.0);
+    checker.check(result.slavings == 2, "carrier lock dropped: slaved %d times", result.slavings);
+    checker.check(after > 150, "carrier lock dropped: %ld locked stamps after bit 250", after);
+    checker.check(steps == 0, "carrier lock dropped: %ld dropped or repeated bits", steps);
+    checker.check(result.loss_events == 0, "carrier lock dropped: %d timing lock losses", result.loss_events);
   }
 
   // Quality of a clean lock and of noise alone

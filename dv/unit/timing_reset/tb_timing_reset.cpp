@@ -24,7 +24,8 @@ constexpr long kSyncFirstBit = 56;
 struct Stamp {
   uint64_t cycle = 0;
   double antenna = 0.0;
-  bool lock = false;
+  bool lock = false;    // timing lock when the bit left
+  bool locked = false;  // the bit's own flag, stamped under lock on a confirmed candidate
 };
 
 class Bench {
@@ -93,6 +94,7 @@ class Bench {
     stamp->cycle = cycle_;
     stamp->antenna = static_cast<double>(dut_->bit_stamp_o) - chain_.lat_boundary;
     stamp->lock = dut_->lock_o;
+    stamp->locked = dut_->bit_locked_o;
     return true;
   }
 
@@ -139,21 +141,33 @@ std::vector<int> read_jitter(const std::string& file) {
 // Run one jitter case from reset and score the locked stamps from the sync word on
 template <typename Jitter>
 void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double offset_hz, uint64_t seed,
-                  Jitter jitter, long skip_from = -1, long skip_to = -1) {
-  auto stimulus = bench->start(clean_stimulus(2.3, offset_hz, 400, seed));
+                  Jitter jitter, long skip_from = -1, long skip_to = -1, bool slaved = false, long bits = 400) {
+  auto stimulus = bench->start(clean_stimulus(2.3, offset_hz, bits, seed));
+  bench->set_carrier_lock(slaved);
   Stamp stamp;
   bench->set_reset(true);
   for (int i = 0; i < 20; ++i) bench->step(nullptr, jitter, &stamp);
   bench->set_reset(false);
-  uint64_t end = bench->cycle() + static_cast<uint64_t>(400 * stimulus->bit_period());
+  uint64_t end = bench->cycle() + static_cast<uint64_t>(bits * stimulus->bit_period());
   int checked = 0;
   int misplaced = 0;
   int skipped = 0;
   int skipped_off = 0;
+  int steps = 0;
+  bool was_slaved = false;
+  long last_boundary = -1;
   double worst = 0.0;
   while (bench->cycle() < end) {
-    if (!bench->step(stimulus.get(), jitter, &stamp) || !stamp.lock) continue;
+    if (!bench->step(stimulus.get(), jitter, &stamp)) continue;
+    was_slaved = was_slaved || bench->slaved();
+
+    // Count dropped or repeated bits by the level's true boundary, which a stamp a candidate off
+    // still brackets within half a bit
     long boundary = stimulus->nearest_boundary(stamp.antenna);
+    if (last_boundary >= kSyncFirstBit && boundary != last_boundary + 1 && ++steps <= 4)
+      checker->progress("%s: stamps step from boundary %ld to %ld", name, last_boundary, boundary);
+    last_boundary = boundary;
+    if (!(slaved ? stamp.locked : stamp.lock)) continue;
     if (boundary < kSyncFirstBit) continue;
     double error = stamp.antenna - stimulus->boundary_time(boundary);
     if (boundary >= skip_from && boundary < skip_to) {
@@ -171,6 +185,9 @@ void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double o
                       offset_hz, skipped_off, skipped, skip_from, skip_to - 1);
   checker->check(checked > 200, "%s at %+.0f Hz: only %d locked bits", name, offset_hz, checked);
   checker->check(misplaced == 0, "%s at %+.0f Hz: %d stamps off by more than 1 tick", name, offset_hz, misplaced);
+  checker->check(steps == 0, "%s at %+.0f Hz: %d dropped or repeated bits", name, offset_hz, steps);
+  checker->check(was_slaved == slaved, "%s at %+.0f Hz: strobe %s", name, offset_hz, was_slaved ? "slaved" : "never slaved");
+  bench->set_carrier_lock(false);
 }
 
 // Hold reset over some bits of traffic, then check the bits that follow it
@@ -333,6 +350,17 @@ int main(int argc, char** argv) {
       return static_cast<int>(std::min<long>(sample - from, 64) * 512);
     };
     check_jitter(&checker, &bench, "reference slip of 180 degrees", offset_hz, seed + 30, slip, 195, 250);
+
+    // With the strobe slaved, the walk moves the strobe by one sample, and the early-late gate
+    // moves it back at the end of the first or second whole move window
+    check_jitter(&checker, &bench, "reference slip of 180 degrees while slaved", offset_hz, seed + 31, slip, 195,
+                 200 + 3 * 128, true, 800);
+  }
+
+  // Jitter with the strobe slaved
+  {
+    auto jitter = [](long sample) { return (sample / 2 % 2 == 0) ? 2500 : -2500; };
+    check_jitter(&checker, &bench, "jitter +-2500 while slaved", offset_hz, seed + 12, jitter, -1, -1, true);
   }
 
   return checker.finish();
