@@ -49,11 +49,13 @@ class Bench {
   uint64_t cycle() const { return cycle_; }
   double now() const { return static_cast<double>(cycle_ + time_offset_); }
 
-  // Start a passage whose first sample reaches the unit a few cycles from now
+  // Start a passage whose first sample reaches the unit a few cycles from now, with the sample
+  // count of the jitter cases from zero
   std::unique_ptr<qf::TimingStimulus> start(qf::TimingStimulusConfig config) {
     uint64_t begin = cycle_ + 7;
     config.first_boundary += static_cast<double>(begin + time_offset_);
     first_valid_ = begin + 3 * kCyclesPerAdcSample + chain_.lat_front_end + chain_.lat_carrier;
+    sample_ = 0;
     return std::make_unique<qf::TimingStimulus>(config, chain_);
   }
 
@@ -126,6 +128,9 @@ qf::TimingStimulusConfig clean_stimulus(double position, double offset_hz, long 
 
 int no_jitter(long) { return 0; }
 
+// Print every stamp of the jitter cases, set from the command line
+bool trace = false;
+
 // Read the recorded reference jitter, one value per line after comment lines
 std::vector<int> read_jitter(const std::string& file) {
   std::vector<int> values;
@@ -167,6 +172,10 @@ void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double o
     if (last_boundary >= kSyncFirstBit && boundary != last_boundary + 1 && ++steps <= 4)
       checker->progress("%s: stamps step from boundary %ld to %ld", name, last_boundary, boundary);
     last_boundary = boundary;
+    if (trace)
+      std::printf("%s: boundary %ld stamped %+.2f ticks off, lock %d, locked %d, slaved %d\n", name, boundary,
+                  stamp.antenna - stimulus->boundary_time(boundary), stamp.lock ? 1 : 0, stamp.locked ? 1 : 0,
+                  bench->slaved() ? 1 : 0);
     if (!(slaved ? stamp.locked : stamp.lock)) continue;
     if (boundary < kSyncFirstBit) continue;
     double error = stamp.antenna - stimulus->boundary_time(boundary);
@@ -288,6 +297,7 @@ int main(int argc, char** argv) {
   qf::Checker checker("timing_reset");
   uint64_t seed = qf::plusarg(argc, argv, "seed", 1);
   double offset_hz = static_cast<double>(qf::plusarg(argc, argv, "jitter_offset", 0));
+  trace = qf::plusarg(argc, argv, "trace", 0) != 0;
   Bench bench(&context);
   const qf::ChainConstants& chain = bench.chain();
   checker.progress("FirTaps %d, LatFrontEnd %d, LatCarrier %d, LatBoundary %d", chain.fir_taps,
