@@ -791,13 +791,36 @@ move, so it lies a candidate from the next one. No bit is dropped or repeated by
    :header-rows: 1
 
    * - Case
-     - Windows on the right candidate
+     - Move windows on the right candidate
      - Larger gate sum per reversal, mean and sigma (1/64 amplitude)
      - Moves
    * - 6.2 dB, 52,000 bits
-     - see Strobe study
-     - see Strobe study
-     - see Strobe study
+     - 2,386
+     - -21.5 and 4.4 (6.8 sigma below the margin)
+     - none
+   * - 10 dB, 20,000 bits
+     - 930
+     - -25.9 and 3.2 (10.4 sigma)
+     - none
+   * - 12 dB, 20,000 bits
+     - 930
+     - -27.2 and 2.6 (13.3 sigma)
+     - none
+   * - 12 dB through the Q = 4 winding, 8,000 bits
+     - 365
+     - -10.6 and 3.7 (4.9 sigma)
+     - none
+
+The same target displaced a locked strobe on the right candidate by one sample every 700 bits.
+At 6.2 dB 164 of 165 displacements and at 12 dB 168 of 174 were moved back by the first move,
+with a median delay of 137 to 145 bits and at most 233 bits, and no first move went the wrong
+way. In the same runs the mean crossing error of the confirmation windows had an rms of 4.6 units
+at 6.2 dB, 2.4 at 10 dB and 1.8 at 12 dB against the bound of 8, and 4.3 through the winding.
+
+A window of 2^7 bits keeps a false move beyond six standard deviations at 6.2 dB (below 10^-9
+per window for a Gaussian sum) while a strobe one sample off is moved back within two windows.
+In the model, seven carrier steps of 180 degrees per channel at 12 dB and ±5 kHz gave 21 errors
+within two bits of a step over three channels and no slipped bit.
 
 The strobe stays slaved while ``carrier_lock_i`` is asserted:
 

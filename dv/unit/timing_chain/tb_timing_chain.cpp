@@ -67,6 +67,7 @@ struct Stamp {
   int16_t level = 0;
   int sent = 0;  // bit sent at this boundary
   bool locked = false;  // stamp formed under timing lock on a confirmed candidate
+  bool timing_lock = false;  // timing lock when the stamp left
   bool slaved = false;
 };
 
@@ -270,6 +271,7 @@ class Chain {
       stamp.average_ticks = average_minus_candidate + stamp.error_ticks;
       stamp.level = static_cast<int16_t>(dut_->comp_level_o);
       stamp.locked = dut_->comp_locked_o;
+      stamp.timing_lock = dut_->st_lock_o;
       stamp.slaved = dut_->st_slaved_o;
       if (stamp.locked && outcome.locked_bit < 0.0) outcome.locked_bit = bit_now;
       stamp.sent = generator.bit_value(stamp.boundary);
@@ -597,12 +599,18 @@ void test_hold(qf::Checker& checker, Chain& chain, long bits, long tail) {
     long coarse_far = 0;
     long locked = 0;
     const Stamp* previous = nullptr;
+    long timing_locked = 0;
+    long candidate_far = 0;
     for (const Stamp& stamp : outcome.stamps) {
       if (stamp.boundary >= bits) break;
       if (stamp.locked) {
         ++locked;
+        candidate_far += std::fabs(stamp.error_ticks) > 20.0;
+      }
+      if (stamp.timing_lock) {
+        ++timing_locked;
         coarse_far += std::fabs(stamp.coarse_ticks) > kHoldCoarseTicks;
-        if (previous != nullptr && previous->locked && stamp.boundary == previous->boundary + 1 &&
+        if (previous != nullptr && previous->timing_lock && stamp.boundary == previous->boundary + 1 &&
             stamp.boundary > qf::stim::kPreambleBits) {
           int decision = (stamp.level < 0) != (previous->level < 0) ? 1 : 0;
           errors += decision != stamp.sent;
@@ -614,11 +622,13 @@ void test_hold(qf::Checker& checker, Chain& chain, long bits, long tail) {
     double rate = decided ? static_cast<double>(errors) / decided : 1.0;
     double drop_after = drop_bit < 0.0 ? -1.0 : drop_bit - static_cast<double>(bits);
     checker.progress("%+.0f Hz: timing lock at bit %.1f, slaved at bit %.1f (%d times), %d moves, %d losses under "
-                     "signal, %ld locked boundaries, %ld with the loop's boundary beyond %.0f ticks",
-                     offset, outcome.st_lock_bit, outcome.slaved_bit, outcome.slavings, outcome.moves, losses, locked,
-                     coarse_far, kHoldCoarseTicks);
-    checker.progress("%+.0f Hz: %ld bit errors in %ld locked decisions, rate %.2e (limit %.0e)", offset, errors, decided,
-                     rate, kHoldRate);
+                     "signal, %ld boundaries under timing lock, %ld with the loop's boundary beyond %.0f ticks",
+                     offset, outcome.st_lock_bit, outcome.slaved_bit, outcome.slavings, outcome.moves, losses,
+                     timing_locked, coarse_far, kHoldCoarseTicks);
+    checker.progress("%+.0f Hz: first locked stamp at bit %.1f, %ld locked stamps, %ld of them a candidate or more off",
+                     offset, outcome.locked_bit, locked, candidate_far);
+    checker.progress("%+.0f Hz: %ld bit errors in %ld decisions under timing lock, rate %.2e (limit %.0e)", offset,
+                     errors, decided, rate, kHoldRate);
     checker.progress("%+.0f Hz: lock dropped %.1f bits after the field ended (limit %.0f)", offset, drop_after,
                      kHoldDropBits);
     // Lock must come within the first half of the signal so that the hold is measured
@@ -626,7 +636,7 @@ void test_hold(qf::Checker& checker, Chain& chain, long bits, long tail) {
     checker.check(outcome.st_lock_bit >= 0.0 && held >= bits / 2.0, "%+.0f Hz: timing lock at bit %.1f, after half of %ld",
                   offset, outcome.st_lock_bit, bits);
     checker.check(losses == 0, "%+.0f Hz: %d timing lock losses under signal", offset, losses);
-    checker.check(decided >= held - 64.0, "%+.0f Hz: only %ld locked decisions in the %.0f bits after lock", offset,
+    checker.check(decided >= held - 64.0, "%+.0f Hz: only %ld decisions under timing lock in the %.0f bits after lock", offset,
                   decided, held);
     checker.check(rate <= kHoldRate, "%+.0f Hz: bit error rate %.2e above %.0e", offset, rate, kHoldRate);
     checker.check(drop_after >= 0.0 && drop_after <= kHoldDropBits,
