@@ -796,7 +796,7 @@ move, so it lies a candidate from the next one. No bit is dropped or repeated by
      - Moves
    * - 6.2 dB, 52,000 bits
      - 2,386
-     - -21.5 and 4.4 (6.8 sigma below the margin)
+     - -21.5 and 4.4 (6.7 sigma below the margin)
      - none
    * - 10 dB, 20,000 bits
      - 930
@@ -846,6 +846,11 @@ The strobe stays slaved while ``carrier_lock_i`` is asserted:
   moves the strobe by one sample while the boundaries stay. This is a limitation: the strobe
   stays a candidate off, with its stamps 40 ticks off and still marked locked, until the gate
   moves it back at the end of the first or second whole move window.
+* At 6.2 dB the crossing loop can hold timing lock with its boundary several samples from the
+  true one, where no crossing of the signal reaches the counted window. The confirmation then
+  sees no offset, and the gate moves the strobe back by one candidate per move window. This is a
+  limitation: in the 52,000-bit runs of the table one channel at each offset was slaved so, and
+  525 and 129 of its stamps marked locked lay a candidate or more off.
 
 Status (``status.st[c]``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
