@@ -298,10 +298,10 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
     double reference_step =
         std::remainder(phase_history_[lag - 1] - phase_history_[lag], 2.0 * kPi) * 16.0 / kPi;
 
-    // Slave at carrier and timing lock onto the candidate nearest the present bit phase, and release
-    // at the loss of carrier lock. The rate average starts from the crossing loop's integrator,
-    // which it replaces at release.
-    bool slave_now = config_.slave && carrier_lock && lock_;
+    // Slave at carrier lock and timing lock in tracking onto the candidate nearest the present bit
+    // phase, and release at the loss of carrier lock. The rate average starts from the crossing
+    // loop's integrator, which it replaces at release.
+    bool slave_now = config_.slave && carrier_lock && tracking_;
     double snap = 0.0;
     if (slave_now && (!slaved_ || resnap_)) {
       double constant = 0.5 + (3.0 - 0.5 * (config_.fir_taps - 1)) / 4.0;

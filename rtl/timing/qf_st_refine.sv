@@ -12,6 +12,7 @@ module qf_st_refine
     input  logic     [           15:0] crossing_offset_i,
     input  logic                       restart_i,
     input  logic                       own_i,
+    input  logic                       hold_i,
     input  logic                       start_i,
     input  logic     [           14:0] carrier_phase_i,
     input  logic     [            3:0] sample_index_i,
@@ -109,6 +110,7 @@ module qf_st_refine
   logic signed [RefinedWidth-1:0] shifted_pos_q;
   logic signed [GridWidth-1:0] choice_q;
   logic own_q;
+  logic hold_q;
   logic [GridWidth-1:0] grid_base_q;
 
   // Convert the group minus phase delay to carrier phase units
@@ -175,6 +177,7 @@ module qf_st_refine
       index_q <= sample_index_i + SlotWidth'(crossing_whole);
       crossing_frac_q <= crossing_phase_q[GridWidth-1:0];
       own_q <= own_i;
+      hold_q <= hold_i;
       anchor_time_q <= anchor_time_i + {{(TimeWidth - WholeTicksWidth) {crossing_ticks_q[WholeTicksWidth-1]}},
                                         crossing_ticks_q};
     end
@@ -244,7 +247,9 @@ module qf_st_refine
     end
   end
 
-  // Restart the average when the delays change, because the grid moves under it
+  // Restart the average when the delays change, because the grid moves under it. A slaved strobe
+  // holds the average, which would otherwise follow the strobe's own candidate before it is
+  // confirmed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       delay_phase_prev_q <= '0;
@@ -263,7 +268,7 @@ module qf_st_refine
       average_count_q <= '0;
     end else if (restart_i || config_change_q) begin
       average_count_q <= '0;
-    end else if (stage_q[4]) begin
+    end else if (stage_q[4] && (average_count_q == '0 || !hold_q)) begin
       if (average_count_q == '0) begin
         average_q <= bit_phase_q;
       end else begin

@@ -21,7 +21,7 @@ module qf_st_strobe
     input  logic signed [   IqWidth-1:0] sample_real_i,
     input  logic        [          15:0] sample_phase_i,
     input  logic                         carrier_lock_i,
-    input  logic                         timing_lock_i,
+    input  logic                         tracking_i,
     input  logic                         acquire_mode_i,
     input  logic                         reacquire_i,
     input  logic        [PhaseWidth-1:0] bit_phase_i,
@@ -165,10 +165,10 @@ module qf_st_strobe
     end
   end
 
-  // Slave at carrier and timing lock, release at the loss of carrier lock
+  // Slave at carrier lock and timing lock in tracking, release at the loss of carrier lock
   // A change of the delays or the crossing offset while slaved snaps the strobe onto the new grid
   // at the next sample and confirms the candidate again.
-  assign slave_start = !slaved_q && carrier_lock_q && timing_lock_i && !acquire_mode_i && !reacquire_i;
+  assign slave_start = !slaved_q && carrier_lock_q && tracking_i && !acquire_mode_i && !reacquire_i;
   assign slave_release = slaved_q && !carrier_lock_q;
   assign window_open = slave_start || (slaved_q && !slave_release && resnap_pending_q);
 

@@ -156,6 +156,7 @@ module qf_symbol_timing #(
   logic config_change;
   logic refine_restart;
   logic own_hold_q;
+  logic slaved_hold_q;
   logic locked_hold_q;
   logic start_locked_q;
   logic bit_locked_q;
@@ -353,7 +354,7 @@ module qf_symbol_timing #(
       .sample_real_i   (real_q),
       .sample_phase_i  (ref_i.phase),
       .carrier_lock_i  (carrier_lock_i),
-      .timing_lock_i   (status_o.lock),
+      .tracking_i      (status_o.tracking),
       .acquire_mode_i  (acquire_mode_q),
       .reacquire_i     (reacquire_pending_q),
       .bit_phase_i     (phase_q),
@@ -504,6 +505,7 @@ module qf_symbol_timing #(
       index_hold_q  <= sample_count_q;
       anchor_hold_q <= sample_time_q;
       own_hold_q    <= slaved && confirmed;
+      slaved_hold_q <= slaved;
       locked_hold_q <= slaved && confirmed && status_o.lock;
     end
   end
@@ -521,6 +523,7 @@ module qf_symbol_timing #(
       .crossing_offset_i(chan_cfg_i.crossing_offset),
       .restart_i        (refine_restart),
       .own_i            (own_hold_q),
+      .hold_i           (slaved_hold_q),
       .start_i          (phase_done),
       .carrier_phase_i  (phase_estimate),
       .sample_index_i   (index_hold_q),
