@@ -518,8 +518,8 @@ time is 1/16 of an IQ sample (2.5 ticks nominally), and 256 units make one bit.
 
 Every bit boundary of the air interface lies on a positive-going zero crossing of the carrier,
 and a bit lasts exactly eight carrier cycles. A crossing loop first steers the bit strobe from
-the reversals and zero crossings of the signal. Once the carrier loop and the timing are both
-locked, the strobe is slaved to the recovered carrier: it advances by eight recovered carrier
+the reversals and zero crossings of the signal. Once the carrier loop is locked and the timing
+is locked with its tracking gains, the strobe is slaved to the recovered carrier: it advances by eight recovered carrier
 cycles per bit, and the timing only chooses which of the 16 candidates (one per IQ sample) opens
 the bit. The unit takes the carrier loop's ``lock`` on the input ``carrier_lock_i``.
 
@@ -727,7 +727,8 @@ Slaved strobe
 ~~~~~~~~~~~~~
 
 The strobe is slaved at the first sample at which ``carrier_lock_i`` (taken with
-``ref_i.valid``) and the timing ``lock`` are both 1, outside acquisition. From then on every sample advances the bit phase
+``ref_i.valid``) and ``tracking`` of the status are both 1. The crossing loop has then held
+timing lock for ``gear_hold`` bits, so its boundary has settled. From then on every sample advances the bit phase
 by exactly
 
 ``16 + d / 2048`` units,
@@ -830,9 +831,9 @@ The strobe stays slaved while ``carrier_lock_i`` is asserted:
   sample from the crossing integrator's value at slaving, and with the gains in force. The
   average of the stamp restarts. Timing lock is not dropped by this; the exit rule of Status
   decides it. The strobe is slaved again, and confirmed again, at the next sample at which
-  both locks hold.
+  carrier lock and tracking hold.
 * Every return to acquisition releases the strobe, with the integrator cleared, and the strobe
-  is slaved again only after the next handover and timing lock.
+  is slaved again only after the next handover, timing lock and tracking.
 * A change of ``analog_delay``, ``phase_delay`` or ``crossing_offset`` while slaved moves the
   strobe at the next sample from its present bit phase onto the nearest candidate of the new
   grid, clears any pending move and confirms the candidate again.
@@ -950,7 +951,9 @@ this one, and ``k`` is at most 7. The estimate of the bit itself is moved by at 
 ``analog_delay``, ``phase_delay`` or ``crossing_offset``, and when the strobe is released. A bit
 stamped while the strobe is slaved on a confirmed candidate takes the strobe's own candidate:
 its estimate is taken as it is, with no average, so a move of the strobe moves the stamp by
-exactly one candidate. The average keeps running meanwhile. The offset lies between -177 and
+exactly one candidate. While the strobe is slaved the average holds, so that a bit stamped during
+the confirmation takes the crossing loop's averaged candidate. An average restarted while the
+strobe is slaved takes its first bit and then holds. The offset lies between -177 and
 +140 ticks plus ``40 · floor(crossing_offset / 40)`` ticks. The stamp is exact to one tick on a
 noise-free stimulus when the averaged boundary phase lies within 20 ticks of the antenna time
 plus ``analog_delay``. The stamp stays within one tick while the reference phase is within
