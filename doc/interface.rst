@@ -761,8 +761,8 @@ window sums the error e of every crossing counted by the crossing rule (within
 
 and in each of these cases the candidate is confirmed. A window with no counted crossing
 confirms nothing, and another confirmation window follows. The mean crossing error measures the
-slaved strobe directly, whatever the average of the stamp held before slaving, and resolves one
-sample against the crossing loop's jitter at 6.2 dB.
+slaved strobe directly, whatever the average of the stamp held before slaving. It sees an offset
+of one sample, but not one of several samples, where no crossing reaches the counted window.
 
 Once confirmed, the candidate is checked by an early-late gate at every bit boundary whose two
 bits have soft values of opposite sign. With f the bit phase at the strobed sample divided by
