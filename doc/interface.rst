@@ -796,27 +796,29 @@ move, so it lies a candidate from the next one. No bit is dropped or repeated by
      - Larger gate sum per reversal, mean and sigma (1/64 amplitude)
      - Moves
    * - 6.2 dB, 52,000 bits
-     - 2,386
-     - -21.5 and 4.4 (6.7 sigma below the margin)
+     - 2,387
+     - -21.5 and 4.4 (6.6 sigma below the margin)
      - none
    * - 10 dB, 20,000 bits
      - 930
-     - -25.9 and 3.2 (10.4 sigma)
+     - -26.0 and 3.1 (10.6 sigma)
      - none
    * - 12 dB, 20,000 bits
      - 930
-     - -27.2 and 2.6 (13.3 sigma)
+     - -27.2 and 2.6 (13.5 sigma)
      - none
    * - 12 dB through the Q = 4 winding, 8,000 bits
-     - 365
-     - -10.6 and 3.7 (4.9 sigma)
+     - 363
+     - -10.7 and 3.7 (4.9 sigma)
      - none
 
 The same target displaced a locked strobe on the right candidate by one sample every 700 bits.
 At 6.2 dB 164 of 165 displacements and at 12 dB 168 of 174 were moved back by the first move,
-with a median delay of 137 to 145 bits and at most 233 bits, and no first move went the wrong
-way. In the same runs the mean crossing error of the confirmation windows had an rms of 4.6 units
-at 6.2 dB, 2.4 at 10 dB and 1.8 at 12 dB against the bound of 8, and 4.3 through the winding.
+with a median delay of 139 to 146 bits and at most 350 bits, and no first move went the wrong
+way. The mean crossing error of the confirmation windows had an rms of 2.5 to 4.6 units at
+6.2 dB, 2.4 to 2.7 at 10 dB and 1.4 to 1.8 at 12 dB against the bound of 8. Through the winding it
+was 5.0 and 5.2 units, and one of six confirmations (8.1 units) moved the strobe off the right
+candidate, which the gate moved back after 257 bits.
 
 A window of 2^7 bits keeps a false move beyond six standard deviations at 6.2 dB (below 10^-9
 per window for a Gaussian sum) while a strobe one sample off is moved back within two windows.
@@ -850,8 +852,8 @@ The strobe stays slaved while ``carrier_lock_i`` is asserted:
 * At 6.2 dB the crossing loop can hold timing lock with its boundary several samples from the
   true one, where no crossing of the signal reaches the counted window. The confirmation then
   sees no offset, and the gate moves the strobe back by one candidate per move window. This is a
-  limitation: in the 52,000-bit runs of the table one channel at each offset was slaved so, and
-  525 and 129 of its stamps marked locked lay a candidate or more off.
+  limitation: in the 52,000-bit runs of the table one channel at +5 kHz was slaved so, and 525
+  of its stamps marked locked lay a candidate or more off.
 
 Status (``status.st[c]``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
