@@ -516,6 +516,13 @@ Each channel's symbol timing takes one derotated sample per ``ref_i.valid`` and 
 bit per bit period on ``bit_o``. Samples must be at least 18 cycles apart. A unit
 time is 1/16 of an IQ sample (2.5 ticks nominally), and 256 units make one bit.
 
+Every bit boundary of the air interface lies on a positive-going zero crossing of the carrier,
+and a bit lasts exactly eight carrier cycles. A crossing loop first steers the bit strobe from
+the reversals and zero crossings of the signal. Once the carrier loop is locked and the timing
+is locked with its tracking gains, the strobe is slaved to the recovered carrier: it advances by eight recovered carrier
+cycles per bit, and the timing only chooses which of the 16 candidates (one per IQ sample) opens
+the bit. The unit takes the carrier loop's ``lock`` on the input ``carrier_lock_i``.
+
 Configuration (``cfg.st``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -527,7 +534,8 @@ Configuration (``cfg.st``)
      - Reset value
    * - ``kp_acq_shift``, ``kp_trk_shift``
      - Proportional gain, the crossing error in units shifted right by this amount, applied
-       to the bit phase once per counted crossing (acquisition, tracking)
+       to the bit phase once per counted crossing while the strobe is not slaved (acquisition,
+       tracking)
      - 2, 4
    * - ``ki_acq_shift``, ``ki_trk_shift``
      - Integral gain, the crossing error in units shifted right by this amount, added to the
@@ -578,6 +586,16 @@ Configuration (``cfg.st``)
      - While unlocked, a bad window returns the unit to acquisition only when ``quality`` is at
        or above this value (1/256-sample units)
      - 0x0100
+   * - ``confirm_window_log2`` (4 bits)
+     - Confirmation window length, 2^n bits of slaved strobe
+     - 5
+   * - ``move_window_log2`` (4 bits)
+     - Move window length, 2^n bits of slaved strobe
+     - 7
+   * - ``move_margin`` (8 bits)
+     - Margin of a gate sum, in 1/64 of the running mean of \|``ref_i.i``\| per counted
+       reversal
+     - 8
 
 Three channel fields are used (``cfg.chan[c]``), all in ticks and all with reset value 0:
 
@@ -600,7 +618,7 @@ Three channel fields are used (``cfg.chan[c]``), all in ticks and all with reset
 
 Configuration changes take effect on the next sample. A change of ``analog_delay``,
 ``phase_delay`` or ``crossing_offset`` reaches the stamps of bits that start at least 30 cycles
-after the change.
+after the change, and a slaved strobe is moved onto the new grid (see Slaved strobe).
 
 Analog paths
 ~~~~~~~~~~~~
@@ -705,6 +723,138 @@ The estimate agrees with the loop when, at the last sample, ``L >= acquire_thres
 2^acquire_shift`` and P lies within one sample of the loop's boundary (P ≤ 16 or P ≥ 240).
 While it agrees, a single good quality window declares timing lock, whatever ``lock_hold``.
 
+Slaved strobe
+~~~~~~~~~~~~~
+
+The strobe is slaved at the first sample at which ``carrier_lock_i`` (taken with
+``ref_i.valid``) and ``tracking`` of the status are both 1. The crossing loop has then held
+timing lock for ``gear_hold`` bits, so its boundary has settled. From then on every sample advances the bit phase
+by exactly
+
+``16 + d / 2048`` units,
+
+where d is the change of ``ref_i.phase`` from the previous sample to this one, taken as a signed
+16-bit value. A carrier turn of the halved reference is 32 units, so a bit is exactly eight
+recovered carrier cycles, and the carrier frequency offset measured by the carrier loop is the
+bit-rate offset (5 kHz is 1,250 ppm, d = 40.96 per sample). The bit phase keeps 24 fraction bits
+and d / 2048 needs 11, so the sum of the advances follows the reference phase exactly. The
+crossing loop, its gains and its frequency integrator do not act on a slaved strobe.
+
+At the sample at which it is slaved, the strobe is moved onto the candidate nearest its present
+bit phase. The bit phase p (in units) that a sample reaches lies on a candidate when
+
+``p · 2048 = P + G + C - D`` modulo 2^15,
+
+where P is ``ref_i.phase`` of the sample before it, ``G = 16384 + (7 - FirTaps) · 4096``, and C
+and D are ``crossing_offset`` and ``analog_delay - phase_delay`` times 4096/5, rounded (phase
+units of 2^15 per 40 ticks). These are the candidates of the stamp, moved by the crossing offset.
+The move is less than half a sample, so the running bit is only lengthened or shortened by it.
+The strobe is not slaved at a sample at which the unit returns to acquisition.
+
+The candidate is then confirmed over a confirmation window of ``2^confirm_window_log2`` bits. The
+window sums the error e of every crossing counted by the crossing rule (within
+±``window_half``, see Acquisition) and counts them. At its end, with n crossings and the sum E:
+
+* E ≥ 8n (the mean crossing lies half a sample or more later) moves the strobe one sample later,
+* E ≤ -8n moves it one sample earlier,
+* otherwise the strobe stays,
+
+and in each of these cases the candidate is confirmed. A window with no counted crossing
+confirms nothing, and another confirmation window follows. The mean crossing error measures the
+slaved strobe directly, whatever the average of the stamp held before slaving. It sees an offset
+of one sample, but not one of several samples, where no crossing reaches the counted window.
+
+Once confirmed, the candidate is checked by an early-late gate at every bit boundary whose two
+bits have soft values of opposite sign. With f the bit phase at the strobed sample divided by
+16, the real part is interpolated linearly between samples half a sample after the boundary
+(x_new, at ``0.5 - f`` samples from the strobed sample) and half a sample before it (x_old, at
+``-0.5 - f``), with a weight of 8 fraction bits. With s the sign of the soft value of the bit after
+the boundary, the gate sums are
+
+* ``G_late = Σ (-x_new · s)``, which grows when the boundary lies a sample or more later than the strobe,
+* ``G_early = Σ (x_old · s)``, which grows when it lies a sample or more earlier.
+
+Both sums are taken over a move window of ``2^move_window_log2`` bits, together with A, the sum of
+the running mean of \|``ref_i.i``\| (see the crossing rule) at each counted reversal. At the end
+of each window, with ``M = move_margin · A / 64``, the strobe moves by one candidate:
+
+* one sample later when ``G_late >= M`` and ``G_late > G_early``,
+* otherwise one sample earlier when ``G_early >= M``.
+
+The margin therefore scales with the number of reversals in the window. The first move window
+opens at the confirmation. Every window opens with its sums cleared, and the window lengths and
+the margin are taken when it opens, so a new value takes effect at the next window. A move is
+applied at the first sample of the next bit whose bit phase is 128 units or more, so that the
+bit in progress lasts 17 samples (later) or 15 (earlier). That bit's stamp was formed before the
+move, so it lies a candidate from the next one. No bit is dropped or repeated by a move.
+
+.. list-table:: Move rule with the reset values (``make timing-strobe-study``, double-precision model, three channels at each of +5 and -5 kHz)
+   :header-rows: 1
+
+   * - Case
+     - Move windows on the right candidate
+     - Larger gate sum per reversal, mean and sigma (1/64 amplitude)
+     - Moves
+   * - 6.2 dB, 52,000 bits
+     - 2,387
+     - -21.5 and 4.4 (6.6 sigma below the margin)
+     - none
+   * - 10 dB, 20,000 bits
+     - 930
+     - -26.0 and 3.1 (10.6 sigma)
+     - none
+   * - 12 dB, 20,000 bits
+     - 930
+     - -27.2 and 2.6 (13.5 sigma)
+     - none
+   * - 12 dB through the Q = 4 winding, 8,000 bits
+     - 363
+     - -10.7 and 3.7 (4.9 sigma)
+     - none
+
+The same target displaced a locked strobe on the right candidate by one sample every 700 bits.
+At 6.2 dB 164 of 165 displacements and at 12 dB 168 of 174 were moved back by the first move,
+with a median delay of 139 to 146 bits and at most 350 bits, and no first move went the wrong
+way. The mean crossing error of the confirmation windows had an rms of 2.5 to 4.6 units at
+6.2 dB, 2.4 to 2.7 at 10 dB and 1.4 to 1.8 at 12 dB against the bound of 8. Through the winding it
+was 5.0 and 5.2 units, and one of six confirmations (8.1 units) moved the strobe off the right
+candidate, which the gate moved back after 257 bits.
+
+A window of 2^7 bits keeps a false move beyond six standard deviations at 6.2 dB (below 10^-9
+per window for a Gaussian sum) while a strobe one sample off is moved back within two windows.
+In the model, seven carrier steps of 180 degrees per channel at 12 dB and ±5 kHz gave 21 errors
+within two bits of a step over three channels and no slipped bit.
+
+The strobe stays slaved while ``carrier_lock_i`` is asserted:
+
+* When the carrier loop loses lock (``carrier_lock_i`` 0 at a sample), the strobe is released
+  at that sample. The crossing loop takes it from where it stands, with its frequency integrator
+  loaded with the negated mean slaved advance less 16 units, averaged with a leak of 2^-8 per
+  sample from the crossing integrator's value at slaving, and with the gains in force. The
+  average of the stamp restarts. Timing lock is not dropped by this; the exit rule of Status
+  decides it. The strobe is slaved again, and confirmed again, at the next sample at which
+  carrier lock and tracking hold.
+* Every return to acquisition releases the strobe, with the integrator cleared, and the strobe
+  is slaved again only after the next handover, timing lock and tracking.
+* A change of ``analog_delay``, ``phase_delay`` or ``crossing_offset`` while slaved moves the
+  strobe at the next sample from its present bit phase onto the nearest candidate of the new
+  grid, clears any pending move and confirms the candidate again.
+* ``restart_i`` releases the strobe at once and clears both windows and any pending move.
+* A 180 degree step of the received carrier does not move the strobe, because the doubled phase,
+  and with it ``ref_i.phase`` modulo a half turn, is continuous. The step costs one differential
+  bit error and no bit. A step of x degrees below 90 moves the reference, and with it the strobe,
+  by x (at most 8 units).
+* A cycle slip of the carrier loop itself (a 180 degree walk of the reference against an
+  unchanged carrier, from noise or a tracked phase ramp) adds a half turn to the sum of d, which
+  moves the strobe by one sample while the boundaries stay. This is a limitation: the strobe
+  stays a candidate off, with its stamps 40 ticks off and still marked locked, until the gate
+  moves it back at the end of the first or second whole move window.
+* At 6.2 dB the crossing loop can hold timing lock with its boundary several samples from the
+  true one, where no crossing of the signal reaches the counted window. The confirmation then
+  sees no offset, and the gate moves the strobe back by one candidate per move window. This is a
+  limitation: in the 52,000-bit runs of the table one channel at +5 kHz was slaved so, and 525
+  of its stamps marked locked lay a candidate or more off.
+
 Status (``status.st[c]``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -755,11 +905,13 @@ the count of bad exit windows are cleared and ``quality`` reads 0xFFFF. No ``ev_
 asserted and ``lock_loss_count`` does not change. From the cycle after every cycle in which it
 is high, the reversal sum is zero. At the next sample, and at every sample while ``restart_i``
 stays high, the unit returns to acquisition, the bit-rate integrator is cleared, and the quality
-window and the carrier-phase average of the stamp restart. Acquisition then proceeds as after
-reset.
+window and the carrier-phase average of the stamp restart. A quality window whose mean is still
+being formed in a cycle in which ``restart_i`` is high is discarded: ``quality`` keeps 0xFFFF and
+the window counts toward no lock decision. Acquisition then proceeds as after reset.
 
-A locked loop must not lose timing lock over the 50,000 bits per channel of the implementation
-loss run at 6.2 dB and ±5 kHz, and must hold it at 10 and 12 dB.
+A locked unit must not lose timing lock over the 50,000 bits per channel of the implementation
+loss run at 6.2 dB and ±5 kHz, and must hold it at 10 and 12 dB. While locked with the strobe
+slaved, no bit may be lost or repeated.
 
 Bit output and stamp
 ~~~~~~~~~~~~~~~~~~~~
@@ -768,6 +920,14 @@ Bit output and stamp
 sample of the next bit. ``bit_o.level`` is the sum of ``ref_i.i`` over the samples of the bit,
 shifted right arithmetically by 4 and saturated to ±32,767, so a 16-sample bit carries the mean
 of its real part.
+
+``bit_o.locked`` is 1 when the bit's stamp was formed under timing lock on a confirmed
+candidate: at the ``ref_i.valid`` of the bit's first sample, ``lock`` was 1 and the strobe was
+slaved with its candidate confirmed (see Slaved strobe). It is 0 for every other bit, including
+the bits stamped while the strobe is released or its candidate is being confirmed. Such bits reach
+the framer like any other, and their stamps may lie a candidate or more from the boundary. The
+framer passes the flag of the sync word's first bit on with its stamp, and the telegram record
+marks the copy (see the record layout under Host interface).
 
 ``bit_o.stamp`` is the raw stamp of the boundary at the start of the bit whose soft value
 ``bit_o.level`` carries. The antenna-plane time of that boundary is
@@ -790,7 +950,12 @@ restart is taken as it is, and each later bit adds ``(v - a) · 2^-k`` to the av
 where ``2^k`` is the largest power of two not above the number of bits taken so far including
 this one, and ``k`` is at most 7. The estimate of the bit itself is moved by at most
 80 ticks towards the average. The average restarts at each handover and at each change of
-``analog_delay``, ``phase_delay`` or ``crossing_offset``. The offset lies between -177 and
+``analog_delay``, ``phase_delay`` or ``crossing_offset``, and when the strobe is released. A bit
+stamped while the strobe is slaved on a confirmed candidate takes the strobe's own candidate:
+its estimate is taken as it is, with no average, so a move of the strobe moves the stamp by
+exactly one candidate. While the strobe is slaved the average holds, so that a bit stamped during
+the confirmation takes the crossing loop's averaged candidate. An average restarted while the
+strobe is slaved takes its first bit and then holds. The offset lies between -177 and
 +140 ticks plus ``40 · floor(crossing_offset / 40)`` ticks. The stamp is exact to one tick on a
 noise-free stimulus when the averaged boundary phase lies within 20 ticks of the antenna time
 plus ``analog_delay``. The stamp stays within one tick while the reference phase is within
@@ -1593,7 +1758,7 @@ Channel ``c`` is bit ``c`` of each three-bit mask.
    * - W0
      - header
    * - W1
-     - bits 63:32 the received CRC of the accepted copy, bits 5:0 the sync errors of channels 2, 1, 0 (two bits each, channel 0 in bits 1:0)
+     - bits 63:32 the received CRC of the accepted copy, bits 10:8 the channels whose sync stamp was formed before timing lock (channel c in bit 8 + c, zero for a channel that did not join), bits 5:0 the sync errors of channels 2, 1, 0 (two bits each, channel 0 in bits 1:0)
    * - W2
      - fused timestamp of the sync word's first bit boundary, from the locked agreeing members when there is one (voter section, Fused stamp)
    * - W3 to W5

@@ -125,13 +125,37 @@ double TimingModel::refine(double phase_rad, double centre_time, double coarse_u
   return centre_time + kTicksPerSample * candidate;
 }
 
+void TimingModel::open_window(bool confirm) {
+  move_ = MoveWindow();
+  move_.confirm = confirm;
+  move_bits_ = 0;
+  crossing_sum_ = 0.0;
+  window_log2_ = confirm ? config_.confirm_window_log2 : config_.move_window_log2;
+  window_margin_ = config_.move_margin;
+}
+
+void TimingModel::release() {
+  slaved_ = false;
+  confirmed_ = false;
+  move_pending_ = 0;
+  freq_ = std::clamp(-rate_, -0.064, 0.064);
+}
+
+void TimingModel::set_delays(double analog_delay, double phase_delay, double crossing_offset) {
+  config_.analog_delay = analog_delay;
+  config_.phase_delay = phase_delay;
+  config_.crossing_offset = crossing_offset;
+  resnap_ = slaved_;
+}
+
 bool TimingModel::reversal_agrees() const {
   double position = std::fmod(std::arg(reversal_sum_) * 128.0 / kPi - 64.0 + 768.0, 256.0);
   if (position >= 128.0) position -= 256.0;
   return std::abs(reversal_sum_) >= config_.acquire_thresh && std::fabs(position) <= config_.assist_align;
 }
 
-bool TimingModel::step(double real, double imag, double phase_rad, double centre_time, ModelBit* bit) {
+bool TimingModel::step(double real, double imag, double phase_rad, double centre_time, ModelBit* bit,
+                       bool carrier_lock) {
   bool emitted = false;
   for (int index = 3; index > 0; --index) phase_history_[index] = phase_history_[index - 1];
   phase_history_[0] = phase_rad;
@@ -141,16 +165,52 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
     if (start_valid_) {
       bit->boundary_time = start_time_;
       bit->level = acc_ / 16.0;
-      bit->lock = lock_;
+      bit->lock = start_locked_;
       emitted = true;
     }
+    // Take the gate of the boundary before this bit when the soft values show a reversal there
+    if (slaved_ && gate_ready_ && std::signbit(acc_) != std::signbit(soft_before_)) {
+      double new_sign = std::signbit(acc_) ? -1.0 : 1.0;
+      move_.late_score -= gate_new_ * new_sign;
+      move_.early_score += gate_old_ * new_sign;
+      move_.amplitude_sum += amp_;
+      ++move_.reversals;
+    }
+    gate_ready_ = false;
+    gate_fill_ = 0;
+    gate_fraction_ = phase_ / 16.0;
+    gate_samples_[0] = history_real_[1];
+    gate_samples_[1] = history_real_[0];
+    gate_samples_[2] = real;
+    soft_before_ = acc_;
     acc_ = real;
     start_time_ = refine(phase_history_[config_.phase_lag], centre_time, -phase_);
+    start_locked_ = lock_ && (!config_.slave || (slaved_ && confirmed_));
     coarse_time_ = centre_time - phase_ * kTicksPerSample / 16.0;
     start_valid_ = true;
   } else {
     acc_ += real;
   }
+
+  // Interpolate half a sample either side of the boundary once the sample after the strobe is in
+  if (gate_fill_ == 1) {
+    gate_samples_[3] = real;
+    double f = gate_fraction_;
+    auto at = [&](double t) {
+      double index = t + 2.0;
+      int low = static_cast<int>(std::floor(index));
+      double weight = index - low;
+      return (1.0 - weight) * gate_samples_[low] + weight * gate_samples_[std::min(low + 1, 3)];
+    };
+    gate_new_ = at(0.5 - f);
+    gate_old_ = at(-0.5 - f);
+    gate_ready_ = true;
+    gate_fill_ = -1;
+  } else if (gate_fill_ == 0) {
+    gate_fill_ = 1;
+  }
+  history_real_[1] = history_real_[0];
+  history_real_[0] = real;
 
   // Locate a crossing with a large enough step
   bool crossing = false;
@@ -233,15 +293,62 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
       }
     }
   } else {
-    double prop = counted ? std::ldexp(error, -kp) : 0.0;
-    if (counted) freq_ += std::ldexp(error, -ki);
-    freq_ = std::clamp(freq_, -0.064, 0.064);
-    advance = 16.0 - std::clamp(prop + freq_, -15.0, 15.0);
+    // Take the reference step that carries the grid from this sample to the next
+    int lag = std::max(config_.phase_lag, 1);
+    double reference_step =
+        std::remainder(phase_history_[lag - 1] - phase_history_[lag], 2.0 * kPi) * 16.0 / kPi;
+
+    // Slave at carrier lock and timing lock in tracking onto the candidate nearest the present bit
+    // phase, and release at the loss of carrier lock. The rate average starts from the crossing
+    // loop's integrator, which it replaces at release.
+    bool slave_now = config_.slave && carrier_lock && tracking_;
+    double snap = 0.0;
+    if (slave_now && (!slaved_ || resnap_)) {
+      double constant = 0.5 + (3.0 - 0.5 * (config_.fir_taps - 1)) / 4.0;
+      double grid = (config_.analog_delay - config_.phase_delay) / kTicksPerSample - phase_history_[lag] / kPi -
+                    constant;
+      double coarse = -phase_ / 16.0 + config_.crossing_offset / kTicksPerSample;
+      double candidate = grid + std::round(coarse - grid);
+      snap = 16.0 * (coarse - candidate);
+      if (!slaved_) {
+        rate_ = -freq_;
+        ++slavings_;
+      }
+      slaved_ = true;
+      confirmed_ = false;
+      move_pending_ = 0;
+      open_window(true);
+    } else if (!(config_.slave && carrier_lock) && slaved_) {
+      release();
+    }
+    resnap_ = false;
+    rate_ += (reference_step - rate_) / 256.0;
+
+    if (slaved_) {
+      // Move by one candidate in the middle of a bit, so that the running bit lasts 17 or 15 samples
+      advance = 16.0 + reference_step + snap;
+      if (move_pending_ != 0 && phase_ >= 128.0) {
+        advance -= 16.0 * move_pending_;
+        move_pending_ = 0;
+      }
+      if (!confirmed_ && counted) {
+        crossing_sum_ += error;
+        ++move_.crossings;
+      }
+    } else {
+      double prop = counted ? std::ldexp(error, -kp) : 0.0;
+      if (counted) freq_ += std::ldexp(error, -ki);
+      freq_ = std::clamp(freq_, -0.064, 0.064);
+      advance = 16.0 - std::clamp(prop + freq_, -15.0, 15.0);
+    }
     if (crossing && std::fabs(error) <= 2.0 * config_.window_half) {
       ++window_crossings_;
       window_sum_ += std::fabs(error);
+      if (lock_ && std::fabs(error) > config_.exit_far) ++exit_far_count_;
     }
   }
+  advance += displace_;
+  displace_ = 0.0;
 
   // Advance the bit phase
   double next = phase_ + advance;
@@ -250,6 +357,42 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
   strobe_ = jump ? next < 16.0 : wrapped;
   bool window_strobe = strobe_ && !hist_mode_ && !jump;
   phase_ = next;
+
+  // Close a move window. The confirmation window takes the candidate nearest the mean crossing,
+  // the later windows move on a clear gate sum.
+  if (window_strobe && slaved_ && ++move_bits_ >= (1 << window_log2_)) {
+    if (move_.confirm) {
+      if (move_.crossings > 0) {
+        move_.crossing_mean = crossing_sum_ / move_.crossings;
+        if (crossing_sum_ >= 8.0 * move_.crossings) {
+          move_.direction = 1;
+        } else if (crossing_sum_ <= -8.0 * move_.crossings) {
+          move_.direction = -1;
+        }
+        confirmed_ = true;
+      }
+    } else {
+      double threshold = window_margin_ * move_.amplitude_sum / 64.0;
+      if (move_.late_score >= threshold && move_.late_score > move_.early_score) {
+        move_.direction = 1;
+      } else if (move_.early_score >= threshold) {
+        move_.direction = -1;
+      }
+    }
+    move_pending_ = move_.direction;
+    moves_ += move_.direction != 0;
+    move_windows_.push_back(move_);
+    open_window(!confirmed_);
+  }
+
+  // Close an exit window and drop lock on too many far crossings
+  bool far_loss = false;
+  if (config_.far_exit && lock_ && window_strobe && ++exit_bits_ >= (1 << config_.exit_window_log2)) {
+    far_loss = exit_far_count_ >= config_.exit_thresh;
+    exit_bits_ = 0;
+    exit_far_count_ = 0;
+  }
+  if (!lock_) exit_bits_ = exit_far_count_ = 0;
 
   // Close a quality window and decide lock
   if (window_strobe && ++window_bits_ >= (1 << config_.quality_window_log2)) {
@@ -266,6 +409,8 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
         reacquire = good_ == 0 && quality_ >= config_.reacquire_thresh;
         good_ = 0;
       }
+    } else if (config_.far_exit) {
+      bad_ = 0;
     } else if (!good) {
       if (++bad_ >= 2 * hold) lock_ = false, bad_ = 0, good_ = 0, reacquire = true;
     } else {
@@ -275,6 +420,16 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
       hist_mode_ = true;
       freq_ = 0.0;
     }
+  }
+  if (far_loss) {
+    lock_ = false;
+    good_ = bad_ = 0;
+    hist_mode_ = true;
+    freq_ = 0.0;
+  }
+  if (hist_mode_ && slaved_) {
+    release();
+    freq_ = 0.0;
   }
   if (!lock_) {
     tracking_ = false;

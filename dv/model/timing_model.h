@@ -100,12 +100,35 @@ struct TimingModelConfig {
   double crossing_offset = 0.0;
   int fir_taps = 0;
   int phase_lag = 1;
+
+  // Strobe slaved to the carrier reference while the carrier loop is locked
+  bool slave = false;
+  int confirm_window_log2 = 5;
+  int move_window_log2 = 7;
+  int move_margin = 8;  // 1/64 running amplitude per counted reversal
+
+  // Exit on far crossings per exit window instead of two bad quality windows
+  bool far_exit = false;
+  int exit_window_log2 = 8;
+  double exit_far = 16.0;
+  int exit_thresh = 180;
+};
+
+struct MoveWindow {
+  double late_score = 0.0;  // gate values against the reversals
+  double early_score = 0.0;
+  double amplitude_sum = 0.0;  // running amplitude at each counted reversal
+  int reversals = 0;
+  bool confirm = false;  // confirmation window, decided on the mean crossing error
+  double crossing_mean = 0.0;  // units, confirmation windows only
+  int crossings = 0;
+  int direction = 0;  // +1 strobe moved later, -1 earlier
 };
 
 struct ModelBit {
   double boundary_time = 0.0;
   double level = 0.0;
-  bool lock = false;
+  bool lock = false;  // timing lock and a confirmed candidate when the stamp was formed
 };
 
 // Symbol timing in double precision, same steps as the RTL without quantization
@@ -114,7 +137,27 @@ class TimingModel {
   explicit TimingModel(const TimingModelConfig& config) : config_(config) {}
 
   // Take one derotated sample; returns true with a bit when one is dumped
-  bool step(double real, double imag, double phase_rad, double centre_time, ModelBit* bit);
+  bool step(double real, double imag, double phase_rad, double centre_time, ModelBit* bit) {
+    return step(real, imag, phase_rad, centre_time, bit, false);
+  }
+  // As above, with the carrier loop's lock, which slaves the strobe when enabled
+  bool step(double real, double imag, double phase_rad, double centre_time, ModelBit* bit, bool carrier_lock);
+
+  // Displace the strobe by the given units at the next sample, as a fault would
+  void displace(double units) { displace_ += units; }
+  // Change the delays or the crossing offset from the next sample on
+  void set_delays(double analog_delay, double phase_delay, double crossing_offset);
+  bool slaved() const { return slaved_; }
+  bool confirmed() const { return confirmed_; }
+  int moves() const { return moves_; }
+  int slavings() const { return slavings_; }
+  double bit_phase() const { return phase_; }
+  // Move windows closed since the last call
+  std::vector<MoveWindow> take_move_windows() {
+    std::vector<MoveWindow> taken;
+    taken.swap(move_windows_);
+    return taken;
+  }
 
   bool lock() const { return lock_; }
   double quality() const { return quality_; }
@@ -125,6 +168,8 @@ class TimingModel {
 
  private:
   bool reversal_agrees() const;
+  void open_window(bool confirm);
+  void release();
   double refine(double phase_rad, double centre_time, double coarse_units) const;
 
   TimingModelConfig config_;
@@ -158,6 +203,32 @@ class TimingModel {
   std::complex<double> reversal_sum_ = 0.0;
   std::complex<double> reversal_last_ = 0.0;
   int handovers_ = 0;
+
+  bool slaved_ = false;
+  bool confirmed_ = false;
+  bool resnap_ = false;
+  bool start_locked_ = false;
+  int slavings_ = 0;
+  double rate_ = 0.0;
+  double displace_ = 0.0;
+  int move_pending_ = 0;
+  int moves_ = 0;
+  int move_bits_ = 0;
+  int window_log2_ = 0;  // length and margin of the open move window
+  int window_margin_ = 0;
+  MoveWindow move_ = {};
+  double crossing_sum_ = 0.0;
+  double soft_before_ = 0.0;
+  double gate_samples_[4] = {};  // real parts of samples b-2 to b+1 around the last strobe b
+  int gate_fill_ = -1;           // samples taken since the strobe, -1 when no gate is open
+  double gate_fraction_ = 0.0;
+  double gate_new_ = 0.0;  // interpolated half a sample after the boundary
+  double gate_old_ = 0.0;  // and half a sample before it
+  bool gate_ready_ = false;
+  double history_real_[2] = {};
+  std::vector<MoveWindow> move_windows_;
+  int exit_bits_ = 0;
+  int exit_far_count_ = 0;
 };
 
 }  // namespace qf

@@ -11,13 +11,17 @@ module qf_st_refine
     input  logic     [           15:0] phase_delay_i,
     input  logic     [           15:0] crossing_offset_i,
     input  logic                       restart_i,
+    input  logic                       own_i,
+    input  logic                       hold_i,
     input  logic                       start_i,
     input  logic     [           14:0] carrier_phase_i,
     input  logic     [            3:0] sample_index_i,
     input  logic     [CoarseWidth-1:0] coarse_i,
     input  qf_time_t                   anchor_time_i,
     output logic                       done_o,
-    output qf_time_t                   stamp_o
+    output qf_time_t                   stamp_o,
+    output logic     [           14:0] grid_base_o,
+    output logic                       config_change_o
 );
 
   // One IQ sample spans half a carrier period, so a sample is 2^15 phase units
@@ -105,6 +109,9 @@ module qf_st_refine
   logic signed [BitPhaseWidth-1:0] adjust_q;
   logic signed [RefinedWidth-1:0] shifted_pos_q;
   logic signed [GridWidth-1:0] choice_q;
+  logic own_q;
+  logic hold_q;
+  logic [GridWidth-1:0] grid_base_q;
 
   // Convert the group minus phase delay to carrier phase units
   // The factor 4096/5 is 768 * 16/15, and 16/15 is built from three shifted adds.
@@ -169,6 +176,8 @@ module qf_st_refine
       coarse_q <= coarse_i;
       index_q <= sample_index_i + SlotWidth'(crossing_whole);
       crossing_frac_q <= crossing_phase_q[GridWidth-1:0];
+      own_q <= own_i;
+      hold_q <= hold_i;
       anchor_time_q <= anchor_time_i + {{(TimeWidth - WholeTicksWidth) {crossing_ticks_q[WholeTicksWidth-1]}},
                                         crossing_ticks_q};
     end
@@ -238,7 +247,9 @@ module qf_st_refine
     end
   end
 
-  // Restart the average when the delays change, because the grid moves under it
+  // Restart the average when the delays change, because the grid moves under it. A slaved strobe
+  // holds the average, which would otherwise follow the strobe's own candidate before it is
+  // confirmed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       delay_phase_prev_q <= '0;
@@ -257,7 +268,7 @@ module qf_st_refine
       average_count_q <= '0;
     end else if (restart_i || config_change_q) begin
       average_count_q <= '0;
-    end else if (stage_q[4]) begin
+    end else if (stage_q[4] && (average_count_q == '0 || !hold_q)) begin
       if (average_count_q == '0) begin
         average_q <= bit_phase_q;
       end else begin
@@ -270,9 +281,10 @@ module qf_st_refine
   end
 
   // Move the estimate onto the average, at most two samples
+  // A slaved strobe on a confirmed candidate lies on the grid, so its own estimate is taken.
   always_ff @(posedge clk_i) begin
     if (stage_q[5]) begin
-      adjust_q <= $signed(average_q - bit_phase_q);
+      adjust_q <= own_q ? '0 : $signed(average_q - bit_phase_q);
     end
     if (stage_q[6]) begin
       if (adjust_q > AdjustLimit) begin
@@ -319,8 +331,11 @@ module qf_st_refine
     end
   end
 
-  assign stamp_low = $signed({2'b00, anchor_time_q[StampLowWidth-1:0]}) +
-      $signed({{(StampLowWidth + 2 - OffsetWidth) {offset_q[OffsetWidth-1]}}, offset_q});
+  assign stamp_low = $signed(
+      {2'b00, anchor_time_q[StampLowWidth-1:0]}
+  ) + $signed(
+      {{(StampLowWidth + 2 - OffsetWidth) {offset_q[OffsetWidth-1]}}, offset_q}
+  );
 
   always_comb begin
     case (stamp_low[StampLowWidth+1:StampLowWidth])
@@ -332,6 +347,14 @@ module qf_st_refine
 
   assign done_o  = stage_q[12];
   assign stamp_o = stamp_q;
+
+  // Give the strobe the crossing offset less the delay difference, which places its grid
+  always_ff @(posedge clk_i) begin
+    grid_base_q <= crossing_phase_q[GridWidth-1:0] - delay_phase_q;
+  end
+
+  assign grid_base_o = grid_base_q;
+  assign config_change_o = config_change_q;
 
   // Refined offset stays within half a sample of the coarse range moved by up to two samples
   localparam int MinOffset = -((1 << CoarseWidth) * 5 / 2 + 20 + 2 * int'(TicksPerSample));

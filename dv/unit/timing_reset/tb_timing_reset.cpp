@@ -24,7 +24,8 @@ constexpr long kSyncFirstBit = 56;
 struct Stamp {
   uint64_t cycle = 0;
   double antenna = 0.0;
-  bool lock = false;
+  bool lock = false;    // timing lock when the bit left
+  bool locked = false;  // the bit's own flag, stamped under lock on a confirmed candidate
 };
 
 class Bench {
@@ -32,6 +33,8 @@ class Bench {
   explicit Bench(VerilatedContext* context) : dut_(new Vtb_timing_reset_top(context)) {
     dut_->clk_i = 0;
     dut_->rst_ni = 0;
+    dut_->restart_i = 0;
+    dut_->carrier_lock_i = 0;
     dut_->ref_valid_i = 0;
     dut_->eval();
     chain_.fir_taps = static_cast<int>(dut_->fir_taps_o);
@@ -46,11 +49,13 @@ class Bench {
   uint64_t cycle() const { return cycle_; }
   double now() const { return static_cast<double>(cycle_ + time_offset_); }
 
-  // Start a passage whose first sample reaches the unit a few cycles from now
+  // Start a passage whose first sample reaches the unit a few cycles from now, with the sample
+  // count of the jitter cases from zero
   std::unique_ptr<qf::TimingStimulus> start(qf::TimingStimulusConfig config) {
     uint64_t begin = cycle_ + 7;
     config.first_boundary += static_cast<double>(begin + time_offset_);
     first_valid_ = begin + 3 * kCyclesPerAdcSample + chain_.lat_front_end + chain_.lat_carrier;
+    sample_ = 0;
     return std::make_unique<qf::TimingStimulus>(config, chain_);
   }
 
@@ -91,11 +96,17 @@ class Bench {
     stamp->cycle = cycle_;
     stamp->antenna = static_cast<double>(dut_->bit_stamp_o) - chain_.lat_boundary;
     stamp->lock = dut_->lock_o;
+    stamp->locked = dut_->bit_locked_o;
     return true;
   }
 
   void set_reset(bool active) { dut_->rst_ni = active ? 0 : 1; }
+  void set_restart(bool active) { dut_->restart_i = active ? 1 : 0; }
+  void set_carrier_lock(bool active) { dut_->carrier_lock_i = active ? 1 : 0; }
   bool lock() const { return dut_->lock_o; }
+  bool slaved() const { return dut_->slaved_o; }
+  unsigned quality() const { return dut_->quality_o; }
+  bool window_divide() const { return dut_->window_divide_o; }
 
  private:
   std::unique_ptr<Vtb_timing_reset_top> dut_;
@@ -117,6 +128,9 @@ qf::TimingStimulusConfig clean_stimulus(double position, double offset_hz, long 
 
 int no_jitter(long) { return 0; }
 
+// Print every stamp of the jitter cases, set from the command line
+bool trace = false;
+
 // Read the recorded reference jitter, one value per line after comment lines
 std::vector<int> read_jitter(const std::string& file) {
   std::vector<int> values;
@@ -132,21 +146,37 @@ std::vector<int> read_jitter(const std::string& file) {
 // Run one jitter case from reset and score the locked stamps from the sync word on
 template <typename Jitter>
 void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double offset_hz, uint64_t seed,
-                  Jitter jitter, long skip_from = -1, long skip_to = -1) {
-  auto stimulus = bench->start(clean_stimulus(2.3, offset_hz, 400, seed));
+                  Jitter jitter, long skip_from = -1, long skip_to = -1, bool slaved = false, long bits = 400) {
+  auto stimulus = bench->start(clean_stimulus(2.3, offset_hz, bits, seed));
+  bench->set_carrier_lock(slaved);
   Stamp stamp;
   bench->set_reset(true);
   for (int i = 0; i < 20; ++i) bench->step(nullptr, jitter, &stamp);
   bench->set_reset(false);
-  uint64_t end = bench->cycle() + static_cast<uint64_t>(400 * stimulus->bit_period());
+  uint64_t end = bench->cycle() + static_cast<uint64_t>(bits * stimulus->bit_period());
   int checked = 0;
   int misplaced = 0;
   int skipped = 0;
   int skipped_off = 0;
+  int steps = 0;
+  bool was_slaved = false;
+  long last_boundary = -1;
   double worst = 0.0;
   while (bench->cycle() < end) {
-    if (!bench->step(stimulus.get(), jitter, &stamp) || !stamp.lock) continue;
+    if (!bench->step(stimulus.get(), jitter, &stamp)) continue;
+    was_slaved = was_slaved || bench->slaved();
+
+    // Count dropped or repeated bits by the level's true boundary, which a stamp a candidate off
+    // still brackets within half a bit
     long boundary = stimulus->nearest_boundary(stamp.antenna);
+    if (last_boundary >= kSyncFirstBit && boundary != last_boundary + 1 && ++steps <= 4)
+      checker->progress("%s: stamps step from boundary %ld to %ld", name, last_boundary, boundary);
+    last_boundary = boundary;
+    if (trace)
+      std::printf("%s: boundary %ld stamped %+.2f ticks off, lock %d, locked %d, slaved %d\n", name, boundary,
+                  stamp.antenna - stimulus->boundary_time(boundary), stamp.lock ? 1 : 0, stamp.locked ? 1 : 0,
+                  bench->slaved() ? 1 : 0);
+    if (!(slaved ? stamp.locked : stamp.lock)) continue;
     if (boundary < kSyncFirstBit) continue;
     double error = stamp.antenna - stimulus->boundary_time(boundary);
     if (boundary >= skip_from && boundary < skip_to) {
@@ -164,6 +194,9 @@ void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double o
                       offset_hz, skipped_off, skipped, skip_from, skip_to - 1);
   checker->check(checked > 200, "%s at %+.0f Hz: only %d locked bits", name, offset_hz, checked);
   checker->check(misplaced == 0, "%s at %+.0f Hz: %d stamps off by more than 1 tick", name, offset_hz, misplaced);
+  checker->check(steps == 0, "%s at %+.0f Hz: %d dropped or repeated bits", name, offset_hz, steps);
+  checker->check(was_slaved == slaved, "%s at %+.0f Hz: strobe %s", name, offset_hz, was_slaved ? "slaved" : "never slaved");
+  bench->set_carrier_lock(false);
 }
 
 // Hold reset over some bits of traffic, then check the bits that follow it
@@ -209,6 +242,53 @@ void check_after_reset(qf::Checker* checker, Bench* bench, qf::TimingStimulus* s
   checker->check(misplaced == 0, "%s: %d locked stamps off their boundary by more than 1 tick", name, misplaced);
 }
 
+// Restart in the cycle after a quality window ends, while its mean is being divided. The window
+// must be discarded, so quality reads 0xFFFF until a window after the restart ends, and lock can
+// come no earlier than one whole window after the restart.
+void check_restart_in_division(qf::Checker* checker, Bench* bench, uint64_t seed) {
+  auto stimulus = bench->start(clean_stimulus(5.1, 2500.0, 300, seed));
+  Stamp stamp;
+  bench->set_reset(true);
+  for (int i = 0; i < 20; ++i) bench->step(nullptr, no_jitter, &stamp);
+  bench->set_reset(false);
+  uint64_t end = bench->cycle() + static_cast<uint64_t>(300 * stimulus->bit_period());
+  bool divided = false;
+  bool restarted = false;
+  uint64_t restart_cycle = 0;
+  uint64_t lock_cycle = 0;
+  int quality_changes = 0;
+  unsigned first_quality = 0xFFFF;
+  uint64_t first_quality_cycle = 0;
+  while (bench->cycle() < end) {
+    bench->set_restart(divided && !restarted);
+    if (divided && !restarted) {
+      restarted = true;
+      restart_cycle = bench->cycle();
+    }
+    bench->step(stimulus.get(), no_jitter, &stamp);
+    bench->set_restart(false);
+    if (!divided && bench->window_divide()) divided = true;
+    if (!restarted) continue;
+    if (bench->quality() != 0xFFFF && quality_changes++ == 0) {
+      first_quality = bench->quality();
+      first_quality_cycle = bench->cycle();
+    }
+    if (bench->lock() && lock_cycle == 0) lock_cycle = bench->cycle();
+  }
+  double window_cycles = 16.0 * stimulus->bit_period();
+  double quality_after = (static_cast<double>(first_quality_cycle) - static_cast<double>(restart_cycle)) / window_cycles;
+  double lock_after = (static_cast<double>(lock_cycle) - static_cast<double>(restart_cycle)) / window_cycles;
+  checker->progress("restart while a window is divided: first quality 0x%04X %.2f windows after the restart, lock "
+                    "%.2f windows after it",
+                    first_quality, quality_after, lock_after);
+  checker->check(restarted, "restart in division: no quality window ended");
+  checker->check(first_quality_cycle == 0 || quality_after >= 1.0,
+                 "restart in division: quality 0x%04X taken %.2f windows after the restart", first_quality,
+                 quality_after);
+  checker->check(lock_cycle != 0 && lock_after >= 1.0, "restart in division: lock %.2f windows after the restart",
+                 lock_after);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -217,10 +297,14 @@ int main(int argc, char** argv) {
   qf::Checker checker("timing_reset");
   uint64_t seed = qf::plusarg(argc, argv, "seed", 1);
   double offset_hz = static_cast<double>(qf::plusarg(argc, argv, "jitter_offset", 0));
+  trace = qf::plusarg(argc, argv, "trace", 0) != 0;
   Bench bench(&context);
   const qf::ChainConstants& chain = bench.chain();
   checker.progress("FirTaps %d, LatFrontEnd %d, LatCarrier %d, LatBoundary %d", chain.fir_taps,
                    chain.lat_front_end, chain.lat_carrier, chain.lat_boundary);
+
+  // Restart while the first quality window is divided
+  check_restart_in_division(&checker, &bench, seed + 40);
 
   // Power-up with traffic already running
   {
@@ -276,6 +360,17 @@ int main(int argc, char** argv) {
       return static_cast<int>(std::min<long>(sample - from, 64) * 512);
     };
     check_jitter(&checker, &bench, "reference slip of 180 degrees", offset_hz, seed + 30, slip, 195, 250);
+
+    // With the strobe slaved, the walk moves the strobe by one sample, and the early-late gate
+    // moves it back at the end of the first or second whole move window
+    check_jitter(&checker, &bench, "reference slip of 180 degrees while slaved", offset_hz, seed + 31, slip, 195,
+                 200 + 3 * 128, true, 800);
+  }
+
+  // Jitter with the strobe slaved
+  {
+    auto jitter = [](long sample) { return (sample / 2 % 2 == 0) ? 2500 : -2500; };
+    check_jitter(&checker, &bench, "jitter +-2500 while slaved", offset_hz, seed + 12, jitter, -1, -1, true);
   }
 
   return checker.finish();
