@@ -2447,6 +2447,27 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - RW
      - 0x100
      - Quality at or above which a bad window with no good one before it restarts acquisition while unlocked (cfg.st.reacquire_thresh)
+   * - 0x178
+     - ST_MOVE
+     - CONFIRM_WINDOW_LOG2
+     - 3:0
+     - RW
+     - 0x5
+     - Confirmation window of the slaved strobe, log2 of bits (cfg.st.confirm_window_log2)
+   * -
+     -
+     - MOVE_WINDOW_LOG2
+     - 11:8
+     - RW
+     - 0x7
+     - Move window of the slaved strobe, log2 of bits (cfg.st.move_window_log2)
+   * -
+     -
+     - MOVE_MARGIN
+     - 23:16
+     - RW
+     - 0x8
+     - Gate sum margin in 1/64 of the running mean magnitude per counted reversal (cfg.st.move_margin)
    * - 0x17C
      - VOTE_CFG
      - WINDOW_CYCLES

@@ -136,6 +136,11 @@ REGISTERS = [
         ("EXIT_THRESH", 15, 0, RW, "st.exit_thresh", "Far crossings per exit window at or above which the window reads bad (cfg.st.exit_thresh)"),
         ("REACQUIRE_THRESH", 31, 16, RW, "st.reacquire_thresh", "Quality at or above which a bad window with no good one before it restarts acquisition while unlocked (cfg.st.reacquire_thresh)"),
     ]),
+    ("ST_MOVE", 0x178, 0, [
+        ("CONFIRM_WINDOW_LOG2", 3, 0, RW, "st.confirm_window_log2", "Confirmation window of the slaved strobe, log2 of bits (cfg.st.confirm_window_log2)"),
+        ("MOVE_WINDOW_LOG2", 11, 8, RW, "st.move_window_log2", "Move window of the slaved strobe, log2 of bits (cfg.st.move_window_log2)"),
+        ("MOVE_MARGIN", 23, 16, RW, "st.move_margin", "Gate sum margin in 1/64 of the running mean magnitude per counted reversal (cfg.st.move_margin)"),
+    ]),
     ("VOTE_CFG", 0x17C, 0, [
         ("WINDOW_CYCLES", 15, 0, RW, "vote.window_cycles", "Group window in cycles (cfg.vote.window_cycles)"),
         ("JOIN_TOLERANCE", 31, 16, RW, "vote.join_tolerance", "Join tolerance in ticks (cfg.vote.join_tolerance)"),

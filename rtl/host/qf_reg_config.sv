@@ -32,6 +32,7 @@ module qf_reg_config #(
   localparam logic [11:0] AddrStAcquire = 12'h16C;
   localparam logic [11:0] AddrStExit = 12'h170;
   localparam logic [11:0] AddrStExitThresh = 12'h174;
+  localparam logic [11:0] AddrStMove = 12'h178;
   localparam logic [11:0] AddrVoteCfg = 12'h17C;
   localparam logic [11:0] AddrPassEntryThresh = 12'h180;
   localparam logic [11:0] AddrPassExitThresh = 12'h184;
@@ -116,6 +117,11 @@ module qf_reg_config #(
       AddrStExitThresh: begin
         image_o[15:0]  = shadow_i.st.exit_thresh;
         image_o[31:16] = shadow_i.st.reacquire_thresh;
+      end
+      AddrStMove: begin
+        image_o[3:0]   = shadow_i.st.confirm_window_log2;
+        image_o[11:8]  = shadow_i.st.move_window_log2;
+        image_o[23:16] = shadow_i.st.move_margin;
       end
       AddrVoteCfg: begin
         image_o[15:0]  = shadow_i.vote.window_cycles;
@@ -248,6 +254,11 @@ module qf_reg_config #(
         AddrStExitThresh: begin
           shadow_o.st.exit_thresh      = merged[15:0];
           shadow_o.st.reacquire_thresh = merged[31:16];
+        end
+        AddrStMove: begin
+          shadow_o.st.confirm_window_log2 = merged[3:0];
+          shadow_o.st.move_window_log2    = merged[11:8];
+          shadow_o.st.move_margin         = merged[23:16];
         end
         AddrVoteCfg: begin
           shadow_o.vote.window_cycles  = merged[15:0];

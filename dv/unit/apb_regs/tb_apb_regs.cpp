@@ -15,7 +15,7 @@
 
 namespace {
 
-constexpr int kCfgBits = 999;
+constexpr int kCfgBits = 1015;
 constexpr int kStatusBits = 1242;
 constexpr int kStatusWords = (kStatusBits + 31) / 32;
 constexpr uint32_t kStatusTopMask = (1u << (kStatusBits - 32 * (kStatusWords - 1))) - 1u;
@@ -89,6 +89,9 @@ std::vector<Field> cfg_fields() {
   list.push_back(QF_FIELD(ST_EXIT_THRESH, EXIT_THRESH, QF_ST_EXIT_THRESH_OFFSET, 16));
   list.push_back(QF_FIELD(ST_EXIT, EXIT_HOLD, QF_ST_EXIT_OFFSET, 8));
   list.push_back(QF_FIELD(ST_EXIT_THRESH, REACQUIRE_THRESH, QF_ST_EXIT_THRESH_OFFSET, 16));
+  list.push_back(QF_FIELD(ST_MOVE, CONFIRM_WINDOW_LOG2, QF_ST_MOVE_OFFSET, 4));
+  list.push_back(QF_FIELD(ST_MOVE, MOVE_WINDOW_LOG2, QF_ST_MOVE_OFFSET, 4));
+  list.push_back(QF_FIELD(ST_MOVE, MOVE_MARGIN, QF_ST_MOVE_OFFSET, 8));
   list.push_back(QF_FIELD(VOTE_CFG, WINDOW_CYCLES, QF_VOTE_CFG_OFFSET, 16));
   list.push_back(QF_FIELD(VOTE_CFG, JOIN_TOLERANCE, QF_VOTE_CFG_OFFSET, 16));
   list.push_back(QF_FIELD(PASS_ENTRY_THRESH, VALUE, QF_PASS_ENTRY_THRESH_OFFSET, 32));
