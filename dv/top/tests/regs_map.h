@@ -6,6 +6,7 @@
 #include <cctype>
 #include <cstdint>
 #include <fstream>
+#include <map>
 #include <optional>
 #include <regex>
 #include <string>
@@ -24,6 +25,7 @@ struct Field {
   Access access = Access::Unknown;
   std::optional<uint32_t> reset;
   int channel = -1;
+  std::string meaning;
 
   uint32_t mask() const { return width >= 32 ? 0xFFFFFFFFu : ((1u << width) - 1) << lsb; }
 };
@@ -164,7 +166,7 @@ inline std::vector<Field> load_spec(const std::string& path, std::string* error)
     if (rows.size() < 2) continue;
 
     // Find the columns by their header text
-    int col_offset = -1, col_reg = -1, col_field = -1, col_bits = -1, col_access = -1, col_reset = -1;
+    int col_offset = -1, col_reg = -1, col_field = -1, col_bits = -1, col_access = -1, col_reset = -1, col_meaning = -1;
     for (size_t c = 0; c < rows[0].size(); ++c) {
       const std::string h = upper(rows[0][c]);
       if (h.find("OFFSET") != std::string::npos || h.find("ADDRESS") != std::string::npos) col_offset = int(c);
@@ -173,6 +175,7 @@ inline std::vector<Field> load_spec(const std::string& path, std::string* error)
       else if (h.find("BIT") != std::string::npos) col_bits = int(c);
       else if (h.find("ACCESS") != std::string::npos) col_access = int(c);
       else if (h.find("RESET") != std::string::npos) col_reset = int(c);
+      else if (h.find("MEANING") != std::string::npos) col_meaning = int(c);
     }
     if (col_field < 0 || col_bits < 0 || col_access < 0) continue;
 
@@ -204,6 +207,7 @@ inline std::vector<Field> load_spec(const std::string& path, std::string* error)
       f.lsb = low;
       f.width = high - low + 1;
       f.access = access_of(cell(col_access));
+      f.meaning = cell(col_meaning);
       const std::string reset = trim(cell(col_reset));
       if (!reset.empty() && (std::isdigit(static_cast<unsigned char>(reset[0])))) {
         try {
@@ -216,6 +220,86 @@ inline std::vector<Field> load_spec(const std::string& path, std::string* error)
   }
   if (fields.empty()) *error = "no register table in " + path;
   return fields;
+}
+
+// Reset values of a unit's configuration table, the list-table below the heading Configuration (``cfg.UNIT``).
+// A row may name several fields with one reset value each, in the same order.
+inline std::map<std::string, uint32_t> load_unit_resets(const std::string& path, const std::string& unit,
+                                                        std::string* error) {
+  std::ifstream in(path);
+  if (!in) {
+    *error = "cannot open " + path;
+    return {};
+  }
+  std::vector<std::string> lines;
+  std::string line;
+  while (std::getline(in, line)) lines.push_back(line);
+
+  // Find the heading, then the first list-table after it
+  const std::string heading = "Configuration (``cfg." + unit + "``)";
+  size_t i = 0;
+  while (i < lines.size() && trim(lines[i]) != heading) ++i;
+  while (i < lines.size() && lines[i].find(".. list-table::") == std::string::npos) ++i;
+  if (i >= lines.size()) {
+    *error = "no configuration table for cfg." + unit;
+    return {};
+  }
+
+  // Split the table into rows of cells
+  std::vector<std::vector<std::string>> rows;
+  for (size_t k = i + 1; k < lines.size(); ++k) {
+    const std::string& text = lines[k];
+    if (!text.empty() && text[0] != ' ') break;
+    const size_t lead = text.find_first_not_of(' ');
+    const std::string t = lead == std::string::npos ? "" : text.substr(lead);
+    if (t.rfind("* -", 0) == 0) {
+      rows.push_back({t.substr(3)});
+    } else if (t.rfind("-", 0) == 0) {
+      if (!rows.empty()) rows.back().push_back(t.substr(1));
+    } else if (!rows.empty() && !t.empty() && t[0] != ':') {
+      rows.back().back() += " " + t;
+    }
+  }
+  int col_field = -1, col_reset = -1;
+  if (!rows.empty())
+    for (size_t c = 0; c < rows[0].size(); ++c) {
+      const std::string h = upper(rows[0][c]);
+      if (h.find("FIELD") != std::string::npos) col_field = int(c);
+      if (h.find("RESET") != std::string::npos) col_reset = int(c);
+    }
+  if (col_field < 0 || col_reset < 0) {
+    *error = "configuration table of cfg." + unit + " has no field or reset column";
+    return {};
+  }
+
+  // Pair the quoted names of each row with its comma-separated values
+  std::map<std::string, uint32_t> resets;
+  const std::regex name(R"(``(\w+)``)");
+  for (size_t r = 1; r < rows.size(); ++r) {
+    if (size_t(std::max(col_field, col_reset)) >= rows[r].size()) continue;
+    std::vector<std::string> names;
+    const std::string& cell = rows[r][size_t(col_field)];
+    for (auto it = std::sregex_iterator(cell.begin(), cell.end(), name); it != std::sregex_iterator(); ++it)
+      names.push_back((*it)[1]);
+    std::vector<std::string> values;
+    std::string text = rows[r][size_t(col_reset)];
+    size_t start = 0;
+    while (start <= text.size()) {
+      const size_t comma = text.find(',', start);
+      values.push_back(trim(text.substr(start, comma == std::string::npos ? std::string::npos : comma - start)));
+      if (comma == std::string::npos) break;
+      start = comma + 1;
+    }
+    if (names.size() != values.size()) continue;
+    for (size_t n = 0; n < names.size(); ++n) {
+      try {
+        resets[names[n]] = number(values[n]);
+      } catch (...) {
+      }
+    }
+  }
+  if (resets.empty()) *error = "no reset values for cfg." + unit;
+  return resets;
 }
 
 }  // namespace qf::regs

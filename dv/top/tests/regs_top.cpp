@@ -63,6 +63,28 @@ QF_TEST(regs_spec) {
     tb.checker().check(found, "header field %s.%s at 0x%03X bit %d is not specified", h.reg.c_str(), h.name.c_str(),
                        h.offset, h.lsb);
   }
+
+  // Timing fields reset to the values of the unit's own configuration table
+  error.clear();
+  const std::map<std::string, uint32_t> st_resets = regs::load_unit_resets(path, "st", &error);
+  tb.checker().check(error.empty(), "specification: %s", error.c_str());
+  unsigned st_checked = 0;
+  for (const auto& [name, value] : st_resets) {
+    const std::string tag = "(cfg.st." + name + ")";
+    const regs::Field* spec_field = nullptr;
+    for (const regs::Field& s : spec)
+      if (s.meaning.find(tag) != std::string::npos) spec_field = &s;
+    if (!tb.checker().check(spec_field != nullptr, "cfg.st.%s has no register field", name.c_str())) continue;
+    const regs::Field* match = nullptr;
+    for (const regs::Field& h : header)
+      if (h.offset == spec_field->offset && h.lsb == spec_field->lsb && h.channel <= 0) match = &h;
+    if (!match) continue;
+    ++st_checked;
+    tb.checker().check(match->reset && *match->reset == value, "%s.%s: reset 0x%X in the header, cfg.st.%s resets to 0x%X",
+                       match->reg.c_str(), match->name.c_str(), match->reset ? *match->reset : 0xDEADu, name.c_str(),
+                       value);
+  }
+  tb.checker().progress("%u timing fields checked against the cfg.st table", st_checked);
 }
 
 // Every field with a reset value reads it after reset
@@ -91,8 +113,10 @@ QF_TEST(regs_access) {
   for (const auto& [offset, fields] : offsets) {
     uint32_t rw_mask = 0;
     uint32_t ro_mask = 0;
+    uint32_t field_mask = 0;
     bool writable = false;
     for (const regs::Field* f : fields) {
+      field_mask |= f->mask();
       if (f->access == regs::Access::ReadWrite) rw_mask |= f->mask();
       if (f->access == regs::Access::ReadOnly) ro_mask |= f->mask();
       writable |= f->access != regs::Access::ReadOnly;
@@ -121,6 +145,8 @@ QF_TEST(regs_access) {
       const uint32_t back = tb.apb_read(offset);
       tb.checker().check((back & rw_mask) == (pattern & rw_mask), "%s reads 0x%08X after writing 0x%08X (mask 0x%08X)",
                          name.c_str(), back, pattern, rw_mask);
+      tb.checker().check((back & ~field_mask) == 0, "%s reads 0x%08X in reserved bits after writing 0x%08X",
+                         name.c_str(), back & ~field_mask, pattern);
     }
     tb.apb_write(offset, original);
     tb.checker().check((tb.apb_read(offset) & rw_mask) == (original & rw_mask), "%s not restored", name.c_str());
@@ -199,6 +225,35 @@ QF_TEST(regs_shadow) {
       20000);
   tb.checker().check(applied, "configuration not applied after the passage");
   tb.checker().check(tb.apb_read(QF_VOTE_CFG_OFFSET) == changed, "shadow value lost");
+
+  // Change each strobe move field alone, which must clear MATCH until an apply
+  struct MoveField {
+    const char* name;
+    uint32_t mask;
+    uint32_t lsb;
+  };
+  const MoveField move_fields[] = {
+      {"CONFIRM_WINDOW_LOG2", QF_ST_MOVE_CONFIRM_WINDOW_LOG2_MASK, QF_ST_MOVE_CONFIRM_WINDOW_LOG2_LSB},
+      {"MOVE_WINDOW_LOG2", QF_ST_MOVE_MOVE_WINDOW_LOG2_MASK, QF_ST_MOVE_MOVE_WINDOW_LOG2_LSB},
+      {"MOVE_MARGIN", QF_ST_MOVE_MOVE_MARGIN_MASK, QF_ST_MOVE_MOVE_MARGIN_LSB},
+  };
+  const uint32_t move_original = tb.apb_read(QF_ST_MOVE_OFFSET);
+  for (const MoveField& f : move_fields) {
+    const uint32_t move_changed = move_original ^ (1u << f.lsb);
+    write_reg(tb, QF_ST_MOVE_OFFSET, move_changed);
+    const uint32_t status = tb.apb_read(QF_CFG_STATUS_OFFSET);
+    tb.checker().check(!field(status, QF_CFG_STATUS_MATCH_MASK, QF_CFG_STATUS_MATCH_LSB),
+                       "MATCH reads 1 with ST_MOVE.%s changed in the shadow", f.name);
+    tb.checker().check(flow::apply_config(tb), "ST_MOVE.%s not applied", f.name);
+    const uint32_t back = tb.apb_read(QF_ST_MOVE_OFFSET);
+    tb.checker().check((back & f.mask) == (move_changed & f.mask), "ST_MOVE.%s reads 0x%X after the apply, written 0x%X",
+                       f.name, field(back, f.mask, f.lsb), field(move_changed, f.mask, f.lsb));
+    tb.checker().check(tb.apb_read(QF_CFG_STATUS_OFFSET) == QF_CFG_STATUS_MATCH_MASK,
+                       "no MATCH after applying ST_MOVE.%s", f.name);
+    write_reg(tb, QF_ST_MOVE_OFFSET, move_original);
+    tb.checker().check(flow::apply_config(tb), "ST_MOVE.%s not restored", f.name);
+  }
+  tb.checker().progress("ST_MOVE fields held in the shadow until applied");
 }
 
 // An apply that clamps the abort hold still reads back the written value and MATCH
