@@ -43,26 +43,35 @@ pnr-unit: synth-unit
 # Prove the routed netlist equal to the RTL
 # The reference comes from the synthesis run, so both read the same sources.
 # eqcheck refuses inputs in its working folder, so they go one folder below.
+# Mode replace is the one-way claim that gatesyn's reference is written for. Storage without a
+# reset (queues, delay lines, flop RAMs) powers up unknown in the RTL, while synthesis drops its
+# constant bits, so the two-way claim of mode reset cannot hold there.
+# An x that the reference reports (an unmatched case or an index out of range) may take any
+# value in the netlist, as synthesis reads it.
+EQ_X_KINDS := x|z|undriven|full_case|parallel_case
+
 eqcheck-unit:
 	@echo "== eqcheck: routed $(UNIT_TOP) against its RTL"
 	@test -s $(ROUTED_NETLIST) || { echo "eqcheck: no routed netlist $(ROUTED_NETLIST)"; exit 1; }
 	@rm -rf $(EQ_DIR)
 	@mkdir -p $(EQ_DIR)/in
+	@test -s $(SYNTH_DIR)/$(UNIT_TOP)/ref.findings || { echo "eqcheck: no reference findings"; exit 1; }
 	@cp $(SYNTH_DIR)/$(UNIT_TOP)/ref.v $(SYNTH_DIR)/$(UNIT_TOP)/ref.v.boxes $(EQ_DIR)/in/
-	@grep -E "^(x|z|undriven|full_case|parallel_case|latch|stop) " $(SYNTH_DIR)/$(UNIT_TOP)/ref.findings \
+	@grep -E "^($(EQ_X_KINDS)|latch|stop) " $(SYNTH_DIR)/$(UNIT_TOP)/ref.findings \
 	  | sed 's/^/eqcheck: reference finding: /' || true
 	@cp $(ROUTED_NETLIST) $(EQ_DIR)/in/routed.v
 	@cp -r $(SYNTH_DIR)/$(UNIT_TOP)/stages $(EQ_DIR)/in/stages
-	@{ echo "input_paths:"; \
+	@golden_x=free; grep -qE "^($(EQ_X_KINDS)) " $(SYNTH_DIR)/$(UNIT_TOP)/ref.findings && golden_x=dont_care; \
+	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
 	  echo "verilog_design1_top: '$(UNIT_TOP)'"; \
 	  echo "verilog_design2_top: '$(UNIT_TOP)'"; \
 	  echo "liberty_files: $(EQ_LIBS)"; \
-	  echo "mode: reset"; \
+	  echo "mode: replace"; \
 	  echo "reset: {rst_ni: 0}"; \
 	  echo "reset_cycles: 2"; \
-	  echo "golden_x: free"; \
+	  echo "golden_x: $$golden_x"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk_i']"; \
 	  echo "hints: ['in/stages']"; \
