@@ -15,10 +15,10 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``unit-timing_chain_winding``
-     - Through a winding tuned to 4 MHz with Q = 4, and with ``step_shift`` 2 as the specification gives for that path, timing lock is held at 12 dB at both offsets, but at -5 kHz 73 of 699 locked stamps take the neighbouring candidate (40.5 ns RMS against 25 ns). At +5 kHz the figure is 4.1 ns RMS. Not met after two attempts (a faster loop, then the present path settings); the top-level winding target, which takes the median of three channels, is met.
    * - ``unit-timing_chain_hold``
-     - At 6.2 dB and -5 kHz the bit error rate is 1.83·10⁻² against 10⁻², because the tracking loop walks off by a sample or more while locked and slips a bit. Timing lock is held through 8,000 bits at both offsets and drops 234 bits after the field ends, as required. A re-centre from the reversal estimate while locked halved the error rate in the chain testbench but left nine slipped copies in the loss target, so it was not kept.
+     - At 6.2 dB and -5 kHz the bit error rate is 1.85·10⁻² against 10⁻². Carrier lock came only at bit 997, so the first ~950 locked bits ran on the crossing loop, which walks off before the strobe is slaved. At +5 kHz the rate is 4.78·10⁻³. Timing lock is held through 8,000 bits at both offsets and drops 234 bits after the field ends, as required.
+   * - ``unit-timing_reset``, ``unit-timing_reset_offset``
+     - The testbench now counts the reference samples of each case from the case's start, so the reference slip walks inside the run. The unslaved reference-slip case then leaves 2 stamps 1.3 ticks off, at boundaries 250 and 251, just past the range that the case skips. This path belongs to the crossing loop and did not change with the slaved strobe, but the case was never run in this form on the earlier design.
    * - ``unit-carrier_slip``
      - The slip flag catches 29.0% of the slips caused by carrier steps of 100° to 170° at 12 dB, against 95%. The other checks of the test pass (no flag on 75 steps of 20° to 60°, none in the locked runs). A step within about two samples of a bit boundary looks like a data reversal, and the squared signal is the same for a step of x and of x - 180° with a reversal, so the loop cannot see it. Not met after two attempts: a window and threshold sweep on the doubled-phase error, then the present within-bit detector.
 
@@ -74,8 +74,8 @@ kill, so the planted test bug run skips it.
 Cover points
 ------------
 
-Every cover point of the test plan is hit by ``make coverage`` except the sequence-number wrap,
-which is excluded because it needs 65,536 records (about 4·10¹⁰ cycles of top-level simulation).
+Every cover point of the test plan is measured. The sequence-number wrap is hit by the coverage
+run of ``unit-record_path``, not by any top-level test.
 
 Features not built
 ------------------
@@ -107,15 +107,19 @@ Weaknesses
    * - Symbol timing
      - Timing lock can be declared on noise alone between passages, although the double-precision model saw none in 6,045 noise windows and three handovers in 540,000 noise bits, and a false lock is then held for up to 512 bits by the exit window.
    * - Symbol timing
-     - The exit rule counts far crossings, so it does not drop a loop that has walked off by a sample or more while the signal is still present. The loop then slips a bit, which is the cause of the missed implementation loss.
+     - Before the strobe is slaved, the crossing loop can hold timing lock at 6.2 dB with its boundary several samples off. The confirmation cannot see such an offset, because no crossing reaches its counted window, and the gate moves the strobe back by only one candidate per move window. In ``unit-timing_chain_hold`` at +5 kHz 128 locked stamps were a candidate or more off. A stamp one candidate (125 ns) off that is marked locked is a wrong timestamp in a record. The median of three hides one such channel, but a mean of two does not.
+   * - Symbol timing
+     - A cycle slip of the carrier loop from noise, or a tracked 180° phase ramp, adds half a carrier cycle to the summed reference phase and moves the slaved strobe by one sample, while the true boundaries stay. In the slaved reference walk of ``unit-timing_reset`` the stamps were 40 ticks off and still marked locked from boundary 198 to 309, until the gate moved the strobe back, and no bit was lost. Each of these stamps is a wrong timestamp in a record. As above, the median of three hides one such channel and a mean of two does not.
+   * - Symbol timing
+     - The strobe study of the loop model (``make timing-strobe-study``) exits non-zero on its own checks. It counts 525 locked stamps a candidate off at +5 kHz from a loop several samples off at slaving, 7 of 339 displacements that the first move did not correct, and 257 and 129 candidate errors through the winding, where ``unit-timing_chain_winding`` puts no locked stamp a candidate off at either offset. The study is not part of the suite, and its stamp errors are of the same kind as in the two rows above.
    * - Symbol timing
      - In a random top-level run at 12 dB one timing lock loss remains on one channel, most likely at the field exit. It costs no telegram, and its cause is not proven.
    * - Symbol timing
      - Timing now hands over before carrier lock, so the averaged boundary phase starts during the carrier pull-in. At 12 dB its worst distance from the true boundary was 16.9 of the 20 ticks that keep the candidate right (``make unit-timing_chain_slip``), and with earlier acquisition settings one passage in 300 took a candidate one off from bit 47 to bit 79. Restarting the average at carrier lock was tried and cost 7 of 160 syncs at 10 dB, so it was not kept.
    * - Symbol timing
-     - Through the Q = 4 winding at 12 dB about one telegram in seven has one channel copy a candidate off. The fused median hides it, a mean of two does not. ``step_shift`` is one field for all three channels, and a pure-delay path with ``step_shift`` 2 was not measured at 12 dB. Bits and stamps between the handover and timing lock reach the framer and the voter.
-   * - Symbol timing
-     - A quality window that is still being divided when ``restart_i`` arrives is taken after the restart, so it can count as one good window towards the next lock and show a stale quality for one window.
+     - ``step_shift`` is one field for all three channels, and a pure-delay path with ``step_shift`` 2 was not measured at 12 dB. This is a gap in the measurements and not a known fault.
+   * - Voter
+     - The top-level tests do not compare the ``prelock`` mask of a record header with the model, because their scenes give the model no timing-lock flags. They check that the mask lies within the member mask, that it is zero in passage records and that it agrees with the fused stamp in W2, and the framer, voter and record path unit tests compare it with their models. This is a limit of the top-level checks and not a known fault.
    * - Carrier recovery
      - Through the Q = 4 winding at 12 dB the slip flag fires 0 to 243 times per channel per target part. A restart also clears the slip detector, which only an assertion checks, because tracking falls at a restart and no testbench can see the detector then.
    * - Framer
@@ -131,13 +135,13 @@ Weaknesses
    * - Self-test injector
      - The loop coupler of the top-level testbench passes the DAC through a second-order high-pass at 1 MHz and a 10 MHz low-pass, while the specification gives no pass band for the coupler, and ``make unit-dsm`` measures the ramp through a 4 MHz resonator with Q = 4 instead. The offset ramp (80 cycles a step at reset) keeps the first and last envelope samples within 0.23 dB of the steady envelope on the three models measured. This is a limit of the test environment and not a fault of the block, because the ramp only brings the ends of a self-test toward its steady envelope, whose margin below ``pass.entry_thresh`` for your coupling is a configuration rule.
    * - Self-test injector
-     - The carrier and timing loops are also held in restart while a self-test builds its telegram, but no test fails without that part of the rule. The rule is built, and without it a loop still locked to noise or to a field below the exit threshold could only make that self-test fail on a channel, which is a false alarm on the safe side. ``inj.abort_hold`` must not exceed ``pass.entry_hold``, and nothing enforces it.
+     - The carrier and timing loops are also held in restart while a self-test builds its telegram, but no test fails without that part of the rule. The rule is built, and without it a loop still locked to noise or to a field below the exit threshold could only make that self-test fail on a channel, which is a false alarm on the safe side.
    * - Safety monitor
      - A channel's health levels leak only on its own good telegrams (design review SR-13), so a masked channel, or one that receives no telegrams, keeps its levels until it delivers a good telegram or its fault is cleared. The passage spread limit is an absolute time, so a slow passage can exceed it on entry. Two disagreeing stamps blame both channels. Each of the three can only raise a fault on a channel that may be healthy, which masks it from the vote or requests the safe state, so they are false alarms on the safe side and alter no record.
    * - Safety monitor
      - The injector's ``pass_count`` counts a self-test as passed only when every enabled channel passed, while the monitor's overdue rule takes the enabled and healthy channels (design review SR-10), so the two counts can differ while a channel is masked. ``pass_count`` is a status counter that no rule of the block reads, so the difference changes only what the host reads and never a record or the safe state.
    * - Safety monitor
-     - Once a frozen channel's fault is cleared, its ADC fault is not raised again until the frozen flag is newly set, and the channel never opens, so only the passage check catches it at the end of the next passage.
+     - A window result that stays set adds 1 to the ADC count only once, so with ``adc_limit`` above 1 that rule does not mask a channel that stays frozen. A saturated dropped-strobe count holds FaultStrobe until reset. A frozen channel delivers no CRC-valid copy, so it cannot enter an accepted record, and a held FaultStrobe is a fault on the safe side, so neither alters a record or hangs the block.
    * - Host interface
      - A record cut by reset on the stream leaves a packet without TLAST, which the sink must discard. TVALID must stay low in reset, so the packet cannot be closed, and the sink, which the AXI4-Stream rules reset with the stream, drops it, while the record path unit test checks that the stream is idle in reset and that the next record arrives whole from sequence number 0.
    * - Formal
