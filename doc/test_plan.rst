@@ -85,30 +85,39 @@ Unit tests
    * - ``unit-timing``
      - Symbol timing alone behind a carrier stand-in, noise-free stamps within one tick, the
        tuned path, acquisition at 10 dB, stamp error at 12 dB, restarts in mid-traffic and the
-       lock drop within 512 bits after a fade
+       lock drop within 512 bits after a fade. With the strobe slaved, the crossing offset is
+       changed from 31 to 0 at bit 200, and carrier lock is dropped from bit 200 to 250 and
+       regained, with no bit dropped or repeated
    * - ``unit-timing_chain_clean``, ``_noise``, ``_lock``, ``_winding``, ``_winding_exact``,
        ``_slip``, ``_hold``
      - Front end, carrier recovery, symbol timing and compensation in a chain from ADC stimulus,
-       with every stamp compared with the true antenna-plane boundary. ``_lock`` runs 160 passages
+       with every stamp compared with the true antenna-plane boundary. A stamp is scored as locked
+       when its bit carries the locked flag (``bit_o.locked``). ``_lock`` runs 160 passages
        at 10 dB and requires the share in time, cubed for three channels, to be at least 95 %.
        ``_slip`` requires no candidate error over at least 20,000 locked stamps at 12 dB and
        ±5 kHz. ``_winding_exact`` sweeps 40 positions one tick apart at 0 Hz and 5 at ±5 kHz
        through the low-pass and Q = 4 winding and scores every stamp from the first sync bit,
        locked or not. ``_hold`` runs 8,000 bits at 6.2 dB and ±5 kHz, then noise: no lock loss
-       under signal, bit error rate at most 10⁻², and lock dropped within 512 bits of the field
-       end (a 50,000-bit run is made by hand with ``+bits=50000``)
+       under signal, bit error rate at most 10⁻² over the bits decided under timing lock, and
+       lock dropped within 512 bits of the field end (a 50,000-bit run is made by hand with
+       ``+bits=50000``)
    * - ``unit-timing_reset``, ``unit-timing_reset_offset``
      - Resets in mid-traffic, and stamps under a carrier reference that jitters as the carrier
        loop records it at 12 dB (``dv/tests/cases/timing_reference_jitter.txt``, written by
        ``make timing-jitter-record``), at 1.8 times that, in steps of ±4,000 phase units, and
-       through a 180° reference walk
+       through a 180° reference walk. The walk and a jitter of ±2,500 units are repeated with the
+       strobe slaved, and a restart comes while a quality window is still being divided. The jitter
+       and walk cases require no dropped or repeated bit
    * - ``unit-framer``
      - Every completion, stored word and status field against the bit-true framer model, with
        sync errors, false syncs, missing syncs, CRC failures, long bank holds and resets, bit
-       gaps, fades, restarts and failures before a phase is confirmed
+       gaps, fades, restarts and failures before a phase is confirmed. The timing-lock flag of
+       the sync stamp is checked, with lock rising inside the sync word
    * - ``unit-voter``
      - Every record word, rejection and status field against the bit-true voter model, with
-       skew, outliers, corrupted and CRC-invalid copies, self-test headers, backpressure and reset
+       skew, outliers, corrupted and CRC-invalid copies, self-test headers, backpressure and reset.
+       Pre-lock sync stamps are checked for the fused stamp of the locked agreeing members and
+       the ``prelock`` mask, with one, two, three and no pre-lock members
    * - ``unit-passage``
      - Channel events, centres and passage records against the passage model, with stopped
        trains, split exits, a silent channel, drops on a held stream and resets. The window is
@@ -131,6 +140,8 @@ Unit tests
      - The safety monitor alone against its cycle model in every cycle, with each rule's
        latency, leak, clears meeting sets, resets in mid-traffic and 2M random cycles, and
        directed runs for a restart during a passage and for timers switched on from zero.
+       Clears while a cause persists are checked for each window result at ADC limits 1 and 3,
+       with the rule switched off, and with a saturated strobe count.
        ``_leak_passages`` loses three of four telegrams per passage and must be masked in its
        second passage (design review SR-13), and ``_selftest_masked`` keeps a masked channel
        enabled while the others pass their self-tests (SR-10)
@@ -143,10 +154,13 @@ Unit tests
      - Compensated stamp and fixed latency of the compensation stage, across the wrap below zero
    * - ``unit-apb_regs``
      - Reset value and access of every field, PSLVERR cases, apply against a passage, every
-       interrupt cause and the register header against the package
+       interrupt cause and the register header against the package. The abort hold is clamped
+       to the entry hold at apply, with the read-back of INJ_RAMP and CFG_STATUS.MATCH checked
    * - ``unit-record_path``
      - Builder, buffer and egress against the host record model, with both sources at once,
-       overflow, random TREADY and reset in mid-record
+       overflow, random TREADY and reset in mid-record. The ``prelock`` mask is kept through the
+       builder and is zero in passage headers, and the sequence number wraps over 65,544 short
+       records
    * - ``unit-formal_props_record_order``, ``_record_stream``, ``_vote_agree``, ``_bank_hold``
      - The formal harnesses run in simulation under random traffic, so that their concurrent
        assertions and cover properties are also checked there
@@ -171,6 +185,12 @@ invariants listed further below.
        second run with TREADY high on 30 % of cycles
    * - ``top-flow_phase_step``
      - A 180 degree carrier step on one channel inside the second telegram, disagreement counts
+   * - ``top-flow_phase_step_bits.plus``, ``.minus``
+     - Noise-free 180 degree steps 4, 8 and 12 samples into a payload bit at ±5 kHz, on one
+       channel per telegram. The stepped copy is a member with one disagreeing bit and a failed
+       CRC, every later copy is valid and agrees at a found sync, its stamp stays within one tick
+       and on the candidate of the other channels, and each channel counts one slip flag and no
+       lock loss
    * - ``top-flow_entry_mid``
      - Field onset mid-telegram, so the first sync is cut off
    * - ``top-flow_false_sync``
@@ -208,7 +228,11 @@ invariants listed further below.
      - Reset values, read-write fields, writes refused on read-only registers, PSLVERR on
        unmapped addresses
    * - ``top-regs_shadow``
-     - A configuration applied during a passage waits for its end
+     - A configuration applied during a passage waits for its end, and each ST_MOVE field is held
+       in the shadow until an apply
+   * - ``top-regs_clamp``
+     - An abort hold of 9 over an entry hold of 3 is applied, reads back as written and leaves
+       CFG_STATUS.MATCH set. A new entry hold then clears MATCH until the next apply
    * - ``top-regs_latch``
      - Reading the low time word latches the high word
    * - ``top-regs_irq``
@@ -238,14 +262,18 @@ invariants listed further below.
      - A frozen, noise-only or silent channel becomes unhealthy by the stated rule while the
        other two keep delivering telegrams
    * - ``top-monitor_two_failed``, ``top-monitor_content``, ``top-monitor_strobe``
-     - Two failed channels give the safe state, a CRC-valid copy with other content is an
-       immediate fault, and an early strobe is a block fault that leaves every channel healthy
+     - Two frozen channels give the safe state, which a clear of both faults leaves in place
+       while they stay frozen. A CRC-valid copy with other content is an immediate fault, and an
+       early strobe is a block fault that leaves every channel healthy
    * - ``top-monitor_stall``, ``top-monitor_edges``
      - A host stall during a passage trips the watchdog and the overflow fault (design review
        DR-8), and a channel 3 dB weaker stays healthy over 20 passages (DR-9)
    * - ``top-monitor_clear``, ``top-monitor_reset``, ``top-monitor_first_cycle``
      - A clear meeting a set, reset in mid-passage with faults latched, and an access in the
        first cycle after reset
+   * - ``top-monitor_clear_held``
+     - A frozen channel's ADC fault, cleared through FAULT, stays set with the channel masked
+       from the first cycle after the clear, and the FAULT interrupt cause is set again
    * - ``top-monitor_selftest``, ``top-monitor_selftest_abort``, ``top-monitor_overdue_on``
      - Two failed self-tests in a row give the self-test fault, an abort between a copy and its
        vote leaves no outside fault (SR-4), and the overdue check switched on starts from zero.
@@ -304,6 +332,13 @@ results belong in the README, and a missed target goes into the known-issues lis
    * - The same two stamp targets through the tuned Q = 4 winding
      - As above, with an 11 MHz anti-alias filter and the winding
      - ``top-targets_stamp_winding.0`` to ``.4``, ``top-targets_stamp_winding_exact.0``, ``.1``
+   * - The winding stamp target with one channel disabled
+     - As above, with the disabled channel taken in turn, so the fused stamp is the mean of two
+     - ``top-targets_stamp_winding_masked.0`` to ``.4``
+   * - A 180° carrier step costs one differential bit error, the next copy is valid, and the
+       stamps after it stay on their candidate within 25 ns RMS
+     - 100 steps at random places in a payload bit, at 12 dB and ±5 kHz, carrier phase noise on
+     - ``top-targets_slip.0`` to ``.4``
    * - Implementation loss within 1.0 dB of DE-BPSK theory at Pb = 10⁻²
      - 50,000 bits per channel at ±5 kHz
      - ``top-targets_loss.0`` to ``.8``
@@ -343,15 +378,18 @@ Invariants
    * - Invariant
      - Where it is checked
    * - No telegram leaves without two agreeing CRC-valid channels
-     - ``a_two_valid_agree`` in the voter, the formal proof ``vote_agree``, and the record check of
-       every top-level test (agree and CRC masks, payload against the CRC)
+     - ``a_two_valid_agree`` in the voter, the formal proof ``vote_agree``,
+       ``a_telegram_vouched`` at the top (every telegram or self-test record that starts on the
+       stream or is dropped at a full buffer answers its own accepted vote), and the record check
+       of every top-level test (agree and CRC masks, payload against the CRC)
    * - Latencies are constant
      - ``a_output_latency`` (front end), ``a_latency`` (carrier recovery, envelope, compensation),
        ``a_stamp_time`` and ``a_stamp_anchor`` (symbol timing), and the cycle checks of every unit
        testbench against its model
    * - Timestamps are monotonic
-     - ``a_time_step`` and ``a_time_moves`` in the time base, and the top-level record check, which
-       requires the telegram and passage stamps to increase
+     - ``a_time_step`` and ``a_time_moves`` in the time base, ``a_stamp_rises`` at the top
+       (telegram and self-test records share one order, each passage record type keeps its own),
+       and the top-level record check, which requires the telegram and passage stamps to increase
    * - Records are neither lost nor duplicated on the stream
      - The formal proofs ``record_order`` and ``record_stream``, the sequence check of every
        top-level test, and ``unit-record_path``
@@ -364,6 +402,11 @@ Invariants
    * - Injector unit outputs sum to the modulator output and stay within its range
      - ``a_unit_sum`` and ``a_output_range`` in the modulator, ``unit-dsm`` in every cycle, and the
        whole DAC stream against the model in every ``top-selftest_*`` test
+   * - The DAC elements are off while the DAC is disabled
+     - ``a_idle_dac`` in the injector, the idle check of ``unit-dsm``, ``a_dac_idle`` at the top,
+       and the loop-coupler check in the ``top-selftest_*`` tests
+   * - The active abort hold never exceeds the active entry hold
+     - ``a_abort_within_entry`` in the register block, ``unit-apb_regs``, ``top-regs_clamp``
 
 Design review cases
 -------------------
@@ -432,15 +475,21 @@ The cases are those of the design review. A finding whose fix is not built is li
    * - SR-4 to SR-24
      - The design review table names the test of each finding
      - SR-6 (no top-level test), SR-7, SR-10 and SR-13 (not built), SR-15 (specification only)
+   * - TR-8
+     - ``unit-framer`` (lock flag of the sync stamp), ``unit-voter`` (pre-lock members),
+       ``unit-record_path`` (``prelock`` mask), ``make tlm-check``
+     - The top-level tests compare no ``prelock`` mask with the model (see the known-issues list)
 
 Cover points
 ------------
 
-The cover points are ``cover property`` statements in ``dv/coverage/qf_cover_points.sv``, which
-is bound into ``qf_top`` in every coverage build whose top is the receiver (the top-level tests
-and ``unit-perf``). Each point is sampled on the rising clock edge while the internal reset is
-released. A point that is never hit fails ``make coverage`` unless ``dv/coverage/exclusions.txt``
-lists it as ``cover:<name>`` with a reason. The report lists every point with its hit count.
+The cover points are ``cover property`` statements in ``dv/coverage/qf_cover_points.sv``, which is
+bound into ``qf_top`` in every coverage build whose top is the receiver (the top-level tests and
+``unit-perf``). The record builder's points are in ``dv/coverage/qf_cover_record.sv``, which is
+bound into ``qf_record_builder`` in those builds and in ``unit-record_path``. Each point is sampled
+on the rising clock edge while the internal reset is released. A point that is never hit fails
+``make coverage`` unless ``dv/coverage/exclusions.txt`` lists it as ``cover:<name>`` with a reason.
+The report lists every point with its hit count.
 
 .. list-table::
    :header-rows: 1
@@ -484,7 +533,7 @@ lists it as ``cover:<name>`` with a reason. The report lists every point with it
      - Record builder
    * - ``c_sequence_wrap``
      - A record takes sequence number 65,535, so the next one wraps
-     - Record builder
+     - Record builder, also in ``unit-record_path``
    * - ``c_sources_together``
      - Voter and passage fusion both offer a record while no source is granted
      - Record builder
@@ -591,13 +640,8 @@ test of the suite (126 runs). Failing runs still count their coverage.
      - 87.8 %
      - 98.9 %
 
-.. list-table:: Cover points not hit
-   :header-rows: 1
-
-   * - Point
-     - Reason
-   * - ``c_sequence_wrap`` (excluded)
-     - 65,536 records are out of reach of top-level simulation
+These figures were measured while the sequence wrap was still excluded, before its point was
+counted in the coverage run of ``unit-record_path``.
 
 ``make ci`` runs the coverage steps, ``make formal`` and ``make mutants-ci``. ``make targets`` was run part by part
 with the figures in the README.
