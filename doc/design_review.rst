@@ -7,6 +7,8 @@ Each finding below comes with the case that fails, and the fix is now part of th
 A second review of the plan added the findings SR-1 to SR-3.
 A third review, of the self-test injector, the safety monitor and the reworked channel path,
 added SR-4 to SR-17. The rows from SR-18 on are faults found while the units were designed.
+A review of the symbol timing's slaved strobe, by a reviewer who did not design it, added TR-1 to
+TR-9 in a table of their own before the RTL changed.
 The last column names the test or run that covers each finding.
 Where that test does not yet pass, the known-issues list says so.
 
@@ -204,3 +206,68 @@ Where that test does not yet pass, the known-issues list says so.
      - medium
      - An abort by a real telegram alone restarts neither the loops nor the framers (``ev_abort_telegram``), and the reset quiet time is 3,072 samples.
      - ``top-selftest_real_abort``
+   * - SR-27
+     - A clear of FaultAdc took while a window result of the channel stayed set, and that result gave no new event, so a channel that stayed frozen read healthy again until the passage check caught it at the end of the next passage. A clear of FaultStrobe with a dropped-strobe count saturated at 65,535 hid every later dropped strobe in the same way.
+     - medium
+     - A clear of FaultAdc while a window result of its channel is set (with ``adc_limit`` not 0), or of FaultStrobe while a count is saturated, meets a firing of the rule, so the bit stays set and the FAULT interrupt cause is set again.
+     - ``unit-monitor``, ``top-monitor_clear_held``, ``top-monitor_two_failed``
+   * - SR-28
+     - An ``inj.abort_hold`` written above ``pass.entry_hold`` was applied as written, so a real field could open a passage before it aborted a running self-test.
+     - low
+     - The apply loads the smaller of the two holds into the active configuration. The shadow keeps the written value, and CFG_STATUS.MATCH compares the active configuration with the clamped image.
+     - ``unit-apb_regs``, ``top-regs_clamp``
+
+.. list-table:: Slaved strobe of the symbol timing
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TR-1
+     - Slaving while timing lock was already up took the wrong candidate. At 10 dB in the model the stamps were 40 ticks off from bit 37 to bit 164, the first sync included.
+     - high
+     - The strobe is slaved once carrier lock and tracking hold, onto the candidate nearest its bit phase, and the reversals do not override that choice. The candidate is confirmed on the mean crossing error over a confirmation window (32 bits at reset), the stamp average holds while the strobe is slaved, and a bit is marked locked only after the confirmation.
+     - ``unit-timing_chain_lock``, ``unit-timing_chain_slip``, ``unit-timing_chain_winding``
+   * - TR-2
+     - A return of timing to acquisition while carrier lock held re-slaved the strobe at once, with an empty boundary average. Through the Q = 4 winding at -5 kHz one channel was re-slaved four times and bits 88 to 201 were 40 ticks off.
+     - high
+     - Every return to acquisition releases the strobe. It is slaved again only after the next handover, with timing lock, tracking and carrier lock, and its candidate is confirmed again.
+     - ``unit-timing`` (restarts in mid-traffic)
+   * - TR-3
+     - The move window was held across a drop of carrier lock, so an old gate sum moved a correct candidate after the strobe was slaved again.
+     - medium
+     - Both windows and any pending move are cleared at every slaving, every move onto a new grid and every confirmation.
+     - ``unit-timing`` (carrier lock dropped from bit 200 to 250)
+   * - TR-4
+     - A cycle slip of the carrier loop from noise, or a tracked 180° phase ramp, adds half a carrier cycle to the summed reference phase. That is one sample of strobe, while the true boundary has not moved.
+     - medium
+     - The specification text was corrected and states this as a limitation. The early-late gate moves the strobe back at the end of the first or second whole move window, and the stamps in between are marked locked.
+     - ``unit-timing_reset``, ``unit-timing_reset_offset`` (slaved reference walk), both listed as failing in the known-issues list for another case
+   * - TR-5
+     - A move of one sample or more at slaving dropped the running bit, which is a bit slip in the framer while lock is up.
+     - medium
+     - The move at slaving is less than half a sample, and a later move is applied in mid-bit, so the bit in progress lasts 17 or 15 samples and no bit is dropped or repeated.
+     - ``unit-timing_chain_slip``, ``unit-timing_chain_hold`` (listed as failing in the known-issues list), ``unit-timing`` (carrier lock dropped from bit 200 to 250)
+   * - TR-6
+     - The move margin was a fixed number of amplitudes while the window length varies, and the new fields had no register.
+     - medium
+     - The margin is counted per reversal in the window, and the window lengths and the margin are taken when a window opens. Register ST_MOVE (0x178) holds the three fields.
+     - ``make timing-strobe-study`` (which fails its own checks, see the known-issues list), ``unit-apb_regs``, ``top-regs_shadow``
+   * - TR-7
+     - A change of ``analog_delay``, ``phase_delay`` or ``crossing_offset`` while slaved left the strobe between candidates.
+     - medium
+     - At the next sample the strobe moves onto the nearest candidate of the new grid, any pending move is cleared, and the candidate is confirmed again.
+     - ``unit-timing`` (crossing offset changed from 31 to 0 at bit 200 while slaved)
+   * - TR-8
+     - A pre-lock stamp one candidate off moved a mean of two by 62.5 ns, and nothing showed it.
+     - medium
+     - The framer passes the lock flag on with the sync stamp (``stamp_locked``), and ``bit_o.locked`` is defined. The voter fuses only the locked agreeing stamps when there is one, the header's ``prelock`` mask (W0 bits 16:14) shows the pre-lock members, and W3 to W5 keep every joined stamp.
+     - ``unit-framer``, ``unit-voter``, ``unit-record_path``, ``make tlm-check``
+   * - TR-9
+     - The model and the specification differed on the stamp average at release, and the initial value of the slaved rate was not stated.
+     - low
+     - The rate average starts from the crossing integrator's value at slaving and is loaded into the integrator at release, and the stamp average restarts at release.
+     - ``unit-timing`` (carrier lock dropped from bit 200 to 250)
