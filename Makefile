@@ -47,18 +47,26 @@ $(SIM_BUILD)/unit/$(1)/tb: $$($(2)_CPP) $$($(2)_FLIST) $(RTL_SOURCES) $(wildcard
 endef
 $(foreach b,$(UNIT_BINS),$(eval $(call bin_rules,$(b),$(call bin_owner,$(b)))))
 
-# Coverage builds and runs, which the top-level build below also uses
+# Coverage builds, which the unit and top-level runs below also use
 include dv/coverage/coverage.mk
+
+# Within make test each unit test runs once, on its harness with coverage counters, and both its
+# verdict and its coverage come from that run. A single test runs on the simulator's harness
+# (UNIT_COVERAGE=0).
+UNIT_COVERAGE ?= 0
+unit_counted := $(filter 1,$(UNIT_COVERAGE))
+unit_tb = $(if $(unit_counted),$(COV_DIR),$(SIM_BUILD))/unit/$(call unit_bin,$(1))/tb
+unit_cov_file = $(if $(unit_counted),+verilator+coverage+file+$(COV_DIR)/run/unit-$(1)/coverage.dat)
 
 define unit_rules
 .PHONY: unit-$(1) build-unit-$(1)
-build-unit-$(1): $(SIM_BUILD)/unit/$(call unit_bin,$(1))/tb
+build-unit-$(1): $(call unit_tb,$(1))
 
-unit-$(1): $(SIM_BUILD)/unit/$(call unit_bin,$(1))/tb
-	@mkdir -p $(BUILD)/logs
+unit-$(1): $(call unit_tb,$(1))
+	@mkdir -p $(BUILD)/logs $(if $(unit_counted),$(COV_DIR)/run/unit-$(1))
 	@echo "== unit $(1)"
-	@$(SIM_BUILD)/unit/$(call unit_bin,$(1))/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) $$($(1)_ARGS) 2>&1 \
-	  | tee $(BUILD)/logs/unit-$(1).log; test $$$${PIPESTATUS[0]} -eq 0
+	@$(call unit_tb,$(1)) +verilator+rand+reset+2 +verilator+seed+$(SEED) $$($(1)_ARGS) $(call unit_cov_file,$(1)) \
+	  2>&1 | tee $(BUILD)/logs/unit-$(1).log; test $$$${PIPESTATUS[0]} -eq 0
 endef
 $(foreach u,$(UNIT_TESTS),$(eval $(call unit_rules,$(u))))
 
@@ -97,17 +105,15 @@ $(foreach t,$(TOP_TESTS) $(TARGET_TESTS),$(eval $(call top_rules,$(t))))
 
 test-top: $(addprefix top-,$(TOP_TESTS))
 
-# Run every test, then judge the suite from the closing lines of the logs. The top-level build
-# and the longest tests go first, so that they do not finish last.
+# Run every test with its coverage counters, then judge the suite from the closing lines of the
+# logs. The top-level build and the longest tests go first, so that they do not finish last.
 LONG_TOP_TESTS := monitor_edges
 ALL_TEST_TARGETS := $(addprefix top-,$(filter $(LONG_TOP_TESTS),$(TOP_TESTS)) \
   $(filter-out $(LONG_TOP_TESTS),$(TOP_TESTS))) $(addprefix unit-,$(UNIT_TESTS))
-# TEST_EXTRA names more runs for the same make call, such as the unit coverage runs, which then
-# fill the cores while the longest top-level test runs. Only the tests are judged here.
-TEST_EXTRA ?=
 test:
-	@rm -rf $(BUILD)/logs $(COV_DIR)/run $(COV_DIR)/logs
-	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory TOP_COVERAGE=1 $(ALL_TEST_TARGETS) $(TEST_EXTRA)
+	@rm -rf $(BUILD)/logs $(COV_DIR)/run
+	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory TOP_COVERAGE=1 UNIT_COVERAGE=1 \
+	  $(ALL_TEST_TARGETS)
 	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(ALL_TEST_TARGETS)
 
 # Measure the stated targets, split into parallel parts
@@ -115,10 +121,10 @@ targets:
 	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory $(addprefix top-,$(TARGET_TESTS))
 	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(addprefix top-,$(TARGET_TESTS))
 
-# The per-landing checks. The test step also runs the unit tests with coverage counters, and the
-# coverage report then reads the counters of both.
+# The per-landing checks, in this order, because the coverage report reads the counters of the
+# test step
 ci: lint elab
-	@$(MAKE) --no-print-directory test TEST_EXTRA="$(addprefix cov-unit-,$(UNIT_TESTS))"
+	@$(MAKE) --no-print-directory test
 	@$(MAKE) --no-print-directory coverage-report mutants-ci formal
 
 # Planted faults: the table is drawn once and rows are only added

@@ -24,35 +24,18 @@ $(COV_DIR)/unit/$(1)/tb: $$($(2)_CPP) $$($(2)_FLIST) $(RTL_SOURCES) $(wildcard d
 endef
 $(foreach b,$(UNIT_BINS),$(eval $(call cov_bin_rules,$(b),$(call bin_owner,$(b)))))
 
-# Run each unit test on its counted harness
-define cov_unit_rules
-.PHONY: cov-unit-$(1)
-cov-unit-$(1): $(COV_DIR)/unit/$(call unit_bin,$(1))/tb
-	@mkdir -p $(COV_DIR)/run/unit-$(1) $(COV_DIR)/logs
-	@rm -f $(COV_DIR)/run/unit-$(1)/coverage.dat
-	@echo "== coverage run unit $(1)"
-	@$(COV_DIR)/unit/$(call unit_bin,$(1))/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) $$($(1)_ARGS) \
-	  +verilator+coverage+file+$(COV_DIR)/run/unit-$(1)/coverage.dat > $(COV_DIR)/logs/unit-$(1).log 2>&1; \
-	  status=$$$$?; tail -1 $(COV_DIR)/logs/unit-$(1).log; exit $$$$status
-endef
-$(foreach u,$(UNIT_TESTS),$(eval $(call cov_unit_rules,$(u))))
-
 COV_RUNS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
 
-# Run the unit tests again with counters, because the top-level tests counted theirs in make test
-.PHONY: coverage coverage-units coverage-report
-coverage-units:
-	@rm -rf $(COV_DIR)/run/unit-* $(COV_DIR)/logs
-	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory $(addprefix cov-unit-,$(UNIT_TESTS))
+.PHONY: coverage coverage-report
 
 # Merge every run, unit and top level; a run without counters fails the report
 coverage-report:
 	@mkdir -p $(BUILD)/logs
-	@python3 dv/coverage/coverage_report.py --runs $(COV_DIR)/run --logs $(COV_DIR)/logs --logs $(BUILD)/logs \
+	@python3 dv/coverage/coverage_report.py --runs $(COV_DIR)/run --logs $(BUILD)/logs \
 	  --exclude $(COV_EXCLUDE) --points $(COV_POINTS) --merged $(COV_DIR)/merged.dat --minimum 90 $(COV_RUNS) \
 	  2>&1 | tee $(BUILD)/logs/coverage.log; test $${PIPESTATUS[0]} -eq 0
 
 # The whole measurement from scratch
 coverage:
-	@$(MAKE) --no-print-directory test TEST_EXTRA="$(addprefix cov-unit-,$(UNIT_TESTS))"
+	@$(MAKE) --no-print-directory test
 	@$(MAKE) --no-print-directory coverage-report
