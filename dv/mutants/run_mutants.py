@@ -2,12 +2,15 @@
 """Apply each mutant of the table to a copy of the project and run the test that should catch it."""
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
+import time
 
 COPIED = ["Makefile", "rtl", "dv", "tools", "sw", "doc", "syn", "formal"]
 
@@ -52,10 +55,31 @@ def listed_failures(path):
     return known_failures(pathlib.Path(path))
 
 
-def run_one(row, root, timeout, listed=frozenset()):
+def run_make(work, target, timeout):
+    """Run one make target in the copy and return its status, output tail and processor seconds."""
+    with tempfile.TemporaryFile(mode="w+") as output:
+        process = subprocess.Popen(["make", "-C", str(work), "BUILD=build", "JOBS=2", target], stdout=output,
+                                   stderr=subprocess.STDOUT, text=True, start_new_session=True)
+        # Stop the whole group at the time-out, so that no simulator is left running
+        deadline = time.monotonic() + timeout
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                os.wait4(process.pid, 0)
+                raise subprocess.TimeoutExpired(target, timeout)
+            time.sleep(0.2)
+        process.returncode = os.waitstatus_to_exitcode(status)
+        output.seek(0)
+        return process.returncode, output.read()[-600:], usage.ru_utime + usage.ru_stime
+
+
+def run_one(row, root, timeout, listed=frozenset(), every=False):
     proof = proved(row, root, timeout)
     if proof is not None:
-        return row, ("proved equivalent" if proof else "proof failed"), ""
+        return row, ("proved equivalent" if proof else "proof failed"), "", None
     work = pathlib.Path(tempfile.mkdtemp(prefix=f"qf_{row['id']}_"))
     try:
         # Take the committed tree where there is one, so that edits in progress stay out
@@ -78,29 +102,34 @@ def run_one(row, root, timeout, listed=frozenset()):
         recorded = int(row["line"]) - 1
         matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
         if not matches:
-            return row, "line gone", ""
+            return row, "line gone", "", None
         index = min(matches, key=lambda i: abs(i - recorded))
         indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
         lines[index] = indent + row["new"] + "\n"
         target.write_text("".join(lines))
 
-        # Build every test of the row first, so that a build error is never taken for a kill
+        # Try the tests in the table's order until one fails. Each is built before it runs, so that
+        # a build error is never taken for a kill.
         tests = [t for t in row["test"].split(",") if t not in listed]
         if not tests:
-            return row, "survived", "every test of the row is a listed failure"
-        builds = ["build-top" if t.startswith("top-") else f"build-{t}" for t in tests]
-        build = subprocess.run(["make", "-C", str(work), "BUILD=build", "JOBS=2"] + builds,
-                               capture_output=True, text=True, timeout=timeout)
-        if build.returncode != 0:
-            return row, "no build", build.stdout[-400:] + build.stderr[-400:]
+            return row, "survived", "every test of the row is a listed failure", None
+        outcome, tail, tried, seconds = "survived", "", [], 0.0
         for test_name in tests:
-            test = subprocess.run(["make", "-C", str(work), "BUILD=build", test_name],
-                                  capture_output=True, text=True, timeout=timeout)
-            if test.returncode != 0:
-                return row, f"killed by {test_name}", test.stdout[-300:]
-        return row, "survived", ""
+            build_target = "build-top" if test_name.startswith("top-") else f"build-{test_name}"
+            status, build_tail, build_seconds = run_make(work, build_target, timeout)
+            if status != 0:
+                return row, "no build", build_tail, None
+            status, test_tail, test_seconds = run_make(work, test_name, timeout)
+            seconds += build_seconds + test_seconds
+            verdict = "kill" if status != 0 else "pass"
+            tried.append(f"{test_name} {verdict} (build {build_seconds:.0f} s, run {test_seconds:.0f} s)")
+            if status != 0 and outcome == "survived":
+                outcome, tail = f"killed by {test_name}", test_tail
+                if not every:
+                    break
+        return row, outcome, "\n".join(tried) if every else tail, seconds
     except subprocess.TimeoutExpired:
-        return row, "wall-clock time-out", ""
+        return row, "wall-clock time-out", "", None
     finally:
         shutil.rmtree(work, ignore_errors=True)
 
@@ -113,6 +142,8 @@ def main():
     parser.add_argument("--units", default="", help="comma-separated units whose share runs")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--every-test", action="store_true",
+                        help="run every test of each row and print its verdict and processor time")
     args = parser.parse_args()
 
     root = pathlib.Path.cwd()
@@ -130,9 +161,9 @@ def main():
     killed, failed, known_open = 0, 0, 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         listed = listed_failures(args.known)
-        futures = [pool.submit(run_one, row, root, args.timeout, listed) for row in rows]
+        futures = [pool.submit(run_one, row, root, args.timeout, listed, args.every_test) for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            row, outcome, tail = future.result()
+            row, outcome, tail, seconds = future.result()
             note = ""
             if outcome.startswith("killed") or outcome == "proved equivalent":
                 killed += 1
@@ -144,8 +175,9 @@ def main():
                 note = " (open, listed in the known issues)"
             else:
                 failed += 1
-            print(f"  {row['id']} {row['file']}:{row['line']} {outcome}{note}", flush=True)
-            if outcome in ("no build", "line gone"):
+            spent = f", {seconds:.0f} s processor time" if seconds is not None else ""
+            print(f"  {row['id']} {row['file']}:{row['line']} {outcome}{note}{spent}", flush=True)
+            if outcome in ("no build", "line gone") or args.every_test:
                 print("    " + tail.replace("\n", "\n    "))
     print(f"mutants open and listed as known issues: {known_open}")
     print(f"mutants: {killed} passed, {failed} failed")
