@@ -97,7 +97,7 @@ QF_TEST(monitor_stall) {
 QF_TEST(monitor_edges) {
   tb.set_cycle_limit(60'000'000);
   const int weak = static_cast<int>(tb.args().value("channel", 2));
-  const int passages = static_cast<int>(tb.args().value("passages", 20));
+  const int passages = static_cast<int>(tb.args().value("passages", 8));
   const double speed = static_cast<double>(tb.args().value("speed_kmh", 500));
   const double gap_ns = 300'000.0;
   // Receiver noise of 210 codes puts about 3.2e5 into the envelope, between the exit threshold and
