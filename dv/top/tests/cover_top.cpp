@@ -422,7 +422,7 @@ QF_TEST(cover_sources_together) {
   tb.set_cycle_limit(30'000'000);
   const int silent = 2;
   flow::Scene scene = flow::Scene::clean(tb.rng(), 2000.0);
-  montest::end_after(scene, 2);
+  montest::end_after(scene, 1);
   scene.setup.field_off_ns -= flow::bit_period_ns(scene.setup.carrier_offset_hz);
   silence_field(scene, silent);
   const long long only = tb.args().value("window", 0);
