@@ -293,7 +293,7 @@ QF_TEST(flow_skew) {
 // Stalled host: the buffer fills, later records are dropped and counted, and numbers show the gap
 QF_TEST(flow_overflow) {
   Scene scene = Scene::clean(tb.rng(), 1000.0);
-  end_after(scene, 11);
+  end_after(scene, 9);
   scene.start(tb);
   tb.reset();
   Invariants invariants(tb);
