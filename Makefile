@@ -107,8 +107,8 @@ test-top: $(addprefix top-,$(TOP_TESTS))
 
 # Run every test with its coverage counters, then judge the suite from the closing lines of the
 # logs. The top-level build and the longest tests go first, so that they do not finish last.
-LONG_TOP_TESTS := monitor_edges
-ALL_TEST_TARGETS := $(addprefix top-,$(filter $(LONG_TOP_TESTS),$(TOP_TESTS)) \
+LONG_TOP_TESTS := monitor_edges cover_sources_together monitor_stall selftest_real_abort selftest_abort flow_overflow
+ALL_TEST_TARGETS := $(addprefix top-,$(filter $(TOP_TESTS),$(LONG_TOP_TESTS)) \
   $(filter-out $(LONG_TOP_TESTS),$(TOP_TESTS))) $(addprefix unit-,$(UNIT_TESTS))
 test:
 	@rm -rf $(BUILD)/logs $(COV_DIR)/run
