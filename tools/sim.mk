@@ -19,6 +19,7 @@ else
 TOP_VERILATE := verilator
 endif
 
+# Poppy counts no line or branch coverage, so the counted runs of make test use Verilator
 COVERAGE_VERILATE := verilator
 
 # Fail early when a tool the checks need is missing
