@@ -79,12 +79,12 @@ test-units: $(addprefix unit-,$(UNIT_TESTS))
 TOP_COVERAGE ?= 0
 top_counted := $(filter 1,$(TOP_COVERAGE))
 TOP_BUILD := $(BUILD)/$(TOP_SIM)$(if $(top_counted),-counted)
-TOP_COV_FLAGS = $(if $(top_counted),$(COV_FLAGS))
+TOP_COV_FLAGS = $(if $(top_counted),$(COV_FLAGS) $(COV_RUNTIME_FLAGS))
 TOP_COV_SOURCES = $(if $(top_counted),$(COV_DUMP) $(COV_POINTS) $(TOP_BUILD)/top/coverage_bind.sv)
 top_cov_file = $(if $(top_counted),+verilator+coverage+file+$(COV_DIR)/run/top-$(1)/coverage.dat)
 
 $(TOP_BUILD)/top/tb: $(TOP_CPP) $(RTL_SOURCES) $(wildcard dv/common/*.h dv/top/*/*.h dv/model/*/*.h) \
-  $(if $(top_counted),$(COV_DEPS))
+  $(if $(top_counted),$(COV_DEPS) $(COV_RUNTIME))
 	@mkdir -p $(TOP_BUILD)/top
 	$(if $(top_counted),@echo "bind qf_top qf_coverage_dump u_coverage_dump ();" > $(TOP_BUILD)/top/coverage_bind.sv)
 	$(TOP_VERILATE) $(VERILATE_FLAGS) $(TOP_COV_FLAGS) -CFLAGS "-I$(abspath dv/top) -I$(abspath dv/model)" \

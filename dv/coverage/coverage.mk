@@ -10,14 +10,27 @@ COV_DEPS := dv/coverage/qf_coverage_dump.sv dv/coverage/coverage_dump.cpp $(COV_
 # The test plan cover points bind into every build whose top is the receiver
 cov_points = $(if $(filter qf_top,$(1)),$(COV_POINTS))
 
+# Build Verilator's runtime library once for every counted harness, because it takes most of
+# the compile time of a small harness. Each harness links this copy instead of compiling its own.
+COV_RUNTIME := $(COV_DIR)/runtime/libverilated.a
+COV_RUNTIME_FLAGS = -MAKEFLAGS "VM_GLOBAL_FAST= VM_GLOBAL_SLOW=" -LDFLAGS $(abspath $(COV_RUNTIME))
+
+$(COV_RUNTIME): dv/coverage/qf_coverage_dump.sv
+	@mkdir -p $(COV_DIR)/runtime
+	@echo "== coverage build runtime"
+	@$(COVERAGE_VERILATE) $(filter-out --exe,$(VERILATE_FLAGS)) $(COV_FLAGS) --top-module qf_coverage_dump \
+	  dv/coverage/qf_coverage_dump.sv --Mdir $(COV_DIR)/runtime > $(COV_DIR)/runtime/build.log 2>&1 \
+	  || { tail -40 $(COV_DIR)/runtime/build.log; exit 1; }
+
 # Build each unit harness once with counters, with the dump module bound into its top
 define cov_bin_rules
 $(COV_DIR)/unit/$(1)/tb: $$($(2)_CPP) $$($(2)_FLIST) $(RTL_SOURCES) $(wildcard dv/common/*.h) $$($(2)_DEPS) \
-  dv/coverage/qf_coverage_dump.sv dv/coverage/coverage_dump.cpp $$(call cov_points,$$($(2)_TOP))
+  dv/coverage/qf_coverage_dump.sv dv/coverage/coverage_dump.cpp $$(call cov_points,$$($(2)_TOP)) $(COV_RUNTIME)
 	@mkdir -p $(COV_DIR)/unit/$(1)
 	@echo "bind $$($(2)_TOP) qf_coverage_dump u_coverage_dump ();" > $(COV_DIR)/unit/$(1)/coverage_bind.sv
 	@echo "== coverage build unit $(1)"
-	@$(COVERAGE_VERILATE) $(VERILATE_FLAGS) $(COV_FLAGS) $$($(2)_VFLAGS) --top-module $$($(2)_TOP) -f $$($(2)_FLIST) \
+	@$(COVERAGE_VERILATE) $(VERILATE_FLAGS) $(COV_FLAGS) $(COV_RUNTIME_FLAGS) $$($(2)_VFLAGS) \
+	  --top-module $$($(2)_TOP) -f $$($(2)_FLIST) \
 	  $(COV_DUMP) $$(call cov_points,$$($(2)_TOP)) $(COV_DIR)/unit/$(1)/coverage_bind.sv $$(abspath $$($(2)_CPP)) \
 	  --Mdir $(COV_DIR)/unit/$(1) -o tb \
 	  > $(COV_DIR)/unit/$(1)/build.log 2>&1 || { tail -40 $(COV_DIR)/unit/$(1)/build.log; exit 1; }
