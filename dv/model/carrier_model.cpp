@@ -115,69 +115,139 @@ CarrierOutput CarrierModel::step(Complex sample) {
 SlipSettings slip_reset_settings() { return SlipSettings{}; }
 
 void SlipDetector::reset() {
-  for (int q = 0; q < 8; ++q) parts_[q] = held_parts_[q] = Complex(0.0, 0.0);
-  samples_ = 0;
-  held_samples_ = 0;
-  error_sum_ = 0.0;
-  bit_armed_ = false;
-  held_armed_ = false;
-  started_ = false;
+  for (Bit& bit : bits_) bit = Bit{};
+  started_ = 0;
   noise_ = 0.0;
   level_ = 0.0;
+  statistic_ = 0.0;
+  decided_ = false;
 }
 
-bool SlipDetector::close_bit() {
-  // Turn the held bit by the reference move the loop made over the bit after it, which is half
-  // the mean doubled-phase error, then look for opposite signs on both sides of a quarter split
-  int parts = settings_.segments;
-  int width = kSamplesPerBit / parts;
-  if (held_samples_ < kSamplesPerBit - 1 || held_samples_ > kSamplesPerBit + 1) return false;
-  double turn = settings_.rotate ? -kPi * error_sum_ / kSamplesPerBit : 0.0;
-  Complex rotation = std::polar(1.0, turn);
-  double limit = settings_.thresh / 16.0 * noise_;
-  bool slip = false;
-  for (int split = 1; split < parts; ++split) {
-    Complex left(0.0, 0.0);
-    Complex right(0.0, 0.0);
-    for (int q = 0; q < parts; ++q) (q < split ? left : right) += held_parts_[q];
-    double before = left.real();
-    double after = (right * rotation).real();
-    if (before * after >= 0.0) continue;
-    int guard = settings_.guard ? 1 : 0;
-    double margin = std::min(std::fabs(before) / (limit * std::sqrt(split * width - guard)),
-                             std::fabs(after) / (limit * std::sqrt((parts - split) * width - guard)));
-    slip = slip || margin > 1.0;
+double SlipDetector::test() const {
+  const Bit& held = bits_[0];
+  double turn = std::arg(bits_[1].unit + bits_[2].unit) / 2.0;
+  Complex rotation = std::polar(1.0, -turn);
+  double largest = 0.0;
+  double previous = 0.0;
+  for (int split = 1; split < kPairs; ++split) {
+    double before = 0.0;
+    double after = 0.0;
+    for (int p = 0; p < kPairs; ++p) {
+      if (p < split) {
+        before += held.pairs[p].real();
+      } else {
+        after += (held.pairs[p] * rotation).real();
+      }
+    }
+    double margin = (before * after < 0.0) ? std::min(std::fabs(before), std::fabs(after)) : 0.0;
+    largest = std::max(largest, previous + margin);
+    previous = margin;
   }
-  return slip;
+  return largest / (held.noise / 16.0);
 }
 
 bool SlipDetector::step(Complex derotated, double error_cycles, bool first, bool armed) {
   bool slip = false;
+  decided_ = false;
+
+  // The error of a bit's first sample arrives before the bit is closed, so it counts with the
+  // bit before, as in the hardware
+  bits_[2].unit += std::polar(1.0, 2.0 * kPi * error_cycles);
   if (first) {
-    if (started_ && held_armed_ && bit_armed_) slip = close_bit();
-    for (int q = 0; q < 8; ++q) {
-      held_parts_[q] = parts_[q];
-      parts_[q] = Complex(0.0, 0.0);
+    bool ready = started_ >= 3 && bits_[0].armed && bits_[0].above_floor && bits_[1].armed &&
+                 bits_[2].armed && bits_[0].samples >= kSamplesPerBit - 1 &&
+                 bits_[0].samples <= kSamplesPerBit + 1;
+    if (ready) {
+      statistic_ = test();
+      decided_ = true;
+      slip = statistic_ > 2.0 * settings_.thresh;
     }
-    held_samples_ = samples_;
-    held_armed_ = started_ && bit_armed_;
-    samples_ = 0;
-    error_sum_ = 0.0;
-    started_ = true;
-    bit_armed_ = armed && level_ * 16.0 >= settings_.snr_floor * noise_;
+    bits_[0] = bits_[1];
+    bits_[1] = bits_[2];
+    bits_[2] = Bit{};
+    bits_[2].noise = noise_;
+    bits_[2].armed = armed;
+    bits_[2].above_floor = level_ * 16.0 >= settings_.snr_floor * noise_;
+    started_ = std::min(started_ + 1, 3);
   }
-  int width = kSamplesPerBit / settings_.segments;
-  bool edge = samples_ == 0 || samples_ >= kSamplesPerBit - 1;
-  if (!settings_.guard || !edge) parts_[std::min(samples_ / width, settings_.segments - 1)] += derotated;
-  error_sum_ += error_cycles;
-  ++samples_;
-  bit_armed_ = bit_armed_ && armed;
+  Bit& bit = bits_[2];
+  if (bit.samples <= kSamplesPerBit + 1) bit.pairs[std::min(bit.samples / 2, kPairs - 1)] += derotated;
+  ++bit.samples;
+  bit.armed = bit.armed && armed;
 
   // Track the mean |Im| and |Re| over about 2^window bits
   double rate = std::ldexp(1.0, -(settings_.window_log2 + 4));
   noise_ += (std::fabs(derotated.imag()) - noise_) * rate;
   level_ += (std::fabs(derotated.real()) - level_) * rate;
   return slip;
+}
+
+double likelihood_gain(double amplitude, double noise_sigma) {
+  return 0.2 * amplitude / (noise_sigma * noise_sigma / 2.0);
+}
+
+void SlipLikelihood::reset() {
+  for (Bit& bit : bits_) bit = Bit{};
+  started_ = 0;
+  statistic_ = 0.0;
+}
+
+namespace {
+
+double log_cosh(double x) {
+  double magnitude = std::fabs(x);
+  return magnitude + std::log1p(std::exp(-2.0 * magnitude)) - std::log(2.0);
+}
+
+}  // namespace
+
+double SlipLikelihood::decide() const {
+  Complex squared(0.0, 0.0);
+  for (int b = 1; b < 3; ++b) {
+    for (const Complex& sample : bits_[b].samples) squared += sample * sample;
+  }
+  Complex rotation = std::polar(1.0, -std::arg(squared) / 2.0);
+  const std::vector<Complex>& held = bits_[0].samples;
+  int count = static_cast<int>(held.size());
+  double total_before = 0.0;
+  double total_after = 0.0;
+  for (const Complex& sample : held) total_after += (sample * rotation).real();
+
+  // Sum the two likelihoods over the splits relative to the first split's larger term
+  double slip_sum = 0.0;
+  double keep_sum = 0.0;
+  double reference = 0.0;
+  for (int split = 1; split < count; ++split) {
+    total_before += held[split - 1].real();
+    total_after -= (held[split - 1] * rotation).real();
+    double slip = log_cosh(settings_.gain * (total_before - total_after));
+    double keep = log_cosh(settings_.gain * (total_before + total_after));
+    if (split == 1) reference = std::max(slip, keep);
+    slip_sum += std::exp(slip - reference);
+    keep_sum += std::exp(keep - reference);
+  }
+  return std::log(slip_sum) - std::log(keep_sum);
+}
+
+bool SlipLikelihood::step(Complex derotated, bool first, bool armed) {
+  bool decided = false;
+  if (first) {
+    int count = static_cast<int>(bits_[0].samples.size());
+    bool ready = started_ >= 3 && bits_[0].armed && bits_[1].armed && bits_[2].armed &&
+                 count >= kSamplesPerBit - 1 && count <= kSamplesPerBit + 1;
+    if (ready) {
+      statistic_ = decide();
+      decided = true;
+    }
+    bits_[0] = std::move(bits_[1]);
+    bits_[1] = std::move(bits_[2]);
+    bits_[2] = Bit{};
+    bits_[2].armed = true;
+    started_ = std::min(started_ + 1, 3);
+  }
+  bits_[2].samples.push_back(derotated);
+  bits_[2].armed = bits_[2].armed && armed;
+  return decided;
 }
 
 std::vector<double> noise_filter_taps() {
@@ -210,6 +280,15 @@ BasebandSource::BasebandSource(const SourceSettings& settings)
 double BasebandSource::carrier_phase_rad() const {
   return settings_.phase_rad + 2.0 * kPi * settings_.offset_hz * sample_ / kSampleRate +
          phase_step_;
+}
+
+double BasebandSource::bit_samples() const {
+  return 8.0 * kSampleRate / (kCarrierHz + settings_.offset_hz);
+}
+
+double BasebandSource::bit_position() const {
+  double elapsed = (sample_ - onset_cycles_) * (kCarrierHz + settings_.offset_hz) / kSampleRate;
+  return (elapsed / 8.0 - std::floor(elapsed / 8.0)) * bit_samples();
 }
 
 Complex BasebandSource::next() {

@@ -81,21 +81,22 @@ class CarrierModel {
   uint64_t lock_loss_count_ = 0;
 };
 
-// Slip detector settings. The first three are the configuration fields (threshold and floor in
-// sixteenths of the mean |Im|). The hardware always turns the later side and splits at quarters,
-// and the other two values are there for the study.
+// Slip detector settings in the units of the configuration fields (threshold and floor in
+// sixteenths of the mean |Im|)
 struct SlipSettings {
   int window_log2 = 5;
-  int thresh = 72;
+  int thresh = 102;
   int snr_floor = 38;
-  bool rotate = true;
-  int segments = 4;
-  bool guard = true;
 };
 
 SlipSettings slip_reset_settings();
 
-// Within-bit slip detector: a sign change of the real part across a split of the bit
+// Double-precision model of the hardware slip detector. Each bit is summed in pairs of samples,
+// and bit k is tested when bit k+2 ends. The pairs after each split are turned back by half the
+// angle of the summed unit vectors of the doubled-phase error over bits k+1 and k+2. The margin of
+// a split is the smaller magnitude of its two sides when their signs are opposite, and 0
+// otherwise. The bit is flagged when the margins of two neighbouring splits add up to more than
+// twice the limit.
 class SlipDetector {
  public:
   explicit SlipDetector(const SlipSettings& settings) : settings_(settings) {}
@@ -103,27 +104,81 @@ class SlipDetector {
   void reset();
 
   // Take one derotated sample with its doubled-phase error. first marks the first sample of a
-  // bit and armed the carrier and timing lock. Returns true when the bit before the one that
-  // has just ended holds a slip.
+  // bit and armed the carrier and timing lock. Returns true when the bit tested at this sample
+  // holds a slip.
   bool step(Complex derotated, double error_cycles, bool first, bool armed);
 
   double noise_mean() const { return noise_; }
   double level_mean() const { return level_; }
+  bool decided() const { return decided_; }
+
+  // Largest sum of two neighbouring margins of the bit last tested, in sixteenths of the noise mean
+  double statistic() const { return statistic_; }
 
  private:
-  bool close_bit();
+  static constexpr int kPairs = 8;
+
+  struct Bit {
+    Complex pairs[kPairs];
+    Complex unit;
+    double noise = 0.0;
+    int samples = 0;
+    bool armed = false;
+    bool above_floor = false;
+  };
+
+  double test() const;
 
   SlipSettings settings_;
-  Complex parts_[8];
-  Complex held_parts_[8];
-  int samples_ = 0;
-  int held_samples_ = 0;
-  double error_sum_ = 0.0;
-  bool bit_armed_ = false;
-  bool held_armed_ = false;
-  bool started_ = false;
+  Bit bits_[3];
+  int started_ = 0;
   double noise_ = 0.0;
   double level_ = 0.0;
+  double statistic_ = 0.0;
+  bool decided_ = false;
+};
+
+// Reference slip detector: the likelihood ratio of a slip against no slip, averaged over the
+// step position. Bit k is decided when bit k+2 ends. The step angle modulo 180 degrees is half
+// the angle of the summed squared samples of bits k+1 and k+2. With B(s) and A(s) the real
+// parts of the sums before and after split s, the latter turned back by that angle, the
+// statistic is
+//   ln sum_s cosh(g (B(s) - A(s))) - ln sum_s cosh(g (B(s) + A(s)))
+// over the splits s = 1 to n - 1 of an n-sample bit, where g is the gain below.
+struct LikelihoodSettings {
+  double gain = 0.0;
+  double threshold = 0.0;
+};
+
+// Gain for a signal amplitude and a white noise sigma per complex sample before the filter,
+// 0.2 of the amplitude over the noise variance per real dimension
+double likelihood_gain(double amplitude, double noise_sigma);
+
+class SlipLikelihood {
+ public:
+  explicit SlipLikelihood(const LikelihoodSettings& settings) : settings_(settings) {}
+
+  void reset();
+
+  // Take one derotated sample. first marks the first sample of a bit and armed the carrier and
+  // timing lock. Returns true when a bit has been decided, with its statistic in statistic().
+  bool step(Complex derotated, bool first, bool armed);
+
+  double statistic() const { return statistic_; }
+  bool slip() const { return statistic_ > settings_.threshold; }
+
+ private:
+  struct Bit {
+    std::vector<Complex> samples;
+    bool armed = false;
+  };
+
+  double decide() const;
+
+  LikelihoodSettings settings_;
+  Bit bits_[3];
+  int started_ = 0;
+  double statistic_ = 0.0;
 };
 
 // Baseband stimulus as seen at the front-end output
@@ -150,6 +205,9 @@ class BasebandSource {
   double noise_sigma() const { return noise_sigma_; }
   double filter_power_gain() const { return filter_power_; }
   uint64_t bit_index() const { return bit_index_; }
+  // Time from the start of the bit to the next sample, and the bit length, both in samples
+  double bit_position() const;
+  double bit_samples() const;
   int filter_delay() const { return static_cast<int>(taps_.size() / 2); }
 
  private:

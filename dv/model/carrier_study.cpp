@@ -6,7 +6,11 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <functional>
+#include <mutex>
+#include <random>
 #include <string>
+#include <thread>
 #include <vector>
 
 #include "carrier_model.h"
@@ -22,6 +26,13 @@ struct Study {
   int step_trials = 200;
   qf::SlipSettings slip = qf::slip_reset_settings();
   long slip_bits = 50000;
+  long quiet_bits = 4000000;
+  int slip_trials = 3000;
+  int settle_bits = 120;
+  int threads = 3;
+  bool other_runs = true;
+  double flag_rate = 0.0;
+  double reference_threshold = 0.0;
   std::string part = "all";
 };
 
@@ -50,10 +61,14 @@ void parse(Study& study, int argc, char** argv) {
     if (key == "slip_window") study.slip.window_log2 = value;
     if (key == "slip_thresh") study.slip.thresh = value;
     if (key == "slip_floor") study.slip.snr_floor = value;
-    if (key == "slip_rotate") study.slip.rotate = value != 0;
-    if (key == "slip_segments") study.slip.segments = value;
-    if (key == "slip_guard") study.slip.guard = value != 0;
     if (key == "slip_bits") study.slip_bits = value;
+    if (key == "quiet_bits") study.quiet_bits = value;
+    if (key == "slip_trials") study.slip_trials = value;
+    if (key == "settle_bits") study.settle_bits = value;
+    if (key == "threads") study.threads = value;
+    if (key == "other_runs") study.other_runs = value != 0;
+    if (key == "flag_rate") study.flag_rate = std::strtod(eq + 1, nullptr);
+    if (key == "reference_threshold") study.reference_threshold = std::strtod(eq + 1, nullptr);
     if (key == "part") study.part = std::string(eq + 1);
   }
 }
@@ -201,95 +216,296 @@ void noise_only(const Study& study) {
               model.freq_cycles() * qf::kSampleRate / 2.0);
 }
 
-// Carrier model and within-bit slip detector on one stimulus, with the bit grid taken from the
-// source as a locked symbol timing would give it
+// Carrier model with the hardware slip detector and the reference detector on one stimulus,
+// with the bit grid taken from the source as a locked symbol timing would give it. A strobe
+// shift moves the grid by whole samples, later when positive.
 class SlipBench {
  public:
-  SlipBench(const Study& study, const qf::SourceSettings& source_settings)
-      : source_(source_settings), model_(study.settings), detector_(study.slip) {
+  SlipBench(const Study& study, const qf::SourceSettings& source_settings, int strobe_shift = 0)
+      : source_(source_settings), model_(study.settings), detector_(study.slip),
+        reference_(qf::LikelihoodSettings{
+            qf::likelihood_gain(source_settings.amplitude, source_.noise_sigma()), 0.0}),
+        shift_(strobe_shift) {
     model_.reset();
     detector_.reset();
+    reference_.reset();
   }
 
-  // Run samples, returning the number of bits flagged
-  int run(long samples) {
-    int flags = 0;
+  // Run samples; on_bit sees the statistics of every bit either detector decides
+  void run(long samples, const std::function<void(bool, double, bool, double)>& on_bit = nullptr) {
     for (long n = 0; n < samples; ++n) {
       qf::Complex sample = source_.next();
+      size_t depth = static_cast<size_t>(source_.filter_delay() + kMaxShift) + 1;
       bits_.push_back(source_.bit_index());
-      if (bits_.size() > static_cast<size_t>(source_.filter_delay()) + 1) bits_.pop_front();
-      bool first = bits_.front() != last_bit_;
-      last_bit_ = bits_.front();
+      if (bits_.size() > depth) bits_.pop_front();
+      bool first = false;
+      if (bits_.size() == depth) {
+        uint64_t bit = bits_[static_cast<size_t>(kMaxShift - shift_)];
+        first = bit != last_bit_;
+        last_bit_ = bit;
+      }
       last_ = model_.step(sample);
-      flags += detector_.step(last_.derotated, last_.error_cycles, first, last_.tracking);
+      hardware_flags_ += detector_.step(last_.derotated, last_.error_cycles, first, last_.tracking);
+      bool decided = reference_.step(last_.derotated, first, last_.tracking);
+      if (on_bit && (decided || detector_.decided())) {
+        on_bit(detector_.decided(), detector_.statistic(), decided, reference_.statistic());
+      }
     }
-    return flags;
   }
 
-  // Reference against the carrier in cycles, 0.5 apart for the two lock points
   double reference_offset() const {
     return std::remainder(source_.carrier_phase_rad() / (2.0 * kPi) - last_.reference_cycles, 1.0);
   }
 
+  bool armed() const { return detector_.level_mean() * 16.0 >= detector_.noise_mean() * qf::slip_reset_settings().snr_floor; }
+  long hardware_flags() const { return hardware_flags_; }
   qf::BasebandSource& source() { return source_; }
   qf::CarrierModel& model() { return model_; }
 
  private:
+  static constexpr int kMaxShift = 4;
   qf::BasebandSource source_;
   qf::CarrierModel model_;
   qf::SlipDetector detector_;
+  qf::SlipLikelihood reference_;
   qf::CarrierOutput last_;
   std::deque<uint64_t> bits_;
   uint64_t last_bit_ = ~0ull;
+  int shift_ = 0;
+  long hardware_flags_ = 0;
 };
 
-// Carrier phase steps at a random sample: true reference slips against the slip flag
-void slip_steps(const Study& study, double ebn0_db, double step_deg) {
-  int slipped = 0;
-  int caught = 0;
-  int false_flags = 0;
-  for (int trial = 0; trial < study.step_trials; ++trial) {
-    qf::SourceSettings source_settings;
-    source_settings.ebn0_db = ebn0_db;
-    source_settings.offset_hz = (trial % 2) ? 5000.0 : -5000.0;
-    source_settings.seed = 300 + trial;
-    source_settings.noise_on = ebn0_db < 90.0;
-    SlipBench bench(study, source_settings);
-    for (int n = 0; n < 400 && !bench.model().tracking(); ++n) bench.run(qf::kSamplesPerBit);
-    bench.run(40 * qf::kSamplesPerBit + (trial * 13) % (4 * qf::kSamplesPerBit));
-    double before = bench.reference_offset();
-    double sign = (trial % 4 < 2) ? 1.0 : -1.0;
-    bench.source().step_phase(sign * step_deg * kPi / 180.0);
-    int flags = bench.run(60 * qf::kSamplesPerBit);
-    bool slip = std::fabs(std::remainder(bench.reference_offset() - before, 1.0)) > 0.25;
-    slipped += slip;
-    caught += slip && flags > 0;
-    false_flags += !slip && flags > 0;
-  }
-  std::printf("slip step %5.1f deg at %.1f dB: reference slipped in %d of %d, flagged %d of those, "
-              "flags without a slip %d\n",
-              step_deg, ebn0_db, slipped, study.step_trials, caught, false_flags);
+// Statistics of locked bits without a step, the largest kept for each detector
+struct QuietTails {
+  std::vector<double> hardware;
+  std::vector<double> reference;
+  long hardware_bits = 0;
+  long reference_bits = 0;
+  long hardware_flags = 0;
+};
+
+void keep_largest(std::vector<double>& values, size_t keep) {
+  if (values.size() <= keep) return;
+  std::nth_element(values.begin(), values.begin() + keep, values.end(), std::greater<double>());
+  values.resize(keep);
 }
 
-// Long locked run: slip flags against true reference slips
-void slip_run(const Study& study, double ebn0_db, double offset_hz) {
+QuietTails quiet_run(const Study& study, double ebn0_db, double offset_hz, long bits, uint64_t seed,
+                     int strobe_shift = 0) {
   qf::SourceSettings source_settings;
   source_settings.ebn0_db = ebn0_db;
   source_settings.offset_hz = offset_hz;
-  source_settings.seed = 91 + static_cast<uint64_t>(offset_hz > 0);
-  SlipBench bench(study, source_settings);
+  source_settings.seed = seed;
+  SlipBench bench(study, source_settings, strobe_shift);
   for (int n = 0; n < 3000 && !bench.model().tracking(); ++n) bench.run(qf::kSamplesPerBit);
-  long flags = 0;
-  int slips = 0;
-  double previous = bench.reference_offset();
-  for (long bit = 0; bit < study.slip_bits; ++bit) {
-    flags += bench.run(qf::kSamplesPerBit);
-    double offset = bench.reference_offset();
-    slips += std::fabs(std::remainder(offset - previous, 1.0)) > 0.25;
-    previous = offset;
+  bench.run(study.settle_bits * qf::kSamplesPerBit);
+  QuietTails tails;
+  long flags_before = bench.hardware_flags();
+  const size_t keep = 5000;
+  for (long done = 0; done < bits; done += 10000) {
+    bench.run(10000 * qf::kSamplesPerBit, [&](bool hardware, double hardware_value, bool reference,
+                                              double reference_value) {
+      if (hardware) {
+        ++tails.hardware_bits;
+        tails.hardware.push_back(hardware_value);
+      }
+      if (reference) {
+        ++tails.reference_bits;
+        tails.reference.push_back(reference_value);
+      }
+    });
+    keep_largest(tails.hardware, keep);
+    keep_largest(tails.reference, keep);
+    if (!bench.model().tracking()) std::printf("locked run %+.0f Hz at %.1f dB lost tracking\n", offset_hz, ebn0_db);
   }
-  std::printf("slip run %.1f dB %+.0f Hz over %ld bits: slip flags %ld, reference slips %d\n", ebn0_db,
-              offset_hz, study.slip_bits, flags, slips);
+  tails.hardware_flags = bench.hardware_flags() - flags_before;
+  return tails;
+}
+
+struct StepRecord {
+  double angle = 0.0;
+  int before = 0;
+  int after = 0;
+  bool slipped = false;
+  double hardware = 0.0;
+  double reference = -1e300;
+  bool hardware_flag = false;
+};
+
+StepRecord step_trial(const Study& study, double ebn0_db, double angle, int trial, std::mt19937_64& draw) {
+  qf::SourceSettings source_settings;
+  source_settings.ebn0_db = ebn0_db;
+  source_settings.offset_hz = (trial % 2) ? 5000.0 : -5000.0;
+  source_settings.seed = 500000 + trial;
+  SlipBench bench(study, source_settings);
+  for (int n = 0; n < 400 && !bench.model().tracking(); ++n) bench.run(qf::kSamplesPerBit);
+  bench.run(study.settle_bits * qf::kSamplesPerBit + static_cast<long>(draw() % qf::kSamplesPerBit));
+  StepRecord record;
+  record.angle = angle;
+  double position = bench.source().bit_position();
+  record.before = static_cast<int>(std::floor(position));
+  record.after = static_cast<int>(std::ceil(bench.source().bit_samples() - position));
+  double before = bench.reference_offset();
+  long flags_before = bench.hardware_flags();
+  double sign = ((trial / 2) % 2) ? 1.0 : -1.0;
+  bench.source().step_phase(sign * angle * kPi / 180.0);
+  bench.run(30 * qf::kSamplesPerBit, [&](bool hardware, double hardware_value, bool reference,
+                                         double reference_value) {
+    if (hardware) record.hardware = std::max(record.hardware, hardware_value);
+    if (reference) record.reference = std::max(record.reference, reference_value);
+  });
+  record.slipped = std::fabs(std::remainder(bench.reference_offset() - before, 1.0)) > 0.25;
+  record.hardware_flag = bench.hardware_flags() != flags_before;
+  return record;
+}
+
+// Value exceeded by a fraction of the bits, from the kept largest values
+double threshold_at(std::vector<double> values, long bits, double rate) {
+  std::sort(values.begin(), values.end(), std::greater<double>());
+  size_t index = static_cast<size_t>(std::llround(rate * bits));
+  if (index == 0 || index > values.size()) return NAN;
+  return values[index - 1];
+}
+
+struct Detection {
+  int slips = 0;
+  int caught = 0;
+  int far = 0;
+  int far_caught = 0;
+  int small = 0;
+  int small_flags = 0;
+  int middle = 0;
+  int middle_flags = 0;
+};
+
+Detection detection(const std::vector<StepRecord>& steps, const std::function<bool(const StepRecord&)>& flag) {
+  Detection result;
+  for (const StepRecord& r : steps) {
+    bool flagged = flag(r);
+    if (r.angle >= 100.0 && r.slipped) {
+      ++result.slips;
+      result.caught += flagged;
+      if (r.angle >= 150.0 && r.before >= 4 && r.after >= 4) {
+        ++result.far;
+        result.far_caught += flagged;
+      }
+    }
+    if (r.angle <= 45.0) {
+      ++result.small;
+      result.small_flags += flagged;
+    } else if (r.angle <= 60.0) {
+      ++result.middle;
+      result.middle_flags += flagged;
+    }
+  }
+  return result;
+}
+
+void print_detection(const char* name, const Detection& d) {
+  std::printf("%s: %d of %d slips flagged (%.1f%%), %d of %d steps of 150 to 170 deg at least four samples "
+              "from a boundary (%.1f%%), %d flags on %d steps up to 45 deg, %d on %d steps of 50 to 60 deg\n",
+              name, d.caught, d.slips, 100.0 * d.caught / std::max(d.slips, 1), d.far_caught, d.far,
+              100.0 * d.far_caught / std::max(d.far, 1), d.small_flags, d.small, d.middle_flags, d.middle);
+}
+
+// Operating point of the slip detector: false flags of the hardware model in locked bits, and
+// detection of both detectors at the same false-flag rate
+void slip_study(const Study& study) {
+  const double ebn0 = 12.0;
+  std::mutex lock;
+  QuietTails total;
+  std::vector<std::thread> workers;
+  int threads = std::max(study.threads, 1);
+
+  // Split the locked bits into a fixed set of runs, so that the figures do not depend on the
+  // number of threads
+  const int parts = 6;
+  for (int t = 0; t < threads; ++t) {
+    workers.emplace_back([&, t] {
+      for (int run = t; run < parts; run += threads) {
+        double offset = (run % 2) ? -5000.0 : 5000.0;
+        QuietTails tails = quiet_run(study, ebn0, offset, study.quiet_bits / parts, 7000 + run);
+        std::lock_guard<std::mutex> guard(lock);
+        total.hardware.insert(total.hardware.end(), tails.hardware.begin(), tails.hardware.end());
+        total.reference.insert(total.reference.end(), tails.reference.begin(), tails.reference.end());
+        total.hardware_bits += tails.hardware_bits;
+        total.reference_bits += tails.reference_bits;
+        total.hardware_flags += tails.hardware_flags;
+      }
+    });
+  }
+  for (std::thread& worker : workers) worker.join();
+  workers.clear();
+  double hardware_rate = static_cast<double>(total.hardware_flags) / total.hardware_bits;
+  std::printf("locked at %.1f dB, +-5 kHz: hardware model %ld flags in %ld tested bits (%.2e), reference "
+              "decided %ld bits\n",
+              ebn0, total.hardware_flags, total.hardware_bits, hardware_rate, total.reference_bits);
+  for (double rate : {1e-4, 3e-5, 1e-5, 5e-6, 2e-6, 1e-6}) {
+    std::printf("  false-flag rate %.0e: hardware slip_thresh %.1f, reference threshold %.3f\n", rate,
+                threshold_at(total.hardware, total.hardware_bits, rate) / 2.0,
+                threshold_at(total.reference, total.reference_bits, rate));
+  }
+  double rate = study.flag_rate > 0.0 ? study.flag_rate : hardware_rate;
+  double reference_threshold = study.reference_threshold > 0.0 ? study.reference_threshold
+                                                               : threshold_at(total.reference, total.reference_bits, rate);
+  std::printf("reference threshold at the hardware model's rate %.2e: %.3f\n", rate, reference_threshold);
+  std::fflush(stdout);
+
+  // Steps at a random sample of the bit, every angle on its own trials
+  const double angles[] = {20, 30, 45, 50, 55, 60, 100, 110, 120, 130, 140, 150, 160, 170};
+  const int count = sizeof(angles) / sizeof(angles[0]);
+  std::vector<StepRecord> steps(study.slip_trials);
+  for (int t = 0; t < threads; ++t) {
+    workers.emplace_back([&, t] {
+      for (int trial = t; trial < study.slip_trials; trial += threads) {
+        std::mt19937_64 draw(100 + trial);
+        steps[trial] = step_trial(study, ebn0, angles[trial % count], trial, draw);
+      }
+    });
+  }
+  for (std::thread& worker : workers) worker.join();
+  workers.clear();
+  print_detection("hardware model", detection(steps, [](const StepRecord& r) { return r.hardware_flag; }));
+  for (double angle : {100.0, 110.0, 120.0, 130.0, 140.0, 150.0, 160.0, 170.0}) {
+    int slips = 0, hardware = 0, reference = 0;
+    for (const StepRecord& r : steps) {
+      if (r.angle != angle || !r.slipped) continue;
+      ++slips;
+      hardware += r.hardware_flag;
+      reference += r.reference > reference_threshold;
+    }
+    std::printf("  %.0f deg: %d slips, hardware model %d, reference %d\n", angle, slips, hardware, reference);
+  }
+  print_detection("reference at the same rate",
+                  detection(steps, [&](const StepRecord& r) { return r.reference > reference_threshold; }));
+  for (double other : {1e-5, 1e-6}) {
+    double threshold = threshold_at(total.reference, total.reference_bits, other);
+    char name[64];
+    std::snprintf(name, sizeof name, "reference at %.0e", other);
+    print_detection(name, detection(steps, [&](const StepRecord& r) { return r.reference > threshold; }));
+  }
+  std::fflush(stdout);
+
+  // Hardware model flags in locked runs at other Eb/N0 and with the strobe off by whole samples
+  const struct {
+    double ebn0_db;
+    int shift;
+    long bits;
+  } runs[] = {{6.2, 0, 200000}, {10.0, 0, 200000}, {11.0, 0, 200000}, {12.0, 1, 100000},
+              {12.0, -1, 100000}, {12.0, 2, 20000}, {12.0, -2, 20000}};
+  for (const auto& run : runs) {
+    if (!study.other_runs) break;
+    long flags = 0;
+    long tested = 0;
+    for (double offset : {5000.0, -5000.0}) {
+      QuietTails tails = quiet_run(study, run.ebn0_db, offset, run.bits / 2, 9000 + (offset > 0), run.shift);
+      flags += tails.hardware_flags;
+      tested += tails.hardware_bits;
+    }
+    std::printf("locked at %.1f dB, strobe %+d samples, %ld bits: hardware model tested %ld bits, %ld flags\n",
+                run.ebn0_db, run.shift, run.bits, tested, flags);
+    std::fflush(stdout);
+  }
 }
 
 }  // namespace
@@ -311,17 +527,7 @@ int main(int argc, char** argv) {
   std::fflush(stdout);
 
   if (study.part == "slip" || study.part == "all") {
-    for (double step : {20.0, 40.0, 60.0, 80.0, 100.0, 120.0, 135.0, 150.0, 170.0, 180.0}) {
-      slip_steps(study, 12.0, step);
-      std::fflush(stdout);
-    }
-    slip_steps(study, 99.0, 120.0);
-    slip_steps(study, 99.0, 170.0);
-    for (double ebn0 : {6.2, 9.0, 10.0, 12.0}) {
-      slip_run(study, ebn0, 5000.0);
-      slip_run(study, ebn0, -5000.0);
-      std::fflush(stdout);
-    }
+    slip_study(study);
     if (study.part == "slip") return 0;
   }
 

@@ -222,7 +222,7 @@ package qf_pkg;
           gear_hold: 8'd1,
           slip_window_log2: 4'd5,
           freq_clamp: 32'h0062_4DD3,
-          slip_thresh: 8'd72,
+          slip_thresh: 8'd102,
           slip_snr_floor: 8'd38
       },
       st: '{

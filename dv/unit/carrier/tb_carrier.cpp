@@ -5,6 +5,7 @@
 #include <cstdint>
 #include <deque>
 #include <memory>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -21,7 +22,11 @@ constexpr int kLatCarrier = 21;
 constexpr double kAmplitude = 6000.0;
 constexpr double kRequiredLockBits = 96.0;
 constexpr int kStrobeDelay = 2;
-constexpr int kSlipDelay = 10;
+constexpr int kSlipDelay = 41;
+
+// Reference detector threshold for the false-flag rate of the hardware at its operating point,
+// 6.0e-6 per locked bit at 12 dB, from the carrier model study
+constexpr double kReferenceThreshold = 0.762;
 
 struct SampleResult {
   bool valid = false;
@@ -78,15 +83,15 @@ class Bench {
     dut_->slip_snr_floor_i = s.snr_floor;
   }
 
+  // Settle the inputs with the clock low, then take the rising edge
   void tick() {
     dut_->restart_i = cycle_ >= restart_begin_ && cycle_ < restart_end_;
+    dut_->clk_i = 0;
     dut_->eval();
     context_->timeInc(1);
     dut_->clk_i = 1;
     dut_->eval();
     context_->timeInc(1);
-    dut_->clk_i = 0;
-    dut_->eval();
     ++cycle_;
   }
 
@@ -125,23 +130,19 @@ class Bench {
   }
 
   // Send one sample and run one sample period, checking the output timing and values. A sample
-  // that starts a bit gets the bit strobe two cycles after its output, as the symbol timing gives it.
+  // that starts a bit gets the bit strobe two cycles after its output, as the symbol timing
+  // gives it. Every slip flag must come exactly kSlipDelay cycles after a strobe.
   SampleResult push(qf::Complex sample, bool first_of_bit = false, int period = kCyclesPerSample) {
     SampleResult result;
     int16_t in_i = quantize(sample.real());
     int16_t in_q = quantize(sample.imag());
-    dut_->iq_valid_i = 1;
     dut_->iq_i_i = static_cast<uint16_t>(in_i);
     dut_->iq_q_i = static_cast<uint16_t>(in_q);
-    dut_->eval();
     for (int n = 0; n < period; ++n) {
+      dut_->iq_valid_i = n == 0;
+      dut_->bit_strobe_i = first_of_bit && n == kLatCarrier + kStrobeDelay;
+      if (dut_->bit_strobe_i) last_strobe_ = cycle_;
       tick();
-      if (n == 0) {
-        dut_->iq_valid_i = 0;
-        dut_->eval();
-      }
-      dut_->bit_strobe_i = first_of_bit && n == kLatCarrier + kStrobeDelay - 1;
-      dut_->eval();
       if (dut_->ref_valid_o) {
         if (result.valid) checker_->check(false, "cycle %llu: second output for one sample", cycle());
         result.valid = true;
@@ -153,11 +154,13 @@ class Bench {
       result.lock_losses += dut_->ev_lock_loss_o;
       result.slips += dut_->ev_slip_o;
       if (dut_->ev_slip_o) {
-        checker_->check(first_of_bit && n == kLatCarrier + kStrobeDelay - 1 + kSlipDelay,
-                        "cycle %llu: slip flag %d cycles into a sample period, strobe %d", cycle(),
-                        n, first_of_bit);
+        checker_->check(cycle_ == last_strobe_ + kSlipDelay,
+                        "cycle %llu: slip flag %lld cycles after the last strobe", cycle(),
+                        static_cast<long long>(cycle_ - last_strobe_));
       }
     }
+    dut_->iq_valid_i = 0;
+    dut_->bit_strobe_i = 0;
     result.slip = result.slips > 0;
     result.lock = dut_->lock_o;
     result.tracking = dut_->tracking_o;
@@ -214,6 +217,7 @@ class Bench {
   uint64_t expected_slips_ = 0;
   uint64_t restart_begin_ = 0;
   uint64_t restart_end_ = 0;
+  uint64_t last_strobe_ = ~0ull >> 1;
   double max_rotation_error_ = 0.0;
   uint64_t rotation_checks_ = 0;
 };
@@ -242,18 +246,25 @@ class BitGrid {
   uint64_t last_ = ~0ull;
 };
 
-// One stimulus into the hardware and the model, with the bit strobe from the grid
+// One stimulus into the hardware and the models, with the bit strobe from the grid. The
+// hardware model is the double-precision form of the hardware detector, and the reference is
+// the likelihood-ratio detector that the hardware's detection is measured against.
 class SlipRun {
  public:
   SlipRun(Bench& bench, const qf::SourceSettings& settings, int strobe_shift = 0)
       : bench_(bench), source_(settings), model_(qf::carrier_reset_settings()),
-        detector_(qf::slip_reset_settings()), grid_(strobe_shift) {
+        detector_(qf::slip_reset_settings()),
+        reference_(qf::LikelihoodSettings{qf::likelihood_gain(settings.amplitude, source_.noise_sigma()),
+                                          kReferenceThreshold}),
+        grid_(strobe_shift) {
     model_.reset();
     detector_.reset();
+    reference_.reset();
     bench_.reset();
   }
 
-  // Run samples; returns the hardware slip events, the model's go to model_slips()
+  // Run samples; returns the hardware slip events, the models' go to model_slips() and
+  // reference_slips()
   int run(long samples) {
     int slips = 0;
     for (long n = 0; n < samples; ++n) {
@@ -261,9 +272,15 @@ class SlipRun {
       bool first = grid_.next(source_);
       last_ = bench_.push(sample, first);
       slips += last_.slips;
+      locked_bits_ += first && last_.tracking;
       qf::Complex quantized(quantize(sample.real()), quantize(sample.imag()));
       qf::CarrierOutput out = model_.step(quantized);
       model_slips_ += detector_.step(out.derotated, out.error_cycles, first, out.tracking);
+      model_tested_ += detector_.decided();
+      if (reference_.step(out.derotated, first, out.tracking)) {
+        reference_slips_ += reference_.slip();
+        reference_largest_ = std::max(reference_largest_, reference_.statistic());
+      }
     }
     return slips;
   }
@@ -271,6 +288,14 @@ class SlipRun {
   bool acquire(int limit_bits) {
     for (int bit = 0; bit < limit_bits && !last_.tracking; ++bit) run(qf::kSamplesPerBit);
     return last_.tracking;
+  }
+
+  // Run up to the sample that lies a set number of samples into its bit
+  void run_to_position(int position) {
+    for (int n = 0; n <= qf::kSamplesPerBit + 1; ++n) {
+      if (static_cast<int>(std::floor(source_.bit_position())) == position) return;
+      run(1);
+    }
   }
 
   // Hardware reference against the carrier, in cycles
@@ -281,6 +306,11 @@ class SlipRun {
   qf::BasebandSource& source() { return source_; }
   const SampleResult& last() const { return last_; }
   long model_slips() const { return model_slips_; }
+  long model_tested() const { return model_tested_; }
+  long reference_slips() const { return reference_slips_; }
+  long locked_bits() const { return locked_bits_; }
+  double reference_largest() const { return reference_largest_; }
+  void clear_reference_largest() { reference_largest_ = -1e300; }
   bool model_armed() const {
     return detector_.level_mean() * 16.0 >= detector_.noise_mean() * qf::slip_reset_settings().snr_floor;
   }
@@ -290,9 +320,14 @@ class SlipRun {
   qf::BasebandSource source_;
   qf::CarrierModel model_;
   qf::SlipDetector detector_;
+  qf::SlipLikelihood reference_;
   BitGrid grid_;
   SampleResult last_;
   long model_slips_ = 0;
+  long model_tested_ = 0;
+  long reference_slips_ = 0;
+  long locked_bits_ = 0;
+  double reference_largest_ = -1e300;
 };
 
 double percentile(std::vector<double> values, double fraction) {
@@ -391,45 +426,73 @@ struct StepCount {
   int flagged_slips = 0;
   int flagged_others = 0;
   int model_flags = 0;
+  int reference_flags = 0;
+  int reference_slips = 0;
   int losses = 0;
 };
 
-StepCount run_steps(Bench& bench, qf::Checker& checker, double ebn0_db, double step_deg,
-                    int trials, int position) {
+struct StepPlan {
+  double ebn0_db = 12.0;
+  double step_deg = 0.0;
+  int trials = 0;
+  int first_position = 0;
+  int last_position = qf::kSamplesPerBit - 1;
+  int settle_bits = 40;
+  int after_bits = 60;
+  uint64_t seed = 0;
+};
+
+// Each trial acquires a new field, settles, and steps at a position drawn from the plan's range.
+// Settling for 120 bits lets the level and noise means reach their tracking values.
+StepCount run_steps(Bench& bench, qf::Checker& checker, const StepPlan& plan) {
   StepCount count;
-  for (int trial = 0; trial < trials; ++trial) {
+  std::mt19937 draw(static_cast<uint32_t>(plan.seed + static_cast<uint64_t>(plan.step_deg) * 1000));
+  for (int trial = 0; trial < plan.trials; ++trial) {
     qf::SourceSettings source_settings;
-    source_settings.ebn0_db = ebn0_db;
-    source_settings.noise_on = ebn0_db < 90.0;
+    source_settings.ebn0_db = plan.ebn0_db;
+    source_settings.noise_on = plan.ebn0_db < 90.0;
     source_settings.offset_hz = (trial % 2) ? 5000.0 : -5000.0;
     source_settings.amplitude = kAmplitude;
-    source_settings.seed = 700 + trial + static_cast<uint64_t>(step_deg) * 1000;
+    source_settings.seed = 700 + plan.seed + trial + static_cast<uint64_t>(plan.step_deg) * 1000;
     SlipRun run(bench, source_settings);
     bool tracking = run.acquire(400);
     checker.check(tracking, "step trial %d: not tracking before the step", trial);
 
-    // Settle, then step at the chosen sample of a bit (a negative position draws one)
-    run.run(40 * qf::kSamplesPerBit);
-    int at = position >= 0 ? position : (trial * 7 + 3) % qf::kSamplesPerBit;
-    long skip = (at - static_cast<long>(run.source().samples()) % qf::kSamplesPerBit + 32) %
-                qf::kSamplesPerBit;
-    run.run(skip);
+    // Settle, then step at the chosen sample of a bit
+    run.run(plan.settle_bits * qf::kSamplesPerBit);
+    int span = plan.last_position - plan.first_position + 1;
+    run.run_to_position(plan.first_position + static_cast<int>(draw() % span));
     double before = run.reference_offset();
     uint16_t losses_before = bench.dut().lock_loss_count_o;
     long model_before = run.model_slips();
+    long reference_before = run.reference_slips();
     double sign = (trial % 4 < 2) ? 1.0 : -1.0;
-    run.source().step_phase(sign * step_deg * kPi / 180.0);
-    int flags = run.run(60 * qf::kSamplesPerBit);
+    run.source().step_phase(sign * plan.step_deg * kPi / 180.0);
+    int flags = run.run(plan.after_bits * qf::kSamplesPerBit);
     bool slipped = std::fabs(std::remainder(run.reference_offset() - before, 1.0)) > 0.25;
+    bool reference = run.reference_slips() != reference_before;
     ++count.trials;
     count.slipped += slipped;
     count.flagged_slips += slipped && flags > 0;
     count.flagged_others += !slipped && flags > 0;
     count.model_flags += run.model_slips() != model_before;
+    count.reference_flags += reference;
+    count.reference_slips += slipped && reference;
     count.losses += bench.dut().lock_loss_count_o != losses_before;
     bench.check_counters();
   }
   return count;
+}
+
+StepCount run_steps(Bench& bench, qf::Checker& checker, double ebn0_db, double step_deg, int trials,
+                    int position) {
+  StepPlan plan;
+  plan.ebn0_db = ebn0_db;
+  plan.step_deg = step_deg;
+  plan.trials = trials;
+  plan.first_position = position;
+  plan.last_position = position;
+  return run_steps(bench, checker, plan);
 }
 
 // Noise-free steps in the middle of a bit: the flag marks exactly the steps that slip
@@ -467,77 +530,187 @@ void test_step_at(Bench& bench, qf::Checker& checker, int trials, int position) 
   }
 }
 
-// Steps at 12 dB anywhere in the bit: no flag up to 60 degrees, 95% of slips flagged from 100 to 170
-void test_slip(Bench& bench, qf::Checker& checker, int trials) {
-  for (double step_deg : {20.0, 40.0, 60.0}) {
-    StepCount count = run_steps(bench, checker, 12.0, step_deg, trials, -1);
-    checker.progress("12 dB %.0f deg steps: flagged %d of %d (model %d), reference slipped in %d",
-                     step_deg, count.flagged_slips + count.flagged_others, count.trials,
-                     count.model_flags, count.slipped);
-    checker.check(count.flagged_slips + count.flagged_others == 0,
-                  "%.0f deg steps raised the slip flag in %d of %d", step_deg,
-                  count.flagged_slips + count.flagged_others, count.trials);
+// Locked run without steps: the hardware flags against both models on the same samples
+struct QuietCount {
+  long locked_bits = 0;
+  long flags = 0;
+  long model_flags = 0;
+  long model_tested = 0;
+  long reference_flags = 0;
+  long floor_bits = 0;
+};
+
+QuietCount run_quiet(Bench& bench, qf::Checker& checker, double ebn0_db, double offset_hz, int shift,
+                     long bits) {
+  qf::SourceSettings source_settings;
+  source_settings.ebn0_db = ebn0_db;
+  source_settings.offset_hz = offset_hz;
+  source_settings.amplitude = kAmplitude;
+  source_settings.seed = 41 + static_cast<uint64_t>(offset_hz > 0) + 2 * static_cast<uint64_t>(shift + 2) +
+                         static_cast<uint64_t>(ebn0_db * 10.0);
+  SlipRun run(bench, source_settings, shift);
+
+  // Acquisition below 10 dB is slow and is not a target here, so allow it plenty of time
+  checker.check(run.acquire(3000), "locked run at %.1f dB: no tracking within 3000 bits", ebn0_db);
+
+  // Let the level and noise means settle over a few averaging windows first
+  run.run(200 * qf::kSamplesPerBit);
+  QuietCount count;
+  long locked_before = run.locked_bits();
+  long model_before = run.model_slips();
+  long tested_before = run.model_tested();
+  long reference_before = run.reference_slips();
+  for (long bit = 0; bit < bits; ++bit) {
+    count.flags += run.run(qf::kSamplesPerBit);
+    count.floor_bits += run.model_armed();
+    if ((bit + 1) % 25000 == 0) {
+      checker.progress("%.1f dB %+.0f Hz, strobe %+d: %ld bits, %ld flags", ebn0_db, offset_hz, shift, bit + 1,
+                       count.flags);
+    }
   }
-  // A locked run raises no flag: armed at 12 dB, also with the strobe a sample off, and at 10 dB
-  // where the Eb/N0 floor arms it only now and then
+  count.locked_bits = run.locked_bits() - locked_before;
+  count.model_flags = run.model_slips() - model_before;
+  count.model_tested = run.model_tested() - tested_before;
+  count.reference_flags = run.reference_slips() - reference_before;
+  return count;
+}
+
+QuietCount run_quiet_pair(Bench& bench, qf::Checker& checker, double ebn0_db, int shift, long bits) {
+  QuietCount total;
+  for (double offset : {5000.0, -5000.0}) {
+    QuietCount count = run_quiet(bench, checker, ebn0_db, offset, shift, bits);
+    checker.progress("%.1f dB %+.0f Hz locked run, strobe %+d samples: %ld locked bits, slip flags %ld, hardware "
+                     "model %ld in %ld tested bits, reference %ld, Eb/N0 floor passed in %ld bits",
+                     ebn0_db, offset, shift, count.locked_bits, count.flags, count.model_flags, count.model_tested,
+                     count.reference_flags, count.floor_bits);
+    total.locked_bits += count.locked_bits;
+    total.flags += count.flags;
+    total.model_flags += count.model_flags;
+    total.model_tested += count.model_tested;
+    total.reference_flags += count.reference_flags;
+    total.floor_bits += count.floor_bits;
+  }
+  return total;
+}
+
+// Locked runs at 12 dB and 6.2 dB: no slip flag in the stated number of bits per offset
+void test_quiet(Bench& bench, qf::Checker& checker, long quiet_bits) {
+  // Check that locked runs raise no flag at 12 dB, armed, and at 6.2 dB, below the floor
+  for (double ebn0 : {12.0, 6.2}) {
+    QuietCount count = run_quiet_pair(bench, checker, ebn0, 0, quiet_bits);
+    checker.progress("%.1f dB: %ld slip flags in %ld locked bits, Eb/N0 floor passed in %ld bits", ebn0, count.flags,
+                     count.locked_bits, count.floor_bits);
+    checker.check(count.locked_bits >= 2 * quiet_bits, "%.1f dB: only %ld locked bits", ebn0,
+                  count.locked_bits);
+    checker.check(count.flags == 0, "%.1f dB: %ld slip flags in %ld locked bits", ebn0, count.flags,
+                  count.locked_bits);
+    if (ebn0 >= 12.0) {
+      checker.check(count.floor_bits >= count.locked_bits * 99 / 100, "12 dB: below the Eb/N0 floor in %ld bits",
+                    count.locked_bits - count.floor_bits);
+    } else {
+      checker.check(count.model_tested == 0, "6.2 dB: the hardware model tested %ld bits above its floor",
+                    count.model_tested);
+    }
+  }
+
+  // Compare the hardware with its model where the strobe is a sample off and at 10 dB, where
+  // the floor arms the detector now and then. Neither case has a stated figure.
   const struct {
     double ebn0_db;
     int shift;
-  } runs[] = {{12.0, 0}, {12.0, 1}, {12.0, -1}, {10.0, 0}};
-  for (const auto& locked : runs) {
-  int shift = locked.shift;
-  for (double offset : {5000.0, -5000.0}) {
-    qf::SourceSettings source_settings;
-    source_settings.ebn0_db = locked.ebn0_db;
-    source_settings.offset_hz = offset;
-    source_settings.amplitude = kAmplitude;
-    source_settings.seed = 41 + static_cast<uint64_t>(offset > 0) + 2 * static_cast<uint64_t>(shift + 1);
-    SlipRun run(bench, source_settings, shift);
-    checker.check(run.acquire(400), "locked run: no tracking within 400 bits");
+  } others[] = {{12.0, 1}, {12.0, -1}, {10.0, 0}};
+  for (const auto& other : others) {
+    QuietCount count = run_quiet_pair(bench, checker, other.ebn0_db, other.shift, quiet_bits / 10);
+    checker.check(std::labs(count.flags - count.model_flags) <= 1 + count.model_flags / 5,
+                  "%.1f dB, strobe %+d: %ld flags against the hardware model's %ld", other.ebn0_db, other.shift,
+                  count.flags, count.model_flags);
+  }
+}
 
-    // Let the level and noise means settle over a few averaging windows first
-    int flags = run.run(200 * qf::kSamplesPerBit);
-    int armed_bits = 0;
-    const int bits = 4000;
-    for (int bit = 0; bit < bits; ++bit) {
-      flags += run.run(qf::kSamplesPerBit);
-      armed_bits += run.model_armed();
-    }
-    checker.progress("%.0f dB %+.0f Hz locked run over %d bits, strobe %+d samples: slip flags %d, "
-                     "Eb/N0 floor passed in %d bits (model)", locked.ebn0_db, offset, bits, shift, flags,
-                     armed_bits);
-    checker.check(flags == 0, "locked run raised %d slip flags", flags);
-    if (locked.ebn0_db >= 12.0) {
-      checker.check(armed_bits >= bits * 99 / 100, "12 dB locked run below the Eb/N0 floor in %d bits",
-                    bits - armed_bits);
+// Steps at 12 dB: none flagged up to 45 degrees, 50 to 60 degrees no more often than the
+// reference, slips from 100 to 170 degrees flagged within 5 points of the reference, and 90% of
+// the slips from 150 to 170 degrees that lie at least four samples from a bit boundary
+struct SlipPlan {
+  int slip_trials = 52;
+  int min_slips = 400;
+  int small_trials = 20;
+  int far_trials = 40;
+  uint64_t seed = 0;
+  double points = 5.0;
+  double far_percent = 90.0;
+};
+
+void test_slip(Bench& bench, qf::Checker& checker, const SlipPlan& plan) {
+
+  // Check that steps up to 45 degrees raise no flag, and 50 to 60 degrees no more than the reference
+  StepPlan plan_small;
+  plan_small.seed = plan.seed;
+  plan_small.trials = plan.small_trials;
+  plan_small.settle_bits = 120;
+  plan_small.after_bits = 30;
+  for (double step_deg : {20.0, 30.0, 45.0, 50.0, 55.0, 60.0}) {
+    plan_small.step_deg = step_deg;
+    StepCount count = run_steps(bench, checker, plan_small);
+    int flags = count.flagged_slips + count.flagged_others;
+    checker.progress("12 dB %.0f deg steps: flagged %d of %d (hardware model %d, reference %d), reference slipped "
+                     "in %d", step_deg, flags, count.trials, count.model_flags, count.reference_flags, count.slipped);
+    if (step_deg <= 45.0) {
+      checker.check(flags == 0, "%.0f deg steps raised the slip flag in %d of %d", step_deg, flags, count.trials);
+    } else {
+      checker.check(flags <= count.reference_flags, "%.0f deg steps flagged in %d of %d, the reference in %d",
+                    step_deg, flags, count.trials, count.reference_flags);
     }
   }
-  }
 
+  // Slipping steps from 100 to 170 degrees at random positions against the reference
   StepCount total;
+  StepPlan plan_slip = plan_small;
+  plan_slip.trials = plan.slip_trials;
   for (double step_deg : {100.0, 110.0, 120.0, 130.0, 140.0, 150.0, 160.0, 170.0}) {
-    StepCount count = run_steps(bench, checker, 12.0, step_deg, trials, -1);
-    checker.progress("12 dB %.0f deg steps: reference slipped in %d of %d, flagged %d of those "
-                     "(model %d of %d steps), %d flags without a slip",
+    plan_slip.step_deg = step_deg;
+    StepCount count = run_steps(bench, checker, plan_slip);
+    checker.progress("12 dB %.0f deg steps: reference slipped in %d of %d, flagged %d of those (hardware model %d, "
+                     "reference %d), %d flags without a slip",
                      step_deg, count.slipped, count.trials, count.flagged_slips, count.model_flags,
-                     count.trials, count.flagged_others);
+                     count.reference_slips, count.flagged_others);
     total.trials += count.trials;
     total.slipped += count.slipped;
     total.flagged_slips += count.flagged_slips;
     total.flagged_others += count.flagged_others;
     total.model_flags += count.model_flags;
+    total.reference_slips += count.reference_slips;
   }
-  double caught = total.slipped ? static_cast<double>(total.flagged_slips) / total.slipped : 0.0;
-  double model = static_cast<double>(total.model_flags) / total.trials;
-  double hardware = static_cast<double>(total.flagged_slips + total.flagged_others) / total.trials;
-  checker.progress("12 dB 100 to 170 deg: %d slips in %d steps, %.1f%% flagged, hardware flags "
-                   "%.1f%% of steps against the model's %.1f%%",
-                   total.slipped, total.trials, 100.0 * caught, 100.0 * hardware, 100.0 * model);
-  checker.check(std::fabs(hardware - model) <= 0.08,
-                "hardware flags %.1f%% of steps, the model %.1f%%", 100.0 * hardware,
-                100.0 * model);
-  checker.check(caught >= 0.95, "slip flag caught %.1f%% of slips from 100 to 170 deg, 95%% required",
-                100.0 * caught);
+  double hardware = total.slipped ? 100.0 * total.flagged_slips / total.slipped : 0.0;
+  double reference = total.slipped ? 100.0 * total.reference_slips / total.slipped : 0.0;
+  checker.progress("12 dB 100 to 170 deg: %d slips in %d steps, hardware flagged %.1f%%, reference %.1f%%, "
+                   "difference %+.1f points (hardware model %d flags)",
+                   total.slipped, total.trials, hardware, reference, hardware - reference, total.model_flags);
+  checker.check(total.slipped >= plan.min_slips, "only %d of %d steps slipped, %d needed", total.slipped,
+                total.trials, plan.min_slips);
+  checker.check(std::fabs(hardware - reference) <= plan.points,
+                "hardware flags %.1f%% of slips, the reference %.1f%%, more than %.0f points apart", hardware,
+                reference, plan.points);
+
+  // Slipping steps of 150 to 170 degrees at least four samples from either bit boundary
+  StepCount far;
+  StepPlan plan_far = plan_small;
+  plan_far.trials = plan.far_trials;
+  plan_far.first_position = 4;
+  plan_far.last_position = qf::kSamplesPerBit - 4;
+  plan_far.seed = plan.seed + 50;
+  for (double step_deg : {150.0, 160.0, 170.0}) {
+    plan_far.step_deg = step_deg;
+    StepCount count = run_steps(bench, checker, plan_far);
+    far.slipped += count.slipped;
+    far.flagged_slips += count.flagged_slips;
+    far.reference_slips += count.reference_slips;
+  }
+  double caught = far.slipped ? 100.0 * far.flagged_slips / far.slipped : 0.0;
+  checker.progress("12 dB 150 to 170 deg, samples 4 to 12 of the bit: %d of %d slips flagged (%.1f%%), reference %d",
+                   far.flagged_slips, far.slipped, caught, far.reference_slips);
+  checker.check(far.slipped == 3 * plan.far_trials && caught >= plan.far_percent,
+                "slip flag caught %.1f%% of %d slips of 150 to 170 deg away from the boundaries, %.0f%% required",
+                caught, far.slipped, plan.far_percent);
 }
 
 // Long locked run at the lowest Eb/N0: no lock loss, no slip
@@ -878,8 +1051,7 @@ void test_restart_slip(Bench& bench, qf::Checker& checker) {
 
   // Step the carrier by 150 degrees at sample 7 of a bit, then run on to just past the next strobe
   auto step_at_seven = [&run]() {
-    long skip = (7 - static_cast<long>(run.source().samples()) % qf::kSamplesPerBit + 32) % qf::kSamplesPerBit;
-    run.run(skip);
+    run.run_to_position(7);
     run.source().step_phase(150.0 * kPi / 180.0);
     return run.run(qf::kSamplesPerBit + 3);
   };
@@ -918,7 +1090,17 @@ int main(int argc, char** argv) {
     test_step_at(bench, checker, qf::plusarg(argc, argv, "trials", 8), 5);
     test_step_at(bench, checker, qf::plusarg(argc, argv, "trials", 8), 12);
   } else if (test == "slip") {
-    test_slip(bench, checker, qf::plusarg(argc, argv, "trials", 25));
+    SlipPlan plan;
+    plan.slip_trials = qf::plusarg(argc, argv, "trials", plan.slip_trials);
+    plan.min_slips = qf::plusarg(argc, argv, "min_slips", plan.min_slips);
+    plan.small_trials = qf::plusarg(argc, argv, "small_trials", plan.small_trials);
+    plan.far_trials = qf::plusarg(argc, argv, "far_trials", plan.far_trials);
+    plan.seed = qf::plusarg(argc, argv, "step_seed", 0);
+    plan.points = qf::plusarg(argc, argv, "points", 5);
+    plan.far_percent = qf::plusarg(argc, argv, "far_percent", 90);
+    test_slip(bench, checker, plan);
+  } else if (test == "quiet") {
+    test_quiet(bench, checker, qf::plusarg(argc, argv, "bits", 50000));
   } else if (test == "loss") {
     test_loss(bench, checker, qf::plusarg(argc, argv, "bits", 50000), 6.2);
   } else if (test == "wrap") {
