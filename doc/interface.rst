@@ -438,17 +438,56 @@ The detector keeps two means of the derotated output, updated at every sample wi
 * ``noise = floor(Nacc / 2^s)`` with ``Nacc <- Nacc - floor(Nacc / 2^s) + |ref_o.q|``
 * ``level = floor(Racc / 2^s)`` with ``Racc <- Racc - floor(Racc / 2^s) + |ref_o.i|``
 
-Both accumulators are zero after reset. A bit is armed when ``tracking``, ``bit_lock_i`` and ``16 x level >= slip_snr_floor x noise`` hold at its first sample, with both means as updated by the sample before it, and ``tracking`` and ``bit_lock_i`` stay asserted through the bit.
+Both accumulators are zero after reset. A bit is armed when ``tracking`` and ``bit_lock_i`` are asserted at its first sample and stay asserted through the bit. At its first sample, with both means as updated by the sample before it, the bit takes the limit L = floor(noise x ``slip_thresh`` / 16), and it is above the floor when 16 x level >= ``slip_snr_floor`` x noise.
 
-For each bit the detector sums ``ref_o.i + j ref_o.q`` over four quarters Q0 to Q3: samples 1 to 3, 4 to 7, 8 to 11 and 12 to 14, counted from 0 at the strobed sample. Sample 0 and samples 15 and later are left out, so that a strobe one sample off puts no data reversal into the sums. Bit k is tested when bit k+1 ends, provided that bits k and k+1 were both armed and bit k had 15 to 17 samples. The test turns quarters 1 to 3 by half the mean doubled-phase error of bit k+1, which is the move the loop makes after a step:
+For each bit the detector sums ``ref_o.i + j ref_o.q`` over eight pairs of samples, P(0) over samples 0 and 1 up to P(7) over samples 14 and 15, counted from 0 at the strobed sample. Samples 16 and 17 of a longer bit are added to P(7), and later samples are left out. It also sums the unit vector cos e + j sin e of the doubled-phase error e of at most 18 samples, from the second sample of the bit to the first sample of the next. The cosine is read from the cosine table at index k = min(floor(\|e\| / 2^12), 127), the sine at index 63 - k for k < 64 and k - 64 otherwise with the sign of e, and both are shifted right by 4.
 
-* E is the sum of e over the samples from the second sample of bit k+1 to the first sample of bit k+2, and t = E >>> 4, in 2^20 units per turn of doubled phase.
-* The angle is p = t / 2^20 half turns, and its cosine and sine are read from the cosine table at index min(floor(\|t\| / 2^13), 63) and 63 minus that index, with the sign of t on the sine.
-* ``R(q) = Re(Q(q)) cos(p) + Im(Q(q)) sin(p)`` with the Q1.15 table values, scaled by 2^-15 and floored.
+Bit k is tested when bit k+2 ends, provided that bits k, k+1 and k+2 were armed and bit k was above the floor and had 15 to 17 samples. The test turns the pairs back by the move the loop makes after a step:
 
-For each split j = 1, 2, 3 the side before the split is B(j), the sum of Re(Q(q)) for q < j, and the side after it is A(j), the sum of R(q) for q >= j. With L = floor(noise x ``slip_thresh`` / 16), noise as updated by the first sample of bit k+2, the bit holds a slip when, for some j, B(j) and A(j) have opposite signs, \|B(j)\| > L x r(j) and \|A(j)\| > L x r(4 - j). The factors r(1) = 111/64, r(2) = 169/64 and r(3) = 212/64 (each product floored) stand for the square roots of the side lengths 3, 7 and 11 samples. ``ev_slip`` is then asserted for one cycle, 10 cycles after the ``bit_strobe_i`` that ends bit k+1, and ``slip_count`` increments. At most one flag is raised per bit.
+* t is the angle of the sum of the unit vectors of bits k+1 and k+2, in 2^20 units per turn of doubled phase, from a 16-step CORDIC.
+* The cosine and sine of t / 2 are read from the cosine table at index min(floor(\|t\| / 2^13), 63) and 63 minus that index, with the sign of t on the sine.
+* ``R(p) = Re(P(p)) cos + Im(P(p)) sin`` with the Q1.15 table values, scaled by 2^-15 and floored.
 
-Note that a slip within about two samples of a bit boundary looks exactly like a data reversal and cannot be flagged, and that below the Eb/N0 floor the detector is not armed.
+For each split j = 1 to 7 the side before the split is B(j), the sum of Re(P(p)) for p < j, and the side after it is A(j), the sum of R(p) for p >= j. The margin M(j) of the split is min(\|B(j)\|, \|A(j)\|) when B(j) and A(j) have opposite signs and 0 otherwise. The bit holds a slip when M(j) + M(j+1) > 2L for some j from 1 to 6. ``ev_slip`` is then asserted for one cycle, 41 cycles after the ``bit_strobe_i`` that ends bit k+2, and ``slip_count`` increments. At most one flag is raised per bit.
+
+The table gives the figures for the reset values at 12 dB and ±5 kHz, with the bit strobe placed as above and the noise model of the carrier recovery's design note. A step is counted as slipping when 30 bits later the reference has moved by more than a quarter turn against the carrier, and detection is the fraction of the slipping steps that are flagged. The reference is the best within-bit detector, described below, at the same false-flag rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 25 15
+
+   * - Case
+     - Requirement
+     - Measured
+     - Make target
+   * - False flags in locked bits without a step, at 12 dB and at 6.2 dB (the detector is below its floor there)
+     - below 1 in 10^5
+     - 0 in 100,000 and 0 in 100,000 bits
+     - ``unit-carrier_quiet``
+   * - Detection of 4,936 slipping steps of 100 to 170 degrees at random samples of the bit
+     - within 5 points of the reference
+     - 60.1%, reference 64.1%
+     - ``carrier-slip-target``
+   * - Detection of slipping steps of 150 to 170 degrees at least four samples from a bit boundary (samples 4 to 12)
+     - at least 90%
+     - 91.6% of 1,200
+     - ``carrier-slip-target``
+   * - Flags on steps of 20, 30 and 45 degrees
+     - none
+     - 0 of 240
+     - ``carrier-slip-target``
+   * - Flags on steps of 50, 55 and 60 degrees
+     - no more than the reference
+     - 0 of 240, reference 2
+     - ``carrier-slip-target``
+
+The reference runs in double precision on the output of the double-precision loop model, from the same input samples. It decides bit k when bit k+2 ends, from the samples z(0) to z(n-1) of bit k alone. The step angle modulo 180 degrees is taken as half the angle of the sum of z squared over bits k+1 and k+2. With B(s) the sum of Re z over the s samples before split s, and A(s) the sum over the samples after it of Re z turned back by that angle, its statistic is the log-likelihood ratio of a slip against no slip, with the data sign unknown and the step equally likely at every split:
+
+``ln sum_s cosh(g (B(s) - A(s))) - ln sum_s cosh(g (B(s) + A(s)))``, summed over s = 1 to n - 1.
+
+The gain is g = 0.2 a / v, with a the amplitude and v the noise variance per real dimension of the white noise before the front-end filter. Of the factors from 0.1 to 1 that were tried, 0.2 gave the highest detection. The reference was the best of the detectors tried on the model, which also included the largest ratio over the splits instead of the sum, windows without the edge samples and turns taken from one bit. The reference flags a bit when the statistic exceeds 0.762. That threshold gives the reference the false-flag rate that the double-precision model of this detector has at the reset values, 6.0·10⁻⁶ per locked bit at 12 dB, both measured over 1.2·10⁷ bits (``make carrier-slip-model``). Detection is within 5 points when the hardware's and the reference's percentages, both taken over the same slipping steps, differ by at most 5.
+
+Note that a slip within about two samples of a bit boundary looks like a data reversal and is seldom flagged, that the detector is not armed below its Eb/N0 floor, and that the figures need the bit strobe on the right sample. With the strobe one sample off, a data reversal at the boundary leaves part of the next bit in the outer pair, and the model of this detector flags about 4 in 10^4 locked bits at 12 dB.
 
 Configuration (``cfg.cr``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -470,7 +509,7 @@ Field                  Width   Reset value    Meaning
 ``freq_clamp``         32      0x00624DD3     Limit of the frequency integrator in doubled-tone units
                                               (6,442,451, a 6 kHz carrier offset). Values of 2^31 and
                                               above act as 2^31 - 1.
-``slip_thresh``        8       72             Slip threshold in sixteenths of the noise mean (4.5)
+``slip_thresh``        8       102            Slip limit in sixteenths of the noise mean (6.375)
 ``slip_snr_floor``     8       38             Arming floor, level over noise mean in sixteenths (2.375)
 =====================  ======  =============  ==========================================================
 
@@ -507,7 +546,7 @@ A lock decision, slip flag or loop update that completes in a cycle in which ``r
 Reset
 ~~~~~
 
-While ``rst_ni`` is low, ``ref_o.valid`` and both event pulses are low, and every status field reads zero. A sample in flight when reset is asserted is lost. After reset the NCO phase and frequency are zero, so the first sample is derotated with phase 0, the loop is in acquisition, and the lock window starts with the first sample. The first bit the slip detector can test is the one that starts at the first strobe, and it is tested when the bit after it ends. A sample in the first cycle after reset is served normally.
+While ``rst_ni`` is low, ``ref_o.valid`` and both event pulses are low, and every status field reads zero. A sample in flight when reset is asserted is lost. After reset the NCO phase and frequency are zero, so the first sample is derotated with phase 0, the loop is in acquisition, and the lock window starts with the first sample. The first bit the slip detector can test is the one that starts at the first strobe, and it is tested when the second bit after it ends. A sample in the first cycle after reset is served normally.
 
 Symbol timing
 -------------
@@ -2043,7 +2082,7 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - SLIP_THRESH
      - 23:16
      - RW
-     - 0x48
+     - 0x66
      - Slip threshold in sixteenths of the mean magnitude of the derotated quadrature part (cfg.cr.slip_thresh)
    * -
      -
