@@ -23,9 +23,7 @@ struct Study {
   qf::CarrierSettings settings = qf::carrier_reset_settings();
   int passages = 300;
   long loss_bits = 50000;
-  int step_trials = 200;
   qf::SlipSettings slip = qf::slip_reset_settings();
-  long slip_bits = 50000;
   long quiet_bits = 4000000;
   int slip_trials = 3000;
   int settle_bits = 120;
@@ -57,11 +55,9 @@ void parse(Study& study, int argc, char** argv) {
     if (key == "clamp_hz") s.freq_clamp = qf::carrier_freq_word(value);
     if (key == "passages") study.passages = value;
     if (key == "loss_bits") study.loss_bits = value;
-    if (key == "step_trials") study.step_trials = value;
     if (key == "slip_window") study.slip.window_log2 = value;
     if (key == "slip_thresh") study.slip.thresh = value;
     if (key == "slip_floor") study.slip.snr_floor = value;
-    if (key == "slip_bits") study.slip_bits = value;
     if (key == "quiet_bits") study.quiet_bits = value;
     if (key == "slip_trials") study.slip_trials = value;
     if (key == "settle_bits") study.settle_bits = value;
@@ -257,7 +253,6 @@ class SlipBench {
     return std::remainder(source_.carrier_phase_rad() / (2.0 * kPi) - last_.reference_cycles, 1.0);
   }
 
-  bool armed() const { return detector_.level_mean() * 16.0 >= detector_.noise_mean() * qf::slip_reset_settings().snr_floor; }
   long hardware_flags() const { return hardware_flags_; }
   qf::BasebandSource& source() { return source_; }
   qf::CarrierModel& model() { return model_; }
