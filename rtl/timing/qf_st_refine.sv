@@ -88,6 +88,7 @@ module qf_st_refine
   logic signed [ProductWidth-1:0] scaled_q;
   logic signed [OffsetWidth-1:0] offset_q;
   qf_time_t stamp_q;
+  logic [1:0] anchor_carry_q;
   logic [StampHighWidth-1:0] anchor_up_q;
   logic [StampHighWidth-1:0] anchor_down_q;
   logic signed [StampLowWidth+1:0] stamp_low;
@@ -170,6 +171,8 @@ module qf_st_refine
   end
 
   // Place the candidate grid relative to the anchor sample
+  // The whole crossing ticks go into the low anchor bits at the start and their carry into the
+  // high bits one cycle later, which keeps a 64-bit carry chain out of a single cycle.
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       grid_q <= delay_phase_q - carrier_phase_i;
@@ -178,11 +181,20 @@ module qf_st_refine
       crossing_frac_q <= crossing_phase_q[GridWidth-1:0];
       own_q <= own_i;
       hold_q <= hold_i;
-      anchor_time_q <= anchor_time_i + {{(TimeWidth - WholeTicksWidth) {crossing_ticks_q[WholeTicksWidth-1]}},
-                                        crossing_ticks_q};
+      {anchor_carry_q, anchor_time_q[StampLowWidth-1:0]} <= $signed(
+          {2'b00, anchor_time_i[StampLowWidth-1:0]}
+      ) + $signed(
+          {{(StampLowWidth + 2 - WholeTicksWidth) {crossing_ticks_q[WholeTicksWidth-1]}}, crossing_ticks_q}
+      );
+      anchor_time_q[TimeWidth-1:StampLowWidth] <= anchor_time_i[TimeWidth-1:StampLowWidth];
     end
     if (stage_q[0]) begin
       grid_q <= grid_q - GridOffset;
+      if (anchor_carry_q == 2'b01) begin
+        anchor_time_q[TimeWidth-1:StampLowWidth] <= anchor_time_q[TimeWidth-1:StampLowWidth] + 1'b1;
+      end else if (anchor_carry_q == 2'b11) begin
+        anchor_time_q[TimeWidth-1:StampLowWidth] <= anchor_time_q[TimeWidth-1:StampLowWidth] - 1'b1;
+      end
     end
   end
 
@@ -325,7 +337,7 @@ module qf_st_refine
   // prepared one up and one down while the offset is still being formed, which keeps a 64-bit
   // carry chain out of the last stage.
   always_ff @(posedge clk_i) begin
-    if (stage_q[0]) begin
+    if (stage_q[1]) begin
       anchor_up_q   <= anchor_time_q[TimeWidth-1:StampLowWidth] + 1'b1;
       anchor_down_q <= anchor_time_q[TimeWidth-1:StampLowWidth] - 1'b1;
     end
@@ -369,6 +381,11 @@ module qf_st_refine
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       LatBoundary == LatFrontEnd + LatCarrier + CyclesPerAdcSample * (FirTaps - 1) / 2
       && (CyclesPerAdcSample * (FirTaps - 1)) % 2 == 0);
+
+  // The crossing ticks are at most one bit wider than the low anchor bits, so the split add
+  // carries or borrows at most one
+  a_ticks_width :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) WholeTicksWidth <= StampLowWidth + 1);
 
   a_single_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> stage_q == '0);
