@@ -303,6 +303,19 @@ int main(int argc, char** argv) {
   checker.progress("FirTaps %d, LatFrontEnd %d, LatCarrier %d, LatBoundary %d", chain.fir_taps,
                    chain.lat_front_end, chain.lat_carrier, chain.lat_boundary);
 
+  // Walk the reference by half a period against an unchanged carrier, as a cycle slip of the
+  // carrier loop does. The stamps must come back to their boundaries once the slip is over.
+  // This case runs as its own test, so that the other cases keep their verdict apart from it.
+  auto slip = [](long sample) {
+    long from = 200 * 16;
+    if (sample < from) return 0;
+    return static_cast<int>(std::min<long>(sample - from, 64) * 512);
+  };
+  if (qf::plusarg(argc, argv, "reference_slip_only", 0) != 0) {
+    check_jitter(&checker, &bench, "reference slip of 180 degrees", offset_hz, seed + 30, slip, 195, 250);
+    return checker.finish();
+  }
+
   // Restart while the first quality window is divided
   check_restart_in_division(&checker, &bench, seed + 40);
 
@@ -351,18 +364,10 @@ int main(int argc, char** argv) {
     }
   }
 
-  // Walk the reference by half a period against an unchanged carrier, as a cycle slip of the
-  // carrier loop does. The stamps must come back to their boundaries once the slip is over.
+  // Walk the reference with the strobe slaved
+  // The walk moves the strobe by one sample, and the early-late gate moves it back at the end of
+  // the first or second whole move window.
   {
-    auto slip = [](long sample) {
-      long from = 200 * 16;
-      if (sample < from) return 0;
-      return static_cast<int>(std::min<long>(sample - from, 64) * 512);
-    };
-    check_jitter(&checker, &bench, "reference slip of 180 degrees", offset_hz, seed + 30, slip, 195, 250);
-
-    // With the strobe slaved, the walk moves the strobe by one sample, and the early-late gate
-    // moves it back at the end of the first or second whole move window
     check_jitter(&checker, &bench, "reference slip of 180 degrees while slaved", offset_hz, seed + 31, slip, 195,
                  200 + 3 * 128, true, 800);
   }
