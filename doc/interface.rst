@@ -963,10 +963,16 @@ plus ``analog_delay``. The stamp stays within one tick while the reference phase
 
 After reset, and after each restart (``restart_i``), no bit is output until acquisition has
 handed over. The first bit output is the one that opens at the first strobe after the handover,
-so a channel that never acquires outputs no bit and no stamp. When the
-handover moves the bit phase by one sample (16 units) or more, the bit that is running at the
-move is not output. A smaller move is taken like a loop correction, and
-the running bit is output with its stamp.
+so a channel that never acquires outputs no bit and no stamp. A handover move of less than one
+sample (16 units) is taken like a loop correction. A larger move takes the bit phase to the
+nearest boundary, later when the estimate P of Acquisition is 128 or more and earlier otherwise.
+A later move that carries the bit phase past 256 units strobes the sample and keeps only the part
+of the bit phase below one sample (16 units), because the stamp needs the strobe within the first
+sample. The loop or the next handover then takes up the rest. An earlier move that
+takes it back across the last strobe drops the running bit, because that bit belongs to the bit
+already output. In every other case the running bit is output with its stamp, which lies on the
+bit phase before the move. A reacquisition during a telegram therefore neither drops nor repeats
+a bit while the bit phase has drifted by less than half a bit.
 
 Framer
 ------

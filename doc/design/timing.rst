@@ -108,8 +108,12 @@ The unit works once per sample, in its own 14 steps:
 While the unit is in acquisition the bit phase runs free at 16 units per sample. When the
 length of the sum reaches ``acquire_thresh`` (in 1/256 of full scale), the symbol timing takes
 the boundary position, the angle less a quarter bit, in the step-16 advance of that sample.
-A shift of one sample or more drops the bit that was running at the
-shift, because its length and stamp belong to neither phase. A smaller shift moves the strobe
+A shift of one sample or more goes to the nearest boundary. A later shift strobes the sample
+when it carries the bit phase past a whole bit, keeping the bit phase within that first sample for
+the stamp's coarse phase, and an earlier one drops the running bit only
+when it goes back across the last strobe, because that bit is then the tail of the bit already
+output. The bit count is therefore kept through a reacquisition inside a telegram, where the
+free-running phase drifts by 32 units per 100 bits at 5 kHz. A smaller shift moves the strobe
 by at most one sample, as the loop does, so the running bit is kept. At the handover the sum is
 set to its length on the imaginary axis, which is the same vector seen from the new bit phase.
 

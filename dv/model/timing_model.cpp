@@ -231,6 +231,7 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
   int ki = tracking_ ? config_.ki_trk_shift : config_.ki_acq_shift;
   double advance = 16.0;
   bool jump = false;
+  bool hist_jump = false;
 
   // Mark reversals half a bit apart and sum their sign against the bit phase. The sum points a
   // quarter bit after the boundary, because the product is negative for the half bit after it.
@@ -260,13 +261,13 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
       double position = std::fmod(std::arg(settled) * 128.0 / kPi - 64.0 + 512.0, 256.0);
       double magnitude = std::abs(settled);
       bool small = position < 16.0 || position > 240.0;
-      advance = std::fmod(16.0 - position + 256.0, 256.0);
+      // Move to the nearest boundary, forward or back
+      advance = position >= 128.0 ? 272.0 - position : 16.0 - position;
       jump = !small;
       hist_mode_ = false;
       ++handovers_;
       reversal_sum_ = std::complex<double>(0.0, magnitude);
       reversal_last_ = reversal_sum_;
-      if (jump) start_valid_ = false;
       window_bits_ = window_crossings_ = 0;
       window_sum_ = 0.0;
     }
@@ -283,6 +284,7 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
       if (++hist_total_ >= config_.hist_crossings) {
         advance = 16.0 - hist_pos_;
         jump = true;
+        hist_jump = true;
         hist_mode_ = false;
         std::fill(std::begin(hist_bins_), std::end(hist_bins_), 0);
         hist_best_ = 0;
@@ -353,8 +355,20 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
   // Advance the bit phase
   double next = phase_ + advance;
   bool wrapped = next >= 256.0 || next < 0.0;
+  bool wrapped_back = next < 0.0;
+  bool wrapped_forward = next >= 256.0;
   next = std::fmod(next + 512.0, 256.0);
-  strobe_ = jump ? next < 16.0 : wrapped;
+  if (hist_jump) {
+    strobe_ = next < 16.0;
+  } else if (jump) {
+    // Drop the running bit only when the move goes back across its strobe, and strobe a move past
+    // the boundary at once within the first sample
+    strobe_ = wrapped_forward;
+    if (wrapped_forward) next = std::fmod(next, 16.0);
+    if (wrapped_back) start_valid_ = false;
+  } else {
+    strobe_ = wrapped;
+  }
   bool window_strobe = strobe_ && !hist_mode_ && !jump;
   phase_ = next;
 

@@ -28,6 +28,7 @@ module qf_symbol_timing #(
   localparam int unsigned PhaseFrac = 24;
   localparam int unsigned PhaseWidth = UnitWidth + PhaseFrac;
   localparam int unsigned CoarseWidth = 5;
+  localparam int unsigned SampleFracWidth = PhaseFrac + $clog2(UnitsPerSample);
   localparam int unsigned StepWidth = 5;
   localparam logic [PhaseWidth-1:0] PhaseOne = PhaseWidth'(UnitsPerSample) << PhaseFrac;
 
@@ -106,6 +107,7 @@ module qf_symbol_timing #(
   logic [PhaseWidth-1:0] corr_clamped_q;
   logic [PhaseWidth-1:0] advance_q;
   logic phase_jump_q;
+  logic jump_back_q;
   logic handover_q;
   logic shift_small;
 
@@ -380,7 +382,10 @@ module qf_symbol_timing #(
   assign phase_sum = {1'b0, phase_q} + {1'b0, advance_q};
 
   // A handover shift of less than one sample moves the strobe by at most one sample, as the
-  // loop does, so the running bit is kept. A reacquisition at the right phase then drops no bit.
+  // loop does. A larger shift moves the bit phase to the nearest boundary, and only a shift back
+  // across the last strobe drops the running bit, so no bit is lost or repeated. A later shift
+  // past the boundary strobes at once within the first sample, because the stamp takes only a
+  // two-sample coarse phase, and the loop or the next handover takes up the rest.
   assign shift_small = acquire_position < UnitWidth'(UnitsPerSample)
       || acquire_position > UnitWidth'(-UnitsPerSample);
 
@@ -389,10 +394,12 @@ module qf_symbol_timing #(
       advance_q <= PhaseOne;
       advance_back_q <= 1'b0;
       phase_jump_q <= 1'b0;
+      jump_back_q <= 1'b0;
       handover_q <= 1'b0;
     end else if (step_q == StepAdvance) begin
       handover_q <= acquire_take && !acquire_skip;
       phase_jump_q <= acquire_take && !acquire_skip && !shift_small;
+      jump_back_q <= !acquire_position[UnitWidth-1] && acquire_position > UnitWidth'(UnitsPerSample);
       advance_back_q <= 1'b0;
       if (acquire_mode_q) begin
         advance_q <= (acquire_take && !acquire_skip)
@@ -418,8 +425,11 @@ module qf_symbol_timing #(
       end
       if (step_q == StepPhase) begin
         phase_q <= phase_sum[PhaseWidth-1:0];
+        if (phase_jump_q && !jump_back_q && phase_sum[PhaseWidth]) begin
+          phase_q <= PhaseWidth'(phase_sum[SampleFracWidth-1:0]);
+        end
         if (phase_jump_q) begin
-          strobe_q <= phase_sum[PhaseWidth-1-:UnitWidth] < UnitWidth'(UnitsPerSample);
+          strobe_q <= phase_sum[PhaseWidth] && !jump_back_q;
         end else begin
           strobe_q <= phase_sum[PhaseWidth] ^ advance_back_q;
         end
@@ -552,7 +562,7 @@ module qf_symbol_timing #(
     end
   end
 
-  // Drop the stamp of a bit that the handover moved while it was being refined
+  // Drop the running bit when the handover moves the bit phase back across its strobe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_valid_q   <= 1'b0;
@@ -565,7 +575,7 @@ module qf_symbol_timing #(
       end else if (refine_done) begin
         refine_busy_q <= 1'b0;
       end
-      if (step_q == StepPhase && phase_jump_q) begin
+      if (step_q == StepPhase && phase_jump_q && jump_back_q && !phase_sum[PhaseWidth]) begin
         start_valid_q   <= 1'b0;
         refine_cancel_q <= refine_busy_q || refine_start;
       end else if (refine_done) begin
