@@ -17,10 +17,8 @@ Failing tests
      - Reason
    * - ``unit-timing_chain_hold``
      - At 6.2 dB and -5 kHz the bit error rate is 1.85·10⁻² against 10⁻². Carrier lock came only at bit 997, so the first ~950 locked bits ran on the crossing loop, which walks off before the strobe is slaved. At +5 kHz the rate is 4.78·10⁻³. Timing lock is held through 8,000 bits at both offsets and drops 234 bits after the field ends, as required.
-   * - ``unit-timing_reset``, ``unit-timing_reset_offset``
-     - The testbench now counts the reference samples of each case from the case's start, so the reference slip walks inside the run. The unslaved reference-slip case then leaves 2 stamps 1.3 ticks off, at boundaries 250 and 251, just past the range that the case skips. This path belongs to the crossing loop and did not change with the slaved strobe, but the case was never run in this form on the earlier design.
-   * - ``unit-carrier_slip``
-     - The slip flag catches 29.0% of the slips caused by carrier steps of 100° to 170° at 12 dB, against 95%. The other checks of the test pass (no flag on 75 steps of 20° to 60°, none in the locked runs). A step within about two samples of a bit boundary looks like a data reversal, and the squared signal is the same for a step of x and of x - 180° with a reversal, so the loop cannot see it. Not met after two attempts: a window and threshold sweep on the doubled-phase error, then the present within-bit detector.
+   * - ``unit-timing_reset_slip``, ``unit-timing_reset_slip_offset``
+     - The reset testbench now counts the reference samples of each case from the case's start, so the reference walks inside the run. With the strobe free, a walk of the reference by half a period then leaves 2 stamps at 0 Hz and 1 stamp at +5 kHz up to 1.3 ticks off, at boundaries 250 and 251, just past the range that the case skips. The case runs as its own test, apart from the other cases of ``unit-timing_reset``, which pass. This path belongs to the crossing loop and did not change with the slaved strobe, and the same output was seen on the design before that change.
 
 Targets
 -------
@@ -60,7 +58,8 @@ Planted test bugs
 
 One row of the planted test bugs survives every test that passes on the committed tree and is
 neither waived nor proved, so it stays open. A test that is itself a listed failure cannot show a
-kill, so the planted test bug run skips it.
+kill, so the planted test bug run skips it. Row ``M36`` left the table because its line went with
+the slip detector's quarter splits, and ``M42`` was drawn in its place.
 
 .. list-table::
    :header-rows: 1
@@ -68,8 +67,8 @@ kill, so the planted test bug run skips it.
 
    * - Row
      - State
-   * - ``M36``
-     - In the slip detector the fault subtracts the second quarter from the before-side of the last split. On a noise-free bit the quarters are alike, so the sign of that side does not change, and only its magnitude against the noise threshold does. Only the 12 dB slip statistics of ``unit-carrier_slip`` can tell it apart, and that test is a listed failure. Noise-free slipping steps at samples 5, 7 and 12 of a bit are all flagged with and without the fault (``make unit-carrier_step``).
+   * - ``M42``
+     - The fault sets the carrier recovery's registered restart to 1 in reset instead of 0, so the loop, lock and slip blocks see a restart in the first cycle after reset, when they already hold their reset state. The only difference at the ports would come from a sample in that first cycle, whose loop update the restart would drop, and no test of the row checks the loop after such a sample (``make mutants-ci``). It needs a test of the loop update from a sample in the first cycle after reset, or a proof of equivalence.
 
 Cover points
 ------------
