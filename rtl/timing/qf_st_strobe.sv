@@ -67,6 +67,7 @@ module qf_st_strobe
   localparam int unsigned GateSumWidth = GateWidth + MaxWindowLog2 + 1;
   localparam int unsigned AmpSumWidth = AmpWidth + MaxWindowLog2;
   localparam int unsigned ThreshWidth = AmpSumWidth + 8 + 2;
+  localparam int unsigned PartialWidth = AmpSumWidth + 4;
   localparam int unsigned CompareWidth = (ThreshWidth > GateSumWidth ? ThreshWidth : GateSumWidth) + 2;
   localparam int unsigned CrossSumWidth = ErrorWidth + MaxWindowLog2 + 6;
   localparam int unsigned CrossCountWidth = MaxWindowLog2 + 6;
@@ -132,11 +133,15 @@ module qf_st_strobe
   logic signed [CrossSumWidth-1:0] cross_sum_q;
   logic [CrossCountWidth-1:0] cross_count_q;
   logic window_close_q;
+  logic window_sum_q;
   logic window_decide_q;
+  logic [PartialWidth-1:0] margin_low_q;
+  logic [PartialWidth-1:0] margin_high_q;
   logic signed [ThreshWidth:0] thresh_q;
   logic signed [CrossSumWidth-1:0] cross_bound_q;
   logic signed [1:0] move_pending_q;
   logic signed [1:0] move_apply_q;
+  logic signed [1:0] move_next;
   logic window_open;
   logic next_confirm;
   logic window_end;
@@ -247,6 +252,16 @@ module qf_st_strobe
   end
 
   // Move by one candidate in the middle of a bit, so that the running bit lasts 17 or 15 samples
+  // Take the decision as the pending move in the snap step where it lands
+  // The function reads the window registers directly, so it is called from always_comb, which
+  // follows them, and not from a continuous assignment, which would only follow its arguments.
+  always_comb begin
+    move_next = move_pending_q;
+    if (window_decide_q) begin
+      move_next = move_direction();
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       move_pending_q <= '0;
@@ -254,12 +269,11 @@ module qf_st_strobe
     end else if (restart_i || (step_i == StepDecide && (window_open || slave_release))) begin
       move_pending_q <= '0;
       move_apply_q   <= '0;
-    end else if (window_decide_q) begin
-      move_pending_q <= move_direction();
     end else if (step_i == StepSnap) begin
-      move_apply_q <= '0;
-      if (move_pending_q != '0 && bit_phase_i[PhaseWidth-1]) begin
-        move_apply_q   <= move_pending_q;
+      move_apply_q   <= '0;
+      move_pending_q <= move_next;
+      if (move_next != '0 && bit_phase_i[PhaseWidth-1]) begin
+        move_apply_q   <= move_next;
         move_pending_q <= '0;
       end
     end
@@ -377,10 +391,12 @@ module qf_st_strobe
       window_log2_q <= '0;
       window_margin_q <= '0;
       window_close_q <= 1'b0;
+      window_sum_q <= 1'b0;
       window_decide_q <= 1'b0;
     end else begin
-      window_decide_q <= window_close_q;
-      window_close_q  <= 1'b0;
+      window_decide_q <= window_sum_q;
+      window_sum_q <= window_close_q;
+      window_close_q <= 1'b0;
       if (restart_i || (step_i == StepDecide && window_open) || window_decide_q) begin
         window_bits_q <= '0;
         late_sum_q <= '0;
@@ -410,10 +426,16 @@ module qf_st_strobe
   end
 
   // Take the margin and the half-sample bound of the closing window
+  // The margin product is formed from the two nibbles of the margin over two steps, because one
+  // 8 by 32 bit product does not fit in a cycle.
   always_ff @(posedge clk_i) begin
     if (window_close_q) begin
-      thresh_q <= {1'b0, ThreshWidth'(window_margin_q * amp_sum_q) << 2};
+      margin_low_q  <= PartialWidth'(window_margin_q[3:0] * amp_sum_q);
+      margin_high_q <= PartialWidth'(window_margin_q[7:4] * amp_sum_q);
       cross_bound_q <= CrossSumWidth'(cross_count_q) <<< 3;
+    end
+    if (window_sum_q) begin
+      thresh_q <= {1'b0, ((ThreshWidth'(margin_high_q) << 4) + ThreshWidth'(margin_low_q)) << 2};
     end
   end
 
@@ -448,7 +470,10 @@ module qf_st_strobe
   a_confirmed_slaved :
   assert property (@(posedge clk_i) disable iff (!rst_ni) confirmed_q |-> slaved_q);
 
+  a_window_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_sum_q |-> step_i == StepReference);
+
   a_window_decide :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) window_decide_q |-> step_i == StepReference);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_decide_q |-> step_i == StepSnap);
 
 endmodule
