@@ -10,6 +10,12 @@ prep -flatten -top qf_selftest_injector
 memory_map
 opt_clean
 
+# Try each partition with Yosys's SAT solver first, which takes a fraction of the time of a proof run
+# of its own, and fall back to the proof run for a partition that it leaves open
+[strategy sat]
+use sat
+depth 2
+
 [strategy sby]
 use sby
 depth 2
