@@ -43,9 +43,15 @@ def proved(row, root, timeout):
     proofs = list((root / "dv/mutants/equivalence").glob(f"{row['id']}.*"))
     if not proofs:
         return None
-    result = subprocess.run([sys.executable, "dv/mutants/equivalence/prove.py", row["id"]], cwd=root,
-                            capture_output=True, text=True, timeout=timeout)
-    return result.returncode == 0
+    process = subprocess.Popen([sys.executable, "dv/mutants/equivalence/prove.py", row["id"]], cwd=root,
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.communicate()
+        raise
+    return process.returncode == 0
 
 
 def listed_failures(path):
@@ -77,7 +83,10 @@ def run_make(work, target, timeout):
 
 
 def run_one(row, root, timeout, listed=frozenset(), every=False):
-    proof = proved(row, root, timeout)
+    try:
+        proof = proved(row, root, timeout)
+    except subprocess.TimeoutExpired:
+        return row, "wall-clock time-out", "", None
     if proof is not None:
         return row, ("proved equivalent" if proof else "proof failed"), "", None
     work = pathlib.Path(tempfile.mkdtemp(prefix=f"qf_{row['id']}_"))
