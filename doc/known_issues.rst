@@ -36,22 +36,28 @@ raw sums that every part prints and judges each total. The figures are never cha
      - State
    * - Sync stamp, 25 ns RMS over 200 telegrams at 12 dB, ±5 kHz
      - 2.59 ns RMS
-     - Met over all five parts (``make top-targets_stamp.0`` to ``.4``: 3.15, 2.78, 2.18, 2.42 and 2.27 ns), with carrier phase noise on.
+     - Met over all five parts (``make top-targets_stamp.0`` to ``.4``: 3.15, 2.78, 2.18, 2.42 and 2.27 ns), with carrier phase noise on. Not rerun on the slaved strobe.
    * - Noise-free sync stamp within one tick
      - 0.50 tick worst
-     - Met on both parts (``make top-targets_stamp_exact.0`` and ``.1``).
-   * - The same two stamp targets through the tuned Q = 4 winding
-     - 7.06 ns RMS, 0.61 tick worst noise-free
-     - Met over all parts (``make top-targets_stamp_winding.0`` to ``.4``: 3.55, 2.94, 3.35, 14.46 and 2.80 ns, and ``_exact.0`` and ``.1``), with ``step_shift`` 2 as the specification gives for this path. The fused median hides the single channel copies that take a neighbouring candidate (see ``unit-timing_chain_winding`` above).
+     - Met on both parts (``make top-targets_stamp_exact.0`` and ``.1``). Not rerun on the slaved strobe.
+   * - Sync stamp through the tuned Q = 4 winding, 25 ns RMS
+     - 2.82 ns RMS
+     - Met over all five parts (``make top-targets_stamp_winding.0`` to ``.4``, ``make targets-total``: 3.07, 2.92, 2.49, 2.87 and 2.71 ns) on the slaved strobe, before the handover fix and the two-step margin product. The noise-free parts (``_exact.0`` and ``.1``, 0.61 tick worst) were not rerun on the slaved strobe.
+   * - The winding stamp with one channel disabled, so that the fused stamp is a mean of two
+     - 5.62 ns RMS
+     - Met over all five parts (``make top-targets_stamp_winding_masked.0`` to ``.4``, ``make targets-total``: 3.53, 2.91, 10.76, 3.11 and 3.38 ns), on the same commit as the winding row. In part 2 the first telegram has one channel stamp a candidate off (+40 ticks), which puts that fused stamp 21 ticks off.
+   * - A carrier slip costs one differential error and no bit, 100 steps at 12 dB
+     - not measured on the final design
+     - ``make top-targets_slip.0`` to ``.4`` passed on the design before the slaved strobe (100 of 100 steps with one error and a valid next copy, 3.75 ns RMS). Its run on the slaved strobe was stopped unfinished. The per-landing ``top-flow_phase_step_bits.plus`` and ``.minus`` pass on the final design.
    * - Implementation loss within 1.0 dB at Pb = 10⁻²
-     - Pb 1.90·10⁻², 1.29·10⁻² and 4.18·10⁻²
-     - Missed after four attempts (``make top-targets_loss.0`` to ``.8``, ``make targets-total``), on channels 0, 1 and 2 over 50,592 bits each, with 3, 2 and 4 copies lost. Timing lock is now held in every part. Nine of the 153 counted copies carry a bit slip of the tracking loop (106 to 480 errors each), and the other 144 give 5.6·10⁻³ against a theoretical 3.9·10⁻³. The attempts were a new lock metric (the first, which showed that lock could not be held), the far-crossing exit rule (lock held, copies join), a re-centre from the reversal estimate while locked, which halved the chain's error rate but left the slipped copies, and a tracking detector on the sign of the sum over the half bit centred on each boundary. That last one reached 5.9·10⁻³, 5.7·10⁻³ and 1.56·10⁻² with one slipped copy, but put 57 stamps one candidate off in ``unit-timing_chain_slip`` and still failed ``unit-timing_chain_hold`` at -5 kHz, so neither of the last two was kept. Its sign-only step slews too slowly for the frequency error left at the change of gear. A linear, amplitude-normalised centre-sum error, or a better frequency estimate at the change of gear, is the next step.
+     - Pb 5.18·10⁻³, 5.16·10⁻³ and 5.14·10⁻³
+     - Met on channels 0, 1 and 2 over 50,592 bits each (``make top-targets_loss.0`` to ``.8``, ``make targets-total``), with 0, 1 and 0 copies lost and no copy with a bit slip, but over two commits. Parts 0, 1, 3, 4, 6 and 7 ran on the slaved strobe before the handover fix. Parts 2, 5 and 8 (channel 2) were run again after that fix, because on the earlier commit part 8 held one copy with a bit slip (480 errors), which a handover during telegram 1 had caused by dropping a running bit. The first run gave 1.46·10⁻² on channel 2. A full run of the nine parts on the final design was started and not finished.
    * - Carrier lock, timing lock and sync within 96 bits in 95% of 200 passages at 10 dB
      - 100% of 200 passages
-     - Met on all eight parts (``make top-targets_acquisition.0`` to ``.7``: 25 of 25 each), with timing acquired from reversals in parallel with the carrier loop.
+     - Met on all eight parts (``make top-targets_acquisition.0`` to ``.7``: 25 of 25 each) before the slaved strobe. Not rerun on it. The chain testbench gives 160 of 160 passages, 95th percentile 88.8 bits, on the final design (``make unit-timing_chain_lock``).
    * - Passage centre within 0.5% of contact duration RMS
      - 0.150% RMS
-     - Met over all 25 parts, 100 passages from 40 to 400 km/h (``make top-targets_centre.0`` to ``.24``: 0.047% to 0.263% per part), with thresholds set for the test's field and noise. The double-precision model predicts 0.173% (``make passage-model``). These parts were not rerun after the passage estimator's divider moved to a shared module of the same logic.
+     - Met over all 25 parts, 100 passages from 40 to 400 km/h (``make top-targets_centre.0`` to ``.24``: 0.047% to 0.263% per part), with thresholds set for the test's field and noise. The double-precision model predicts 0.173% (``make passage-model``). These parts were not rerun after the passage estimator's divider moved to a shared module of the same logic, nor on the slaved strobe, which the passage estimator does not use.
 
 Planted test bugs
 -----------------
