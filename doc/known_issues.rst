@@ -110,6 +110,8 @@ Weaknesses
    * - Carrier recovery
      - At 6.2 dB the loop locks within 96 bits in only 67% of passages. This is not a target. A later lock costs only the copies sent before it, which are lost or fail their CRC, and the transponder repeats its telegram through the passage, so it delays a record but never alters one.
    * - Symbol timing
+     - A handover that moves the bit phase later by more than one sample strobes at once and cuts the phase back to within one sample, because the stamp takes only a two-sample coarse phase, so the strobe can sit up to eight samples late until the loop or the next handover corrects it. Those bits keep their count but carry more errors, and they are never marked locked, since a handover releases the slaved strobe. A handover can still slip a bit when the free-running phase has drifted by half a bit or more before it, which at 5 kHz takes about 400 bits in acquisition. Both cases cost at most a CRC-failed copy, which no vote accepts, so they are neither data corruption nor a hang.
+   * - Symbol timing
      - Timing lock can be declared on noise alone between passages, although the double-precision model saw none in 6,045 noise windows and three handovers in 540,000 noise bits, and a false lock is then held for up to 512 bits by the exit window.
    * - Symbol timing
      - Before the strobe is slaved, the crossing loop can hold timing lock at 6.2 dB with its boundary several samples off. The confirmation cannot see such an offset, because no crossing reaches its counted window, and the gate moves the strobe back by only one candidate per move window. In ``unit-timing_chain_hold`` at +5 kHz 128 locked stamps were a candidate or more off. A stamp one candidate (125 ns) off that is marked locked is a wrong timestamp in a record. The median of three hides one such channel, but a mean of two does not.
