@@ -179,8 +179,8 @@ Where that test does not yet pass, the known-issues list says so.
    * - SR-21
      - The slip flag, taken from the averaged doubled-phase error, cannot tell a 170° step from a -10° step and a reversal, and it flagged 80° steps that do not slip the reference.
      - high
-     - The flag marks a sign change of the derotated output within one bit, armed only in tracking, with timing lock and above an SNR floor.
-     - ``unit-carrier_step``, ``unit-carrier_slip``, ``top-flow_phase_step``
+     - The flag marks a sign change of the derotated output between neighbouring pair splits of one bit, turned by the loop's move over the two bits after it, measured against a likelihood-ratio reference, armed only in tracking, with timing lock and above an SNR floor.
+     - ``unit-carrier_step``, ``unit-carrier_slip``, ``unit-carrier_quiet``, ``carrier-slip-target``, ``top-flow_phase_step``
    * - SR-22
      - When bits stop in mid-telegram the capture stayed open until the next passage and ended in a CRC failure, which the monitor would count.
      - medium

@@ -104,7 +104,7 @@ Weaknesses
    * - Unit
      - Weakness
    * - Carrier recovery
-     - A noise-free slipping step at sample 3 of a bit was flagged in 4 of 8 trials, which the specification allows (a slip within about two samples of a boundary looks like a data reversal). The slip detector is disarmed below its SNR floor, so at 6.2 dB it flags nothing by design. A bit strobe two samples off gives about one false flag in 2,000 bits. The margin at 12 dB depends on the front end's noise filtering, and the first settings, which passed every model run, gave two false flags in about 120,000 bits at the top level.
+     - With the bit strobe one sample off the slip flag fires on about 4 in 10,000 locked bits at 12 dB, and two samples off on about 4 in 100, because the outer pairs then hold part of the neighbouring bit. Near the arming floor false flags rise to about 1 in 10,000 tested bits at 10 dB (``make carrier-slip-model``). A slip within about two samples of a boundary is seldom flagged. The detector is disarmed below its floor, so at 6.2 dB it flags nothing by design. The false-flag rate at the new limit was not measured at the top level. The flag only counts and informs the monitor, so a false or missed flag alters no record.
    * - Carrier recovery
      - The loss run in the suite covers 10,000 bits per offset. The 50,000-bit run passes but is run by hand. This limits only the length of the suite's run, because the longer run makes the same checks (no lock loss, no slip flag, no drop out of tracking) and gave 0 lock losses and 0 slips at both offsets.
    * - Carrier recovery
@@ -128,7 +128,7 @@ Weaknesses
    * - Voter
      - The top-level tests do not compare the ``prelock`` mask of a record header with the model, because their scenes give the model no timing-lock flags. They check that the mask lies within the member mask, that it is zero in passage records and that it agrees with the fused stamp in W2, and the framer, voter and record path unit tests compare it with their models. This is a limit of the top-level checks and not a known fault.
    * - Carrier recovery
-     - Through the Q = 4 winding at 12 dB the slip flag fires 0 to 243 times per channel per target part. A restart also clears the slip detector, which only an assertion checks, because tracking falls at a restart and no testbench can see the detector then.
+     - Through the Q = 4 winding at 12 dB the slip flag fired 0 to 243 times per channel per target part, measured with the earlier detector and not rerun. A restart also clears the slip detector, which only an assertion checks, because tracking falls at a restart and no testbench can see the detector then.
    * - Framer
      - A field exit from a sync below about 8 dB still ends in a CRC failure, because the fade rule compares with the level at the last sync. That capture closes at most 992 bits after its sync with a failed CRC, which no vote accepts, so it costs a rejected copy and a CRC count but never a wrong record or a hang.
    * - Front end

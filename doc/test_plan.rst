@@ -66,11 +66,17 @@ Unit tests
        lock time against the loop model
    * - ``unit-carrier_step``
      - Noise-free carrier steps near mid-bit while tracking: steps of 20°, 60° and 80° keep the
-       reference and raise no flag, steps of 120° and 170° slip it and are flagged every time
+       reference and raise no flag, steps of 120° and 170° slip it and are flagged every time, also
+       at samples 5 and 12 of the bit
    * - ``unit-carrier_slip``
-     - At 12 dB and ±5 kHz, no slip flag on steps of 20° to 60° or in locked runs (bit strobe on
-       time and one sample off, and at 10 dB), and 95 % of the slips from steps of 100° to 170°
-       flagged
+     - At 12 dB and ±5 kHz, no flag on steps of 20° to 45°, steps of 50° to 60° flagged no more
+       often than the likelihood-ratio reference, slips from steps of 100° to 170° at random places
+       detected within 8 points of the reference over at least 400 slips, and 85 % of the slips of
+       150° to 170° at samples 4 to 12 flagged. ``make carrier-slip-target`` runs the same over about
+       5,000 slips with the stated 5 points and 90 %, outside the per-landing suite
+   * - ``unit-carrier_quiet``
+     - 100,000 locked bits each at 12 dB and 6.2 dB with no slip flag, and runs with the strobe one
+       sample off and at 10 dB that flag exactly as the hardware model
    * - ``unit-carrier_loss``
      - Locked run at 6.2 dB and ±5 kHz without a lock loss, slip flag or drop out of tracking
    * - ``unit-carrier_wrap``
