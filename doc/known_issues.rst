@@ -104,7 +104,7 @@ Weaknesses
    * - Unit
      - Weakness
    * - Carrier recovery
-     - With the bit strobe one sample off the slip flag fires on about 4 in 10,000 locked bits at 12 dB, and two samples off on about 4 in 100, because the outer pairs then hold part of the neighbouring bit. Near the arming floor false flags rise to about 1 in 10,000 tested bits at 10 dB (``make carrier-slip-model``). A slip within about two samples of a boundary is seldom flagged. The detector is disarmed below its floor, so at 6.2 dB it flags nothing by design. The false-flag rate at the new limit was not measured at the top level. The flag only counts and informs the monitor, so a false or missed flag alters no record.
+     - With the bit strobe one sample off the slip flag fires on about 4 in 10,000 locked bits at 12 dB, and two samples off on about 4 in 100, because the outer pairs then hold part of the neighbouring bit. Near the arming floor false flags rise to about 1 in 10,000 tested bits at 10 dB (``make carrier-slip-model``). A slip within about two samples of a boundary is seldom flagged. The detector is disarmed below its floor, so at 6.2 dB it flags nothing by design. The false-flag rate at the new limit was not measured at the top level. The flag only raises its event and count in the status, so a false or missed flag alters no record.
    * - Carrier recovery
      - The loss run in the suite covers 10,000 bits per offset. The 50,000-bit run passes but is run by hand. This limits only the length of the suite's run, because the longer run makes the same checks (no lock loss, no slip flag, no drop out of tracking) and gave 0 lock losses and 0 slips at both offsets.
    * - Carrier recovery
