@@ -64,8 +64,8 @@ Planted test bugs
 
 One row of the planted test bugs survives every test that passes on the committed tree and is
 neither waived nor proved, so it stays open. A test that is itself a listed failure cannot show a
-kill, so the planted test bug run skips it. Row ``M36`` left the table because its line went with
-the slip detector's quarter splits, and ``M42`` was drawn in its place.
+kill, so the planted test bug run skips it. Row M36 left the table because its line went with
+the slip detector's quarter splits, and M42 was drawn in its place.
 
 .. list-table::
    :header-rows: 1
