@@ -122,7 +122,14 @@ tree, tried against the tests of its row in order until one catches it, the chea
 the rows side by side) and `make formal` (the proofs in `formal/`, side by side). Each step ends with a line
 `N passed, N failed`. The targets of the specification are measured by `make targets`, which
 is not part of `make ci` (see the known-issues list). `make synth`, `make pnr` and `make gate`
-run the release sign-off steps. The tools and their versions are listed in
+run the release sign-off steps.
+
+A clean-clone run of `.ci/run` with an empty HOME on 8 cores took 41.6 minutes up to the end of
+the planted test bugs, while other jobs also loaded the machine. The proofs of that run did not
+start, because its planted test bug step stopped on a row whose test the known-issues list then
+named by mistake, and both steps were run again after the list was mended. The run on 2 cores has
+not been measured. The processor time of all steps, about 2.4 hours, puts it near 75 minutes.
+The tools and their versions are listed in
 `tools/README.rst`.
 
 ## Measured results
@@ -165,7 +172,7 @@ and are not repeated by `make ci`.
 | Planted test bugs | 30, at most two waived | 38 rows: 30 killed, 6 proved equivalent, 1 waived, 1 open (listed) | `make mutants-ci` |
 | Full-design synthesis, slow corner | 320 MHz | 282,039 cells, +21 ps estimated slack after layout, +29.6 ps on ideal clocks | `make synth` |
 | Synthesized netlist from X through reset, and top-level tests on it | every control output known after reset, one top-level test passes | 60 of 60 checks, every control output known from the first cycle after reset; `regs_reset`, `regs_access` and `flow_first_cycle` pass on the netlist (run before the last two symbol-timing changes) | `make gate` |
-| Line and branch coverage | 90% | 95.7% and 97.3%, 39 of 40 cover points hit (the sequence wrap excluded) | `make coverage` |
+| Line and branch coverage | 90% | 97.8% and 97.4%, 40 of 40 cover points hit | `make coverage` |
 | Layout unit by unit, WC and BC corners, and equivalence of each routed netlist | no violation, no negative slack, equal to the RTL | all eleven unit tops routed with no DRC, slew or capacitance violation and positive setup and hold at both corners (worst setup +246 ps WC in the voter, worst hold +5.1 ps BC in the front end), each proved equal to its RTL from reset; per-unit table in `syn/README.rst` | `make pnr-unit UNIT=<unit>` |
 
 The layout runs unit by unit from one configuration and one constraint file, because the full
