@@ -273,7 +273,7 @@ invariants listed further below.
        early strobe is a block fault that leaves every channel healthy
    * - ``top-monitor_stall``, ``top-monitor_edges``
      - A host stall during a passage trips the watchdog and the overflow fault (design review
-       DR-8), and a channel 3 dB weaker stays healthy over 20 passages (DR-9)
+       DR-8), and a channel 3 dB weaker stays healthy over eight passages (DR-9)
    * - ``top-monitor_clear``, ``top-monitor_reset``, ``top-monitor_first_cycle``
      - A clear meeting a set, reset in mid-passage with faults latched, and an access in the
        first cycle after reset
