@@ -81,6 +81,9 @@ module qf_st_acquire
   logic signed [SumWidth-1:0] sum_re_q;
   logic signed [SumWidth-1:0] sum_im_q;
 
+  logic signed [CordicWidth-1:0] seed_x_q;
+  logic signed [CordicWidth-1:0] seed_y_q;
+  logic seed_turn_q;
   logic signed [CordicWidth-1:0] x_q;
   logic signed [CordicWidth-1:0] y_q;
   logic [AngleWidth-1:0] z_q;
@@ -255,6 +258,33 @@ module qf_st_acquire
     end
   end
 
+  // Keep the sum turned into the right half-plane for the next sample
+  // The sample valid comes late from the input, so only a plain select may sit behind it. A
+  // handover can fall in the cycle before a sample, so its value is loaded here directly.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_x_q <= '0;
+      seed_y_q <= '0;
+      seed_turn_q <= 1'b0;
+    end else if (restart_i) begin
+      seed_x_q <= '0;
+      seed_y_q <= '0;
+      seed_turn_q <= 1'b0;
+    end else if (handover_i) begin
+      seed_x_q <= '0;
+      seed_y_q <= CordicWidth'(magnitude_q);
+      seed_turn_q <= 1'b0;
+    end else if (sum_re_q < 0) begin
+      seed_x_q <= -CordicWidth'(sum_re_q);
+      seed_y_q <= -CordicWidth'(sum_im_q);
+      seed_turn_q <= 1'b1;
+    end else begin
+      seed_x_q <= CordicWidth'(sum_re_q);
+      seed_y_q <= CordicWidth'(sum_im_q);
+      seed_turn_q <= 1'b0;
+    end
+  end
+
   // Take the angle and length of the sum as it stood before this sample
   assign x_shifted  = x_q >>> iteration_q;
   assign y_shifted  = y_q >>> iteration_q;
@@ -292,15 +322,9 @@ module qf_st_acquire
 
   always_ff @(posedge clk_i) begin
     if (sample_valid_i) begin
-      if (sum_re_q < 0) begin
-        x_q <= -CordicWidth'(sum_re_q);
-        y_q <= -CordicWidth'(sum_im_q);
-        z_q <= HalfTurn;
-      end else begin
-        x_q <= CordicWidth'(sum_re_q);
-        y_q <= CordicWidth'(sum_im_q);
-        z_q <= '0;
-      end
+      x_q <= seed_x_q;
+      y_q <= seed_y_q;
+      z_q <= seed_turn_q ? HalfTurn : '0;
     end else if (cordic_run_q) begin
       if (y_q < 0) begin
         x_q <= x_q - y_shifted;
@@ -386,6 +410,13 @@ module qf_st_acquire
 
   a_cordic_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_q == StepScale |-> !cordic_run_q);
+
+  // The vector loaded at a sample is the sum as it stands, turned into the right half-plane
+  a_seed_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sample_valid_i |-> seed_turn_q == (sum_re_q < 0)
+      && seed_x_q == (seed_turn_q ? -CordicWidth'(sum_re_q) : CordicWidth'(sum_re_q))
+      && seed_y_q == (seed_turn_q ? -CordicWidth'(sum_im_q) : CordicWidth'(sum_im_q)));
 
   a_agree_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) agree_o |-> ready_o);
