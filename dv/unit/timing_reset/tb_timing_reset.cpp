@@ -47,6 +47,7 @@ class Bench {
 
   const qf::ChainConstants& chain() const { return chain_; }
   uint64_t cycle() const { return cycle_; }
+  long samples() const { return sample_; }
   double now() const { return static_cast<double>(cycle_ + time_offset_); }
 
   // Start a passage whose first sample reaches the unit a few cycles from now, with the sample
@@ -131,6 +132,25 @@ int no_jitter(long) { return 0; }
 // Print every stamp of the jitter cases, set from the command line
 bool trace = false;
 
+// Reference error that the residual angle still corrects, 22.5 degrees in units of 65536 per turn
+constexpr int kResidualLimit = 4096;
+constexpr int kHalfTurn = 32768;
+
+bool beyond_residual(int offset) {
+  int folded = ((offset % kHalfTurn) + kHalfTurn) % kHalfTurn;
+  return std::min(folded, kHalfTurn - folded) > kResidualLimit;
+}
+
+// Bound the stamp n bits after the last estimate window that held the reference beyond 22.5 degrees
+// The walk stays in the mean reference step, which takes each step with weight 1/32, so half a
+// turn leaves at most 2^15 / 32 units (1.25 ticks) a bit in it, decaying by 31/32 a bit. With the
+// quarter-way pull the smoothed phase lags that by at most 1 / (1 - 3/4 * 32/31) of it, 5.54
+// ticks. It leaves the walk at most 15 ticks (67.5 degrees) plus that lag off, decaying by 3/4 a bit.
+double settling_bound(long bits_after) {
+  double n = static_cast<double>(bits_after);
+  return 1.0 + 5.54 * std::pow(31.0 / 32.0, n) + 21.0 * std::pow(0.75, n);
+}
+
 // Read the recorded reference jitter, one value per line after comment lines
 std::vector<int> read_jitter(const std::string& file) {
   std::vector<int> values;
@@ -144,9 +164,12 @@ std::vector<int> read_jitter(const std::string& file) {
 }
 
 // Run one jitter case from reset and score the locked stamps from the sync word on
+// With settle set, a stamp whose estimate window held a sample with the reference beyond the
+// residual limit is not scored, and the stamps after such a stamp are held to the settling bound.
 template <typename Jitter>
 void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double offset_hz, uint64_t seed,
-                  Jitter jitter, long skip_from = -1, long skip_to = -1, bool slaved = false, long bits = 400) {
+                  Jitter jitter, long skip_from = -1, long skip_to = -1, bool slaved = false, long bits = 400,
+                  bool settle = false) {
   auto stimulus = bench->start(clean_stimulus(2.3, offset_hz, bits, seed));
   bench->set_carrier_lock(slaved);
   Stamp stamp;
@@ -162,6 +185,14 @@ void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double o
   bool was_slaved = false;
   long last_boundary = -1;
   double worst = 0.0;
+  long walk_last = -1;
+  int walk_stamps = 0;
+  double walk_worst = 0.0;
+  int settling = 0;
+  int beyond_tick = 0;
+  int over_bound = 0;
+  long last_beyond_tick = -1;
+  double least_margin = 1e9;
   while (bench->cycle() < end) {
     if (!bench->step(stimulus.get(), jitter, &stamp)) continue;
     was_slaved = was_slaved || bench->slaved();
@@ -173,9 +204,9 @@ void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double o
       checker->progress("%s: stamps step from boundary %ld to %ld", name, last_boundary, boundary);
     last_boundary = boundary;
     if (trace)
-      std::printf("%s: boundary %ld stamped %+.2f ticks off, lock %d, locked %d, slaved %d\n", name, boundary,
-                  stamp.antenna - stimulus->boundary_time(boundary), stamp.lock ? 1 : 0, stamp.locked ? 1 : 0,
-                  bench->slaved() ? 1 : 0);
+      std::printf("%s: boundary %ld stamped %+.2f ticks off, lock %d, locked %d, slaved %d, sample %ld\n", name,
+                  boundary, stamp.antenna - stimulus->boundary_time(boundary), stamp.lock ? 1 : 0,
+                  stamp.locked ? 1 : 0, bench->slaved() ? 1 : 0, bench->samples());
     if (!(slaved ? stamp.locked : stamp.lock)) continue;
     if (boundary < kSyncFirstBit) continue;
     double error = stamp.antenna - stimulus->boundary_time(boundary);
@@ -184,14 +215,56 @@ void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double o
       skipped_off += std::fabs(error) > 1.0;
       continue;
     }
+
+    // Find the reference error in the estimate window, samples 4 to 11 before the anchor
+    // The newest sample opens the next bit of 15 to 17 samples, so one more is taken either side.
+    if (settle) {
+      bool walked = false;
+      for (long sample = bench->samples() - 29; sample <= bench->samples() - 20; ++sample)
+        walked = walked || (sample >= 0 && beyond_residual(jitter(sample)));
+      if (walked) {
+        walk_last = boundary;
+        ++walk_stamps;
+        walk_worst = std::max(walk_worst, std::fabs(error));
+        continue;
+      }
+      if (walk_last >= 0) {
+        double bound = settling_bound(boundary - walk_last);
+        ++settling;
+        ++checked;
+        if (std::fabs(error) > 1.0) {
+          ++beyond_tick;
+          last_beyond_tick = boundary;
+        }
+        if (std::fabs(error) > bound && ++over_bound <= 4)
+          checker->progress("%s: boundary %ld stamped %+.2f ticks off, %ld bits after the walk, bound %.2f", name,
+                            boundary, error, boundary - walk_last, bound);
+        least_margin = std::min(least_margin, bound - std::fabs(error));
+        continue;
+      }
+    }
+
     worst = std::max(worst, std::fabs(error));
     ++checked;
     if (std::fabs(error) > 1.0) ++misplaced;
   }
-  checker->progress("%s at %+.0f Hz: %d locked bits, worst stamp error %.2f ticks", name, offset_hz, checked, worst);
+  checker->progress("%s at %+.0f Hz: %d locked bits, worst stamp error %.2f ticks%s", name, offset_hz, checked, worst,
+                    settle ? " before the walk" : "");
   if (skip_from >= 0)
     checker->progress("%s at %+.0f Hz: %d of %d locked stamps from boundary %ld to %ld off by more than 1 tick", name,
                       offset_hz, skipped_off, skipped, skip_from, skip_to - 1);
+  if (settle) {
+    checker->progress("%s at %+.0f Hz: %d locked stamps with the reference beyond 22.5 degrees in their window, "
+                      "last at boundary %ld, worst %.2f ticks",
+                      name, offset_hz, walk_stamps, walk_last, walk_worst);
+    checker->progress("%s at %+.0f Hz: %d locked stamps after the walk, %d beyond 1 tick (last at boundary %ld), "
+                      "least margin to the settling bound %.2f ticks",
+                      name, offset_hz, settling, beyond_tick, last_beyond_tick, least_margin);
+    checker->check(walk_stamps > 0, "%s at %+.0f Hz: no stamp saw the walk", name, offset_hz);
+    checker->check(settling > 100, "%s at %+.0f Hz: only %d locked stamps after the walk", name, offset_hz, settling);
+    checker->check(over_bound == 0, "%s at %+.0f Hz: %d stamps beyond the settling bound", name, offset_hz,
+                   over_bound);
+  }
   checker->check(checked > 200, "%s at %+.0f Hz: only %d locked bits", name, offset_hz, checked);
   checker->check(misplaced == 0, "%s at %+.0f Hz: %d stamps off by more than 1 tick", name, offset_hz, misplaced);
   checker->check(steps == 0, "%s at %+.0f Hz: %d dropped or repeated bits", name, offset_hz, steps);
@@ -304,15 +377,17 @@ int main(int argc, char** argv) {
                    chain.lat_front_end, chain.lat_carrier, chain.lat_boundary);
 
   // Walk the reference by half a period against an unchanged carrier, as a cycle slip of the
-  // carrier loop does. The stamps must come back to their boundaries once the slip is over.
-  // This case runs as its own test, so that the other cases keep their verdict apart from it.
+  // carrier loop does. The stamps must come back to their boundaries as the walk leaves the
+  // carrier-phase smoothing. This case runs as its own test, so that the other cases keep their
+  // verdict apart from it.
   auto slip = [](long sample) {
     long from = 200 * 16;
     if (sample < from) return 0;
     return static_cast<int>(std::min<long>(sample - from, 64) * 512);
   };
   if (qf::plusarg(argc, argv, "reference_slip_only", 0) != 0) {
-    check_jitter(&checker, &bench, "reference slip of 180 degrees", offset_hz, seed + 30, slip, 195, 250);
+    check_jitter(&checker, &bench, "reference slip of 180 degrees", offset_hz, seed + 30, slip, -1, -1, false, 400,
+                 true);
     return checker.finish();
   }
 
