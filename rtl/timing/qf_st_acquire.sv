@@ -39,6 +39,51 @@ module qf_st_acquire
   localparam logic [AngleWidth-1:0] QuarterTurn = 16'h4000;
   localparam logic [AngleWidth-1:0] AgreeLimit = 16'h1000;
 
+  // Quarter-wave table round(256 sin(2 pi m / 64)) for m = 0 to 16
+  // The tables are constant arrays, because line coverage counts nothing inside a case function
+  // that is folded into a lookup.
+  localparam int unsigned SineEntries = 17;
+  localparam logic signed [TableWidth-1:0] QuarterSine[SineEntries] = '{
+      10'sd0,
+      10'sd25,
+      10'sd50,
+      10'sd74,
+      10'sd98,
+      10'sd121,
+      10'sd142,
+      10'sd162,
+      10'sd181,
+      10'sd198,
+      10'sd213,
+      10'sd226,
+      10'sd237,
+      10'sd245,
+      10'sd251,
+      10'sd255,
+      10'sd256
+  };
+
+  // CORDIC angles atan(2^-n) for n = 0 to 11, the last repeated past the final iteration
+  localparam int unsigned AngleEntries = 16;
+  localparam logic [AngleWidth-1:0] CordicAngle[AngleEntries] = '{
+      16'd8192,
+      16'd4836,
+      16'd2555,
+      16'd1297,
+      16'd651,
+      16'd326,
+      16'd163,
+      16'd81,
+      16'd41,
+      16'd20,
+      16'd10,
+      16'd5,
+      16'd5,
+      16'd5,
+      16'd5,
+      16'd5
+  };
+
   // Steps after the sample arrives
   localparam logic [StepWidth-1:0] StepFirstProduct = 5'd1;
   localparam logic [StepWidth-1:0] StepSecondProduct = 5'd2;
@@ -173,34 +218,12 @@ module qf_st_acquire
     end
   end
 
-  // Look up the bit phase on a quarter-wave table of round(256 sin(2 pi m / 64))
+  // Look up the bit phase on the quarter-wave table
   assign table_index = 6'((bit_phase_i + UnitWidth'(2)) >> (UnitWidth - 6));
   assign quadrant = table_index[5:4];
   assign offset = table_index[3:0];
-  assign rising = quarter_sine(5'(offset));
-  assign falling = quarter_sine(5'd16 - 5'(offset));
-
-  function automatic logic signed [TableWidth-1:0] quarter_sine(logic [4:0] index);
-    case (index)
-      5'd0: return 10'sd0;
-      5'd1: return 10'sd25;
-      5'd2: return 10'sd50;
-      5'd3: return 10'sd74;
-      5'd4: return 10'sd98;
-      5'd5: return 10'sd121;
-      5'd6: return 10'sd142;
-      5'd7: return 10'sd162;
-      5'd8: return 10'sd181;
-      5'd9: return 10'sd198;
-      5'd10: return 10'sd213;
-      5'd11: return 10'sd226;
-      5'd12: return 10'sd237;
-      5'd13: return 10'sd245;
-      5'd14: return 10'sd251;
-      5'd15: return 10'sd255;
-      default: return 10'sd256;
-    endcase
-  endfunction
+  assign rising = QuarterSine[5'(offset)];
+  assign falling = QuarterSine[5'd16-5'(offset)];
 
   always_comb begin
     unique case (quadrant)
@@ -288,24 +311,7 @@ module qf_st_acquire
   // Take the angle and length of the sum as it stood before this sample
   assign x_shifted  = x_q >>> iteration_q;
   assign y_shifted  = y_q >>> iteration_q;
-  assign arctangent = cordic_angle(iteration_q);
-
-  function automatic logic [AngleWidth-1:0] cordic_angle(logic [3:0] index);
-    case (index)
-      4'd0: return 16'd8192;
-      4'd1: return 16'd4836;
-      4'd2: return 16'd2555;
-      4'd3: return 16'd1297;
-      4'd4: return 16'd651;
-      4'd5: return 16'd326;
-      4'd6: return 16'd163;
-      4'd7: return 16'd81;
-      4'd8: return 16'd41;
-      4'd9: return 16'd20;
-      4'd10: return 16'd10;
-      default: return 16'd5;
-    endcase
-  endfunction
+  assign arctangent = CordicAngle[iteration_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
