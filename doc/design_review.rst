@@ -245,7 +245,7 @@ Where that test does not yet pass, the known-issues list says so.
      - A cycle slip of the carrier loop from noise, or a tracked 180° phase ramp, adds half a carrier cycle to the summed reference phase. That is one sample of strobe, while the true boundary has not moved.
      - medium
      - The specification text was corrected and states this as a limitation. The early-late gate moves the strobe back at the end of the first or second whole move window, and the stamps in between are marked locked.
-     - ``unit-timing_reset``, ``unit-timing_reset_offset`` (slaved reference walk), both listed as failing in the known-issues list for another case
+     - ``unit-timing_reset``, ``unit-timing_reset_offset`` (slaved reference walk)
    * - TR-5
      - A move of one sample or more at slaving dropped the running bit, which is a bit slip in the framer while lock is up.
      - medium

@@ -980,8 +980,10 @@ sample, at the ADC, to the ``ref_i.valid`` of that sample. The raw stamp is the 
 signed offset given by the carrier phase, the averaged boundary phase and ``crossing_offset``.
 The carrier phase is estimated from the eight samples three to ten before the bit's second-last
 sample and smoothed over the preceding bits. Between bits the smoothed value advances by the
-mean step of that window's reference phase, averaged over up to 32 bits, and each bit's estimate
-then moves it a quarter of the way towards it. The offset places the boundary on the candidate
+mean step of that window's reference phase, and each bit's estimate then moves it a quarter of
+the way towards it. The mean step restarts at each handover and is formed like the average of
+the boundary phase below, with ``k`` at most 5, so that a step enters it with a weight of no less
+than 1/32. The offset places the boundary on the candidate
 (a point of the carrier-phase grid, which repeats every 40 ticks) nearest the averaged boundary
 phase. That is the crossing estimate plus ``crossing_offset``, counted in half carrier periods
 modulo one bit and averaged over the bits since the last handover. The first bit after a
@@ -999,6 +1001,11 @@ strobe is slaved takes its first bit and then holds. The offset lies between -17
 noise-free stimulus when the averaged boundary phase lies within 20 ticks of the antenna time
 plus ``analog_delay``. The stamp stays within one tick while the reference phase is within
 22.5° of the carrier, because that is the range of the residual angle that corrects it.
+A reference that moves further from the carrier, as in a cycle slip of the carrier loop, also
+enters the mean step, which forgets it by 31/32 a bit. After a walk of half a turn, a stamp lies
+within ``1 + 5.54·(31/32)^n + 21·(3/4)^n`` ticks of its boundary, where n counts the bits since the
+last bit whose estimate window held a sample more than 22.5° from the carrier. With the strobe
+free that puts the stamps back within one tick about 50 bits after the walk.
 
 After reset, and after each restart (``restart_i``), no bit is output until acquisition has
 handed over. The first bit output is the one that opens at the first strobe after the handover,

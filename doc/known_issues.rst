@@ -17,8 +17,6 @@ Failing tests
      - Reason
    * - ``unit-timing_chain_hold``
      - At 6.2 dB and -5 kHz the bit error rate is 1.85·10⁻² against 10⁻². Carrier lock came only at bit 997, so the first ~950 locked bits ran on the crossing loop, which walks off before the strobe is slaved. At +5 kHz the rate is 4.78·10⁻³. Timing lock is held through 8,000 bits at both offsets and drops 234 bits after the field ends, as required.
-   * - ``unit-timing_reset_slip``, ``unit-timing_reset_slip_offset``
-     - The reset testbench now counts the reference samples of each case from the case's start, so the reference walks inside the run. With the strobe free, a walk of the reference by half a period then leaves 2 stamps at 0 Hz and 1 stamp at +5 kHz up to 1.3 ticks off, at boundaries 250 and 251, just past the range that the case skips. The case runs as its own test, apart from the other cases of the reset testbench, which pass. This path belongs to the crossing loop and did not change with the slaved strobe, and the same output was seen on the design before that change.
 
 Targets
 -------

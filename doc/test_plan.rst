@@ -113,7 +113,9 @@ Unit tests
        ``make timing-jitter-record``), at 1.8 times that, in steps of ±4,000 phase units, and
        through a 180° reference walk. The walk and a jitter of ±2,500 units are repeated with the
        strobe slaved, and a restart comes while a quality window is still being divided. The jitter
-       and walk cases require no dropped or repeated bit
+       and walk cases require no dropped or repeated bit. The 180° walk with the strobe free runs
+       as ``unit-timing_reset_slip`` and ``unit-timing_reset_slip_offset``, whose stamps must lie
+       within one tick before the walk and within the settling bound of the specification after it
    * - ``unit-framer``
      - Every completion, stored word and status field against the bit-true framer model, with
        sync errors, false syncs, missing syncs, CRC failures, long bank holds and resets, bit

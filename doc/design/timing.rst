@@ -601,8 +601,10 @@ units (65,536 per turn).
      - 0.70 and 0.69
    * - Recorded 12 dB jitter scaled by 1.8 (worst 3,926 units)
      - 0.70 and 0.77
-   * - Reference walking by 180° over 64 samples at bit 200
-     - 0.30 and 0.75, and no stamp beyond 1 tick during the walk
+   * - Reference walking by 180° over 64 samples at bit 200, strobe free (``make unit-timing_reset_slip``, ``_slip_offset``)
+     - 0.30 and 0.61 before the walk, up to 1.70 and 4.09 in the three stamps whose window held
+       the walk, and afterwards within the settling bound of the specification with a least margin
+       of 0.71 and 0.48 tick
 
 ``make unit-timing`` drives the unit alone with the carrier loop stand-in of
 ``dv/model/timing_model.cpp``. All of its noise-free cases pass (worst 0.64 tick at ±5 kHz,
