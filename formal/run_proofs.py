@@ -3,10 +3,24 @@
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
+import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
+
+OUTPUT_LOCK = threading.Lock()
+
+
+def say(line):
+    # Write each line in one call under a lock, because print() writes the text and its newline
+    # separately and the lines of parallel tasks would otherwise cut into each other
+    with OUTPUT_LOCK:
+        sys.stdout.write(line + "\n")
+        sys.stdout.flush()
 
 
 def read_tasks(sby_path):
@@ -73,7 +87,7 @@ def engine_line(sby_path):
 
 
 def run_task(build, sby_path, task, timeout):
-    """Run one proof task and return its label, verdict, status line and seconds."""
+    """Run one proof task and return its label, verdict and status line."""
     name = sby_path.stem
     label = name if task is None else "%s_%s" % (name, task)
     work = build / label
@@ -81,26 +95,44 @@ def run_task(build, sby_path, task, timeout):
     if task is not None:
         command.append(task)
     what = describe(task_options(sby_path, task), engine_line(sby_path), task)
-    print("[formal] %s: running, %s" % (label, what), flush=True)
+    say("[formal] %s: running, %s" % (label, what))
     start = time.time()
+
+    # Clear the last run, so that a stale status is never read as this run's verdict
+    shutil.rmtree(work, ignore_errors=True)
     log_path = build / (label + ".log")
     log_path.parent.mkdir(parents=True, exist_ok=True)
+    timed_out = False
     with open(log_path, "w") as log:
         try:
-            subprocess.run(command, cwd=sby_path.parent, stdout=log, stderr=subprocess.STDOUT,
-                           timeout=timeout, check=False)
+            process = subprocess.Popen(command, cwd=sby_path.parent, stdout=log, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+        except OSError as error:
+            return label, False, "could not run (%s), %s" % (error, what)
+        try:
+            process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            pass
+            # Stop the solvers with the proof, so that none keeps running after the step
+            timed_out = True
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+
     status_file = work / "status"
-    status = status_file.read_text().split()[0] if status_file.exists() else "TIMEOUT"
+    if timed_out:
+        status = "TIMEOUT"
+    elif status_file.exists() and status_file.read_text().split():
+        status = status_file.read_text().split()[0]
+    else:
+        status = "NO STATUS (exit %d)" % process.returncode
     seconds = time.time() - start
+
     # A planted fault must break the proof, with a trace either from reset or from induction
     if task == "fault":
         ok = status in ("FAIL", "UNKNOWN") and any(work.glob("engine_*/trace*.vcd"))
         status = "%s, fault caught" % status if ok else "%s, fault missed" % status
     else:
         ok = status == "PASS"
-    return label, ok, "%s after %.0f s, %s" % (status, seconds, what)
+    return label, ok, "%s after %.0f s, %s, log %s" % (status, seconds, what, os.path.relpath(log_path))
 
 
 def main():
@@ -113,22 +145,33 @@ def main():
 
     build = pathlib.Path(args.build).resolve()
     tasks = []
+    passed = failed = 0
+
+    # List the tasks, counting a proof file that cannot be read as failed
     for proof in args.proofs:
         sby_path = pathlib.Path(proof).resolve()
-        tasks += [(sby_path, task) for task in read_tasks(sby_path)]
+        try:
+            tasks += [(sby_path, task) for task in read_tasks(sby_path)]
+        except OSError as error:
+            failed += 1
+            say("[formal] %s: could not read (%s)" % (sby_path.stem, error))
 
     # Run the tasks side by side, because each has its own work folder
-    passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_task, build, sby_path, task, args.timeout) for sby_path, task in tasks]
+        futures = {pool.submit(run_task, build, sby_path, task, args.timeout):
+                   sby_path.stem if task is None else "%s_%s" % (sby_path.stem, task) for sby_path, task in tasks}
         for future in concurrent.futures.as_completed(futures):
-            label, ok, line = future.result()
+            label = futures[future]
+            try:
+                label, ok, line = future.result()
+            except Exception as error:
+                ok, line = False, "crashed (%s: %s)" % (type(error).__name__, error)
             if ok:
                 passed += 1
             else:
                 failed += 1
-            print("[formal] %s: %s" % (label, line), flush=True)
-    print("%d passed, %d failed" % (passed, failed), flush=True)
+            say("[formal] %s: %s" % (label, line))
+    say("%d passed, %d failed" % (passed, failed))
     return 0 if failed == 0 and passed > 0 else 1
 
 
