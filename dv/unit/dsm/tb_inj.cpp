@@ -197,6 +197,14 @@ void test_ramp(Bench& bench, int ramp_step) {
                 ramp_step, bench.dut().state_o, bench.dut().pending_o);
 }
 
+// Request a self-test from reset and wait until the injector sends
+void start_sending(Bench& bench) {
+  bench.reset();
+  bench.run(10);
+  bench.step(true);
+  bench.checker().check(bench.run_until([&] { return bench.dut().state_o == kSend; }, 100'000), "no send");
+}
+
 // Aborts by the envelope: a single sample above entry does not abort with a hold of 2, two do,
 // and an abort during the ramp switches every element off at once
 void test_abort_hold(Bench& bench) {
@@ -204,10 +212,7 @@ void test_abort_hold(Bench& bench) {
   checker.progress("abort hold and an abort during the ramp");
   bench.ramp_step = 4095;
   bench.abort_hold = 2;
-  bench.reset();
-  bench.run(10);
-  bench.step(true);
-  checker.check(bench.run_until([&] { return bench.dut().state_o == kSend; }, 100'000), "no send");
+  start_sending(bench);
   bench.run(5 * kEnvelopeCycles);
   bench.above = 2;
   bench.run(kEnvelopeCycles);
@@ -277,10 +282,7 @@ void test_request_timing(Bench& bench) {
   checker.progress("request in the cycle of an abort");
   bench.ramp_step = 0;
   bench.abort_hold = 2;
-  bench.reset();
-  bench.run(10);
-  bench.step(true);
-  checker.check(bench.run_until([&] { return bench.dut().state_o == kSend; }, 100'000), "no send");
+  start_sending(bench);
   bench.run(3 * kEnvelopeCycles);
 
   // Raise one channel above entry and request in the cycle of its second sample
