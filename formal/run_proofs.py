@@ -23,37 +23,32 @@ def say(line):
         sys.stdout.flush()
 
 
-def read_tasks(sby_path):
-    """Return the task names of one .sby file, or [None] when it has no tasks."""
-    tasks = []
+def section_lines(sby_path, name):
+    """Yield the stripped lines of one section of a .sby file, without blanks and comments."""
     section = None
     for line in sby_path.read_text().splitlines():
         stripped = line.strip()
         if stripped.startswith("[") and stripped.endswith("]"):
             section = stripped[1:-1]
-            continue
-        if section == "tasks" and stripped and not stripped.startswith("#"):
-            tasks.append(stripped.split()[0])
-    return tasks or [None]
+        elif section == name and stripped and not stripped.startswith("#"):
+            yield stripped
+
+
+def read_tasks(sby_path):
+    """Return the task names of one .sby file, or [None] when it has no tasks."""
+    return [line.split()[0] for line in section_lines(sby_path, "tasks")] or [None]
 
 
 def task_options(sby_path, task):
     """Collect mode and depth lines that apply to one task."""
     options = {}
-    section = None
-    for line in sby_path.read_text().splitlines():
-        stripped = line.strip()
-        if stripped.startswith("[") and stripped.endswith("]"):
-            section = stripped[1:-1]
-            continue
-        if section != "options" or not stripped:
-            continue
-        if ":" in stripped.split()[0]:
-            name, rest = stripped.split(":", 1)
+    for line in section_lines(sby_path, "options"):
+        if ":" in line.split()[0]:
+            name, rest = line.split(":", 1)
             if name.strip() != task:
                 continue
-            stripped = rest.strip()
-        key, _, value = stripped.partition(" ")
+            line = rest.strip()
+        key, _, value = line.partition(" ")
         options[key] = value.strip()
     return options
 
@@ -75,15 +70,7 @@ def describe(options, engines, task):
 
 
 def engine_line(sby_path):
-    section = None
-    for line in sby_path.read_text().splitlines():
-        stripped = line.strip()
-        if stripped.startswith("[") and stripped.endswith("]"):
-            section = stripped[1:-1]
-            continue
-        if section == "engines" and stripped and not stripped.startswith("#"):
-            return stripped
-    return "?"
+    return next(section_lines(sby_path, "engines"), "?")
 
 
 def run_task(build, sby_path, task, timeout):
