@@ -39,19 +39,21 @@ def load_known(path):
 
 
 def proved(row, root, timeout):
-    # Rows with an equivalence proof are settled by the proof, not by a test
+    """Run the row's equivalence proof, if it has one, and return its outcome, output and work folder."""
     proofs = list((root / "dv/mutants/equivalence").glob(f"{row['id']}.*"))
     if not proofs:
         return None
-    process = subprocess.Popen([sys.executable, "dv/mutants/equivalence/prove.py", row["id"]], cwd=root,
-                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    work = tempfile.mkdtemp(prefix=f"qf_eq_{row['id']}_")
+    command = [sys.executable, "dv/mutants/equivalence/prove.py", row["id"], "--work", work]
+    process = subprocess.Popen(command, cwd=root, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
     try:
-        process.communicate(timeout=timeout)
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
-        process.communicate()
-        raise
-    return process.returncode == 0
+        output, _ = process.communicate()
+        return "wall-clock time-out", output, work
+    return ("proved equivalent" if process.returncode == 0 else "proof failed"), output, work
 
 
 def listed_failures(path):
@@ -83,12 +85,17 @@ def run_make(work, target, timeout):
 
 
 def run_one(row, root, timeout, listed=frozenset(), every=False):
-    try:
-        proof = proved(row, root, timeout)
-    except subprocess.TimeoutExpired:
-        return row, "wall-clock time-out", "", None
+    # Rows with an equivalence proof are settled by the proof, not by a test. The proof removes its
+    # own folder when it passes, and a failed or unfinished one is kept for the reader.
+    proof = proved(row, root, timeout)
     if proof is not None:
-        return row, ("proved equivalent" if proof else "proof failed"), "", None
+        outcome, output, work = proof
+        if outcome == "proved equivalent":
+            return row, outcome, "", None
+        lines = output.splitlines()[-12:]
+        if not any(f"kept in {work}" in line for line in lines):
+            lines.append(f"proof work folder kept in {work}")
+        return row, outcome, "\n".join(lines), None
     work = pathlib.Path(tempfile.mkdtemp(prefix=f"qf_{row['id']}_"))
     try:
         # Take the committed tree where there is one, so that edits in progress stay out
@@ -186,7 +193,8 @@ def main():
                 failed += 1
             spent = f", {seconds:.0f} s processor time" if seconds is not None else ""
             print(f"  {row['id']} {row['file']}:{row['line']} {outcome}{note}{spent}", flush=True)
-            if outcome in ("no build", "line gone") or args.every_test:
+            shown = outcome in ("no build", "line gone", "proof failed", "wall-clock time-out")
+            if shown and tail or args.every_test:
                 print("    " + tail.replace("\n", "\n    "))
     print(f"mutants open and listed as known issues: {known_open}")
     print(f"mutants: {killed} passed, {failed} failed")

@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Prove a planted test bug equivalent to the committed RTL with eqy or SymbiYosys."""
+import argparse
 import pathlib
 import re
+import shutil
 import subprocess
 import sys
 import tempfile
@@ -171,12 +173,36 @@ def prove_sby(ident, row, work):
 
 
 def main():
-    ident = sys.argv[1]
-    row = load_row(ident)
-    work = pathlib.Path(tempfile.mkdtemp(prefix=f"qf_eq_{ident}_"))
-    if (HERE / f"{ident}.sby").exists():
-        return prove_sby(ident, row, work)
-    return prove_eqy(ident, row, work)
+    parser = argparse.ArgumentParser()
+    parser.add_argument("ident")
+    parser.add_argument("--work", help="an empty folder to work in, made in the temporary folder if not given")
+    args = parser.parse_args()
+    ident = args.ident
+    if args.work:
+        work = pathlib.Path(args.work)
+        work.mkdir(parents=True, exist_ok=True)
+    else:
+        work = pathlib.Path(tempfile.mkdtemp(prefix=f"qf_eq_{ident}_"))
+    print(f"equivalence: {ident} work folder {work}", flush=True)
+
+    try:
+        row = load_row(ident)
+        if (HERE / f"{ident}.sby").exists():
+            status = prove_sby(ident, row, work)
+        else:
+            status = prove_eqy(ident, row, work)
+    except SystemExit as stop:
+        if isinstance(stop.code, str):
+            print(stop.code, flush=True)
+        status = 1 if not isinstance(stop.code, int) or stop.code == 0 else stop.code
+
+    # Remove the folder of a passing proof, which can hold most of a gigabyte, and keep a failed one
+    if status == 0:
+        shutil.rmtree(work)
+        print(f"equivalence: {ident} work folder removed", flush=True)
+    else:
+        print(f"equivalence: {ident} work folder kept in {work}", flush=True)
+    return status
 
 
 if __name__ == "__main__":
