@@ -6,11 +6,13 @@ import concurrent.futures
 import os
 import pathlib
 import shutil
-import signal
 import subprocess
 import sys
 import threading
 import time
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "dv/common"))
+from sessions import stop_session  # noqa: E402
 
 OUTPUT_LOCK = threading.Lock()
 
@@ -101,7 +103,7 @@ def run_task(build, sby_path, task, timeout):
         except subprocess.TimeoutExpired:
             # Stop the solvers with the proof, so that none keeps running after the step
             timed_out = True
-            os.killpg(process.pid, signal.SIGKILL)
+            stop_session(process.pid)
             process.wait()
 
     status_file = work / "status"

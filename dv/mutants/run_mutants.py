@@ -6,11 +6,13 @@ import os
 import pathlib
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import tempfile
 import time
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "common"))
+from sessions import stop_session  # noqa: E402
 
 COPIED = ["Makefile", "rtl", "dv", "tools", "sw", "doc", "syn", "formal"]
 
@@ -50,7 +52,7 @@ def proved(row, root, timeout):
     try:
         output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
+        stop_session(process.pid)
         output, _ = process.communicate()
         return "wall-clock time-out", output, work
     return ("proved equivalent" if process.returncode == 0 else "proof failed"), output, work
@@ -68,14 +70,14 @@ def run_make(work, target, timeout):
     with tempfile.TemporaryFile(mode="w+") as output:
         process = subprocess.Popen(["make", "-C", str(work), "BUILD=build", "JOBS=2", target], stdout=output,
                                    stderr=subprocess.STDOUT, text=True, start_new_session=True)
-        # Stop the whole group at the time-out, so that no simulator is left running
+        # Stop the whole session at the time-out, so that no simulator is left running
         deadline = time.monotonic() + timeout
         while True:
             pid, status, usage = os.wait4(process.pid, os.WNOHANG)
             if pid:
                 break
             if time.monotonic() > deadline:
-                os.killpg(process.pid, signal.SIGKILL)
+                stop_session(process.pid)
                 os.wait4(process.pid, 0)
                 raise subprocess.TimeoutExpired(target, timeout)
             time.sleep(0.2)
