@@ -28,8 +28,6 @@ module qf_fv_record_order
     logic [IndexWidth-1:0] length;
   } shadow_t;
 
-  logic                         vote_accept;
-  logic                         pass_accept;
   logic                         accept;
   qf_rec_word_t                    accepted;
   logic                         pop;
@@ -37,7 +35,6 @@ module qf_fv_record_order
   logic                         keep;
   logic                         complete;
 
-  logic                         past_valid_q = 1'b0;
   logic                         in_record_q;
   logic                         keep_q;
   logic        [  SeqWidth-1:0] number_q;
@@ -51,50 +48,29 @@ module qf_fv_record_order
   logic        [WordWidth-1:0]  expected_data;
   shadow_t                      head;
 
-  qf_host_if u_dut (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .psel_i           (1'b0),
-      .penable_i        (1'b0),
-      .pwrite_i         (1'b0),
-      .paddr_i          ('0),
-      .pwdata_i         ('0),
-      .pstrb_i          ('0),
-      .pprot_i          ('0),
-      .pready_o         (),
-      .prdata_o         (),
-      .pslverr_o        (),
-      .passage_active_i (1'b0),
-      .selftest_active_i(1'b0),
-      .time_i           ('0),
-      .status_i         ('0),
-      .vote_rec_i       (vote_rec_i),
-      .vote_rec_ready_o (vote_rec_ready_o),
-      .pass_rec_i       (pass_rec_i),
-      .pass_rec_ready_o (pass_rec_ready_o),
-      .tvalid_o         (tvalid_o),
-      .tready_i         (tready_i),
-      .tdata_o          (tdata_o),
-      .tlast_o          (tlast_o),
-      .irq_o            (),
-      .cfg_o            ()
+  // Host interface, with the words and beats it takes
+  qf_fv_host_records u_records (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .vote_rec_i      (vote_rec_i),
+      .pass_rec_i      (pass_rec_i),
+      .tready_i        (tready_i),
+      .vote_rec_ready_o(vote_rec_ready_o),
+      .pass_rec_ready_o(pass_rec_ready_o),
+      .tvalid_o        (tvalid_o),
+      .tdata_o         (tdata_o),
+      .tlast_o         (tlast_o),
+      .accept_o        (accept),
+      .accepted_o      (accepted),
+      .pop_o           (pop),
+      .past_valid_o    ()
   );
 
-  // Words taken by the builder and beats taken by the sink
-  assign vote_accept = vote_rec_i.valid && vote_rec_ready_o;
-  assign pass_accept = pass_rec_i.valid && pass_rec_ready_o;
-  assign accept = vote_accept || pass_accept;
-  assign accepted = vote_accept ? vote_rec_i : pass_rec_i;
-  assign pop = tvalid_o && tready_i;
   assign first_word = accept && !in_record_q;
 
   // Keep a record exactly when a slot is free as its first word is taken
   assign keep = first_word ? (occupancy_q != OccupancyWidth'(RecordSlots)) : keep_q;
   assign complete = accept && accepted.last && keep;
-
-  always_ff @(posedge clk_i) begin
-    past_valid_q <= 1'b1;
-  end
 
   // Count offered records and the kept ones waiting in the buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -157,26 +133,11 @@ module qf_fv_record_order
 
   assign expected_data = word_tag(head.number, beat_q, beat_q == '0);
 
-  // Sources hold a record until granted, carry tagged words and fit a slot
+  // Sources carry tagged words and fit a slot
   always @(posedge clk_i) begin
-    if (past_valid_q && rst_ni && $past(rst_ni)) begin
-      if ($past(vote_rec_i.valid && !vote_rec_ready_o)) begin
-        assume (vote_rec_i == $past(vote_rec_i));
-      end
-      if ($past(pass_rec_i.valid && !pass_rec_ready_o)) begin
-        assume (pass_rec_i == $past(pass_rec_i));
-      end
-    end
     if (accept) begin
       assume (accepted.data == word_tag(number_q, word_index_q, 1'b0));
       assume (accepted.last || word_index_q < IndexWidth'(MaxWords - 1));
-    end
-  end
-
-  // Start from reset
-  always_comb begin
-    if (!past_valid_q) begin
-      assume (!rst_ni);
     end
   end
 

@@ -13,7 +13,7 @@ smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions qf_pkg.sv qf_ram_2p.sv fakeregfile_128x64.sv qf_reg_config.sv qf_reg_status.sv qf_apb_regs.sv qf_record_builder.sv qf_record_buffer.sv qf_axis_egress.sv qf_host_if.sv
-read_slang -D FORMAL qf_pkg.sv qf_fv_record_stream.sv --top qf_fv_record_stream
+read_slang -D FORMAL qf_pkg.sv qf_fv_host_records.sv qf_fv_record_stream.sv --top qf_fv_record_stream
 hierarchy -top qf_fv_record_stream
 # Cut the RAM macro model because these properties never depend on stored data
 cutpoint fakeregfile_128x64
@@ -30,4 +30,5 @@ prep -top qf_fv_record_stream
 ../rtl/host/qf_record_buffer.sv
 ../rtl/host/qf_axis_egress.sv
 ../rtl/host/qf_host_if.sv
+qf_fv_host_records.sv
 qf_fv_record_stream.sv
