@@ -18,9 +18,7 @@ QF_TEST(monitor_selftest) {
   const uint32_t bit = mon::chan_bit(faulty, mon::kSelfTest);
   CouplerSetup setup = selftest::coupler_setup(tb.args().seed + 71);
   setup.coupling[faulty] = 0.0;
-  tb.set_coupler(setup);
-  tb.reset();
-  flow::measure_time_offset(tb);
+  selftest::reset_with_coupler(tb, setup);
   flow::Invariants invariants(tb);
   tlm::SelfTestConfig config;
   config.quiet_time = 64;

@@ -129,6 +129,13 @@ inline CouplerSetup coupler_setup(uint64_t seed) {
   return setup;
 }
 
+// Reset with the loop coupler in place and return the stamps' time offset
+inline int64_t reset_with_coupler(Harness& tb, const CouplerSetup& setup) {
+  tb.set_coupler(setup);
+  tb.reset();
+  return flow::measure_time_offset(tb);
+}
+
 // Write the injector's shadow configuration and apply it. A +ramp_step argument replaces the
 // test's ramp step, so every configured self-test can be run with another ramp.
 inline void configure(Harness& tb, tlm::SelfTestConfig& config) {
@@ -154,6 +161,12 @@ inline void configure(Harness& tb, tlm::SelfTestConfig& config) {
 inline void request(Harness& tb) {
   write_reg(tb, QF_CTRL_OFFSET, QF_CTRL_SELFTEST_MASK);
   tb.step(1);
+}
+
+// Clear the coupler's statistics and capture the DAC stream from here on
+inline void start_capture(Harness& tb) {
+  tb.coupler().stats() = CouplerStats();
+  tb.coupler().stats().capture = true;
 }
 
 // Check what the DAC sent against the model, up to the cut of an aborted self-test
@@ -218,6 +231,15 @@ inline bool wait_send(Harness& tb, uint64_t max_cycles, const char* what) {
   return tb.coupler().stats().enable_rises > 0;
 }
 
+// Request a self-test, wait until it sends and request again 5,000 cycles into the sending
+inline void request_while_sending(Harness& tb) {
+  start_capture(tb);
+  request(tb);
+  tb.checker().check(wait_send(tb, 100000, "waiting"), "no self-test sent");
+  tb.step(5000);
+  request(tb);
+}
+
 // Step through the sending and poll active until it falls, returning the cycle of the fall
 inline uint64_t wait_end(Harness& tb, uint64_t max_cycles) {
   const uint64_t limit = tb.cycle() + max_cycles;
@@ -234,6 +256,17 @@ inline uint64_t wait_end(Harness& tb, uint64_t max_cycles) {
   }
   tb.checker().check(false, "self-test still active at cycle %llu", ull(tb.cycle()));
   return tb.cycle();
+}
+
+// Build the vote of the channels in members, each holding a copy of the injected telegram
+inline tlm::SelfTestVote agreeing_vote(const tlm::Telegram& injected, uint8_t members) {
+  tlm::SelfTestVote vote;
+  vote.member = vote.crc_ok = members;
+  for (int c = 0; c < kChannels; ++c) {
+    vote.channel[c] = injected;
+    vote.has_copy[c] = (members >> c) & 1u;
+  }
+  return vote;
 }
 
 // Self-test records against the injected telegram

@@ -39,8 +39,7 @@ Run run_selftest(Harness& tb, const tlm::SelfTestConfig& config, flow::Invariant
                  const std::function<void()>& while_sending = nullptr) {
   Run run;
   Checker& checker = tb.checker();
-  tb.coupler().stats() = CouplerStats();
-  tb.coupler().stats().capture = true;
+  start_capture(tb);
   request(tb);
   const Status waiting = read_status(tb);
   checker.check((waiting.state == kQuiet && waiting.pending) || (waiting.state == kPrepare && !waiting.pending),
@@ -72,9 +71,7 @@ Run run_selftest(Harness& tb, const tlm::SelfTestConfig& config, flow::Invariant
 // Self-test at the reset configuration, all three channels decode and pass
 QF_TEST(selftest_clean) {
   tb.set_cycle_limit(8'000'000);
-  tb.set_coupler(coupler_setup(tb.args().seed));
-  tb.reset();
-  flow::measure_time_offset(tb);
+  reset_with_coupler(tb, coupler_setup(tb.args().seed));
   flow::Invariants invariants(tb);
   const tlm::SelfTestConfig config;
   const tlm::Telegram injected = tlm::selftest_telegram(config);
@@ -106,12 +103,7 @@ QF_TEST(selftest_clean) {
   tb.checker().check(selftests == copies, "VOTE_CLASS.SELFTEST %u, %zu records", selftests, copies);
 
   // Results and interrupt causes
-  tlm::SelfTestVote vote;
-  vote.member = vote.crc_ok = 7;
-  for (int c = 0; c < kChannels; ++c) {
-    vote.channel[c] = injected;
-    vote.has_copy[c] = true;
-  }
+  const tlm::SelfTestVote vote = agreeing_vote(injected, 7);
   tlm::SelfTestCounters want;
   want.add(tlm::selftest_outcome(injected, {vote}, 7, false), 7);
   check_results(tb, want, "after the self-test");
@@ -126,9 +118,7 @@ QF_TEST(selftest_clean) {
 // Self-test with the carrier offset by +5 kHz or -5 kHz, a shorter quiet time and other header bits
 QF_TEST(selftest_offset) {
   tb.set_cycle_limit(8'000'000);
-  tb.set_coupler(coupler_setup(tb.args().seed + 11));
-  tb.reset();
-  flow::measure_time_offset(tb);
+  reset_with_coupler(tb, coupler_setup(tb.args().seed + 11));
   flow::Invariants invariants(tb);
   const long long offset_hz = tb.args().value("offset_hz", 5000);
   tlm::SelfTestConfig config;
@@ -174,9 +164,7 @@ QF_TEST(selftest_channel_fault) {
   else
     setup.frozen[faulty] = true;
   tb.checker().progress("channel %d %s", faulty, tb.args().part == 0 ? "noise only" : "frozen");
-  tb.set_coupler(setup);
-  tb.reset();
-  flow::measure_time_offset(tb);
+  reset_with_coupler(tb, setup);
   flow::Invariants invariants(tb);
   tlm::SelfTestConfig config;
   config.quiet_time = 64;
@@ -191,12 +179,7 @@ QF_TEST(selftest_channel_fault) {
                      config.copies());
 
   // The model's verdict from the copies each channel can deliver
-  tlm::SelfTestVote vote;
-  vote.member = vote.crc_ok = static_cast<uint8_t>(good);
-  for (int c = 0; c < kChannels; ++c) {
-    vote.has_copy[c] = (good >> c) & 1u;
-    vote.channel[c] = injected;
-  }
+  const tlm::SelfTestVote vote = agreeing_vote(injected, static_cast<uint8_t>(good));
   tlm::SelfTestCounters want;
   want.add(tlm::selftest_outcome(injected, {vote}, 7, false), 7);
   check_results(tb, want, "after the self-test");
@@ -206,16 +189,13 @@ QF_TEST(selftest_channel_fault) {
 // transponder's telegrams leave as transponder records, and the retry passes after the field.
 QF_TEST(selftest_abort) {
   tb.set_cycle_limit(10'000'000);
-  tb.set_coupler(coupler_setup(tb.args().seed + 37));
-  tb.reset();
-  const int64_t time_offset = flow::measure_time_offset(tb);
+  const int64_t time_offset = reset_with_coupler(tb, coupler_setup(tb.args().seed + 37));
   flow::Invariants invariants(tb);
   tlm::SelfTestConfig config;
   config.quiet_time = 64;
   configure(tb, config);
   const tlm::Telegram injected = tlm::selftest_telegram(config);
-  tb.coupler().stats() = CouplerStats();
-  tb.coupler().stats().capture = true;
+  start_capture(tb);
   request(tb);
   tb.checker().check(wait_send(tb, 400000, "waiting for the quiet time"), "no self-test sent");
 
@@ -247,8 +227,7 @@ QF_TEST(selftest_abort) {
                        timeouts_after[c] - timeouts_before[c]);
   check_waveform(tb, config, tb.coupler().stats(), false);
   report_framers(tb, "at the abort");
-  tb.coupler().stats() = CouplerStats();
-  tb.coupler().stats().capture = true;
+  start_capture(tb);
 
   // Run the transponder to its end
   flow::run(tb, flow::ns_to_cycle(scene.generator->field_off_ns()) + kDrainCycles - tb.cycle(), "transponder");
@@ -292,12 +271,7 @@ QF_TEST(selftest_abort) {
   tb.checker().check(retry_copies == size_t(config.copies()), "%zu self-test records from the retry, %d copies sent",
                      retry_copies, config.copies());
   tb.checker().check(of_type(retried, tlm::kRecTelegram).empty(), "transponder record during the retry");
-  tlm::SelfTestVote vote;
-  vote.member = vote.crc_ok = 7;
-  for (int c = 0; c < kChannels; ++c) {
-    vote.channel[c] = injected;
-    vote.has_copy[c] = true;
-  }
+  const tlm::SelfTestVote vote = agreeing_vote(injected, 7);
   want.add(tlm::selftest_outcome(injected, {vote}, 7, false), 7);
   check_results(tb, want, "after the retry");
   const Status after = read_status(tb);
@@ -308,9 +282,7 @@ QF_TEST(selftest_abort) {
 // A request during a passage waits until every channel has been quiet for the quiet time
 QF_TEST(selftest_passage_wait) {
   tb.set_cycle_limit(10'000'000);
-  tb.set_coupler(coupler_setup(tb.args().seed + 41));
-  tb.reset();
-  const int64_t time_offset = flow::measure_time_offset(tb);
+  const int64_t time_offset = reset_with_coupler(tb, coupler_setup(tb.args().seed + 41));
   flow::Invariants invariants(tb);
   tlm::SelfTestConfig config;
   config.quiet_time = 256;
@@ -324,8 +296,7 @@ QF_TEST(selftest_passage_wait) {
   scene.start(tb);
   const uint64_t field_off = flow::ns_to_cycle(scene.generator->field_off_ns());
   flow::run(tb, flow::ns_to_cycle(scene.setup.start_ns) + 600 * kCyclesPerBit - tb.cycle(), "field");
-  tb.coupler().stats() = CouplerStats();
-  tb.coupler().stats().capture = true;
+  start_capture(tb);
   request(tb);
   const uint32_t passage = tb.apb_read(QF_PASS_STATUS_OFFSET);
   tb.checker().check(passage & QF_PASS_STATUS_ACTIVE_MASK, "no passage active at the request");
@@ -367,9 +338,7 @@ QF_TEST(selftest_passage_wait) {
 // Reset in mid-self-test, then a request in the first cycle after reset
 QF_TEST(selftest_reset) {
   tb.set_cycle_limit(8'000'000);
-  tb.set_coupler(coupler_setup(tb.args().seed + 53));
-  tb.reset();
-  flow::measure_time_offset(tb);
+  reset_with_coupler(tb, coupler_setup(tb.args().seed + 53));
   tlm::SelfTestConfig config;
   config.quiet_time = 64;
   config.repeat_count = 1;
@@ -383,8 +352,7 @@ QF_TEST(selftest_reset) {
   tb.checker().progress("reset in cycle %llu of the sending", ull(tb.cycle() - tb.coupler().stats().first_enabled));
   tb.reset();
   tb.records().clear();
-  tb.coupler().stats() = CouplerStats();
-  tb.coupler().stats().capture = true;
+  start_capture(tb);
 
   // A request in the first cycle after reset is taken, at the reset configuration
   request(tb);
@@ -421,9 +389,7 @@ QF_TEST(selftest_reset) {
 // Self-tests on the interval alone, with no request from the host
 QF_TEST(selftest_interval) {
   tb.set_cycle_limit(4'000'000);
-  tb.set_coupler(coupler_setup(tb.args().seed + 67));
-  tb.reset();
-  flow::measure_time_offset(tb);
+  reset_with_coupler(tb, coupler_setup(tb.args().seed + 67));
   flow::Invariants invariants(tb);
   tlm::SelfTestConfig config;
   config.interval = 200;
@@ -437,8 +403,7 @@ QF_TEST(selftest_interval) {
   uint64_t start_from = 0;
   tlm::SelfTestCounters want;
   for (int round = 0; round < 2; ++round) {
-    tb.coupler().stats() = CouplerStats();
-    tb.coupler().stats().capture = true;
+    start_capture(tb);
     tb.checker().check(wait_send(tb, interval_cycles + 20 * kEnvelopeCycles, "waiting for the interval"),
                        "self-test %d not started by the interval", round);
     const uint64_t first = tb.coupler().stats().first_enabled;
@@ -466,22 +431,15 @@ QF_TEST(selftest_interval) {
 // A repeat count of 0 sends one copy.
 QF_TEST(selftest_request_during) {
   tb.set_cycle_limit(3'000'000);
-  tb.set_coupler(coupler_setup(tb.args().seed + 79));
-  tb.reset();
-  flow::measure_time_offset(tb);
+  reset_with_coupler(tb, coupler_setup(tb.args().seed + 79));
   flow::Invariants invariants(tb);
   tlm::SelfTestConfig config;
   config.quiet_time = 32;
   config.repeat_count = 0;
   configure(tb, config);
-  tb.coupler().stats() = CouplerStats();
-  tb.coupler().stats().capture = true;
-  request(tb);
-  tb.checker().check(wait_send(tb, 100000, "waiting"), "no self-test sent");
 
-  // Second request while sending
-  tb.step(5000);
-  request(tb);
+  // Second request while the first sends
+  request_while_sending(tb);
   bool state_ok = false;
   const Status sending = read_sending(tb, config, state_ok);
   tb.checker().check(state_ok && sending.active && sending.pending,
@@ -489,8 +447,7 @@ QF_TEST(selftest_request_during) {
                      sending.pending);
   tb.step_until([&] { return !tb.dut().dac_en_o; }, dac_cycles(config));
   const CouplerStats first = tb.coupler().stats();
-  tb.coupler().stats() = CouplerStats();
-  tb.coupler().stats().capture = true;
+  start_capture(tb);
   check_waveform(tb, config, first, true);
   const Status settling = read_status(tb);
   tb.checker().check(settling.state == kSettle && settling.active && settling.pending,
@@ -531,16 +488,13 @@ QF_TEST(selftest_blocked) {
   const bool disable = tb.args().part == 1;
   // Noise of 450 LSB RMS keeps the channel's envelope above its exit threshold
   setup.noise_rms[2] = 450.0;
-  tb.set_coupler(setup);
-  tb.reset();
-  flow::measure_time_offset(tb);
+  reset_with_coupler(tb, setup);
   flow::Invariants invariants(tb);
   tlm::SelfTestConfig config;
   config.quiet_time = 64;
   config.repeat_count = 1;
   configure(tb, config);
-  tb.coupler().stats() = CouplerStats();
-  tb.coupler().stats().capture = true;
+  start_capture(tb);
   request(tb);
   flow::run(tb, 20 * uint64_t(config.quiet_time) * kEnvelopeCycles, "noisy channel");
   const Status held = read_status(tb);
@@ -576,12 +530,7 @@ QF_TEST(selftest_blocked) {
                      "one self-test record");
 
   // The model's verdict over the enabled channels
-  tlm::SelfTestVote vote;
-  vote.member = vote.crc_ok = static_cast<uint8_t>(members);
-  for (int c = 0; c < kChannels; ++c) {
-    vote.has_copy[c] = (members >> c) & 1u;
-    vote.channel[c] = tlm::selftest_telegram(config);
-  }
+  const tlm::SelfTestVote vote = agreeing_vote(tlm::selftest_telegram(config), static_cast<uint8_t>(members));
   tlm::SelfTestCounters want;
   want.add(tlm::selftest_outcome(tlm::selftest_telegram(config), {vote}, static_cast<uint8_t>(members), false),
            static_cast<uint8_t>(members));

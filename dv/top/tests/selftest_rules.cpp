@@ -91,9 +91,7 @@ void compare_transponder(Harness& tb, flow::Scene& scene, const std::vector<Reco
 // accepted telegram, not after the field end and not at the request.
 QF_TEST(selftest_quiet_restart) {
   tb.set_cycle_limit(9'000'000);
-  tb.set_coupler(coupler_setup(tb.args().seed + 101));
-  tb.reset();
-  const int64_t time_offset = flow::measure_time_offset(tb);
+  const int64_t time_offset = reset_with_coupler(tb, coupler_setup(tb.args().seed + 101));
   flow::Invariants invariants(tb);
   tlm::SelfTestConfig config;
   config.quiet_time = kLongQuiet;
@@ -114,8 +112,7 @@ QF_TEST(selftest_quiet_restart) {
   flow::run(tb, request_at - tb.cycle(), "field");
   tb.checker().check(request_at > uint64_t(kLongQuiet) * kEnvelopeCycles + 20000,
                      "request in cycle %llu comes before a quiet time since reset", ull(request_at));
-  tb.coupler().stats() = CouplerStats();
-  tb.coupler().stats().capture = true;
+  start_capture(tb);
   request(tb);
   const Status waiting = read_status(tb);
   tb.checker().check(waiting.state == kQuiet && waiting.pending && !waiting.active,
@@ -173,9 +170,7 @@ QF_TEST(selftest_quiet_restart) {
 // passes.
 QF_TEST(selftest_real_abort) {
   tb.set_cycle_limit(12'000'000);
-  tb.set_coupler(coupler_setup(tb.args().seed + 103));
-  tb.reset();
-  const int64_t time_offset = flow::measure_time_offset(tb);
+  const int64_t time_offset = reset_with_coupler(tb, coupler_setup(tb.args().seed + 103));
   flow::Invariants invariants(tb);
   tlm::SelfTestConfig config;
   config.quiet_time = kLongQuiet;
@@ -183,8 +178,7 @@ QF_TEST(selftest_real_abort) {
   config.amplitude = kSoftInjection;
   configure(tb, config);
   const tlm::Telegram injected = tlm::selftest_telegram(config);
-  tb.coupler().stats() = CouplerStats();
-  tb.coupler().stats().capture = true;
+  start_capture(tb);
   request(tb);
   tb.checker().check(wait_send(tb, uint64_t(kLongQuiet + 8) * kEnvelopeCycles + 4000, "quiet time since reset"),
                      "no self-test sent");
@@ -272,8 +266,7 @@ QF_TEST(selftest_real_abort) {
                      static_cast<long long>(last_index));
 
   // Expect the retry a quiet time after the last accepted telegram
-  tb.coupler().stats() = CouplerStats();
-  tb.coupler().stats().capture = true;
+  start_capture(tb);
   const uint64_t quiet = uint64_t(kLongQuiet) * kEnvelopeCycles;
   const uint64_t earliest = telegram_end(scene, 3) + quiet - kEnvelopeCycles + 1 + kPrepareCycles + kLatInject;
   const uint64_t latest = last->first_cycle + kVoteSlack + quiet + 1 + kPrepareCycles + kLatInject;
@@ -293,12 +286,7 @@ QF_TEST(selftest_real_abort) {
 
   // Check the transponder records, the results and the monitor
   compare_transponder(tb, scene, records, first_index);
-  tlm::SelfTestVote vote;
-  vote.member = vote.crc_ok = 7;
-  for (int c = 0; c < kChannels; ++c) {
-    vote.channel[c] = injected;
-    vote.has_copy[c] = true;
-  }
+  const tlm::SelfTestVote vote = agreeing_vote(injected, 7);
   want.add(tlm::selftest_outcome(injected, {vote}, 7, false), 7);
   check_results(tb, want, "after the retry");
   const Status done = read_status(tb);
@@ -347,9 +335,7 @@ void check_no_new_losses(Harness& tb, const std::array<unsigned, 2 * kChannels>&
 // self-tests at +5 kHz and the transponder at -5 kHz, part 1 the other way round.
 QF_TEST(selftest_loop_restart) {
   tb.set_cycle_limit(8'000'000);
-  tb.set_coupler(coupler_setup(tb.args().seed + 107));
-  tb.reset();
-  const int64_t time_offset = flow::measure_time_offset(tb);
+  const int64_t time_offset = reset_with_coupler(tb, coupler_setup(tb.args().seed + 107));
   flow::Invariants invariants(tb);
   tlm::SelfTestConfig config;
   config.quiet_time = 0;
@@ -361,17 +347,11 @@ QF_TEST(selftest_loop_restart) {
   const uint64_t send = dac_cycles(config);
 
   // Run the first self-test and request the second while it sends
-  tb.coupler().stats() = CouplerStats();
-  tb.coupler().stats().capture = true;
-  request(tb);
-  tb.checker().check(wait_send(tb, 100000, "waiting"), "no self-test sent");
-  tb.step(5000);
-  request(tb);
+  request_while_sending(tb);
   tb.step_until([&] { return !tb.dut().dac_en_o; }, send);
   const CouplerStats first = tb.coupler().stats();
   check_waveform(tb, config, first, true);
-  tb.coupler().stats() = CouplerStats();
-  tb.coupler().stats().capture = true;
+  start_capture(tb);
 
   // Check that the second prepares from the cycle after the first ends, with the loops in restart
   // and no lock loss counted for it
