@@ -24,6 +24,19 @@ void compare_records(Harness& tb, const flow::Scene& scene, const std::vector<Re
   flow::check_all_delivered(tb, expected, compare);
 }
 
+// Start the watches at reset, measure the scene's time offset and decide every telegram
+struct Watches {
+  Watches(Harness& tb, flow::Scene& scene) : safe(tb), stream(tb), invariants(tb) {
+    scene.time_offset = flow::measure_time_offset(tb);
+    safe.forget();
+    scene.decide_all(scene.generator->field_off_ns());
+  }
+
+  SafeWatch safe;
+  StreamWatch stream;
+  flow::Invariants invariants;
+};
+
 // One channel frozen at mid-code while the others decode. Part 1 selects its ADC fault for the safe state.
 QF_TEST(monitor_frozen) {
   tb.set_cycle_limit(6'000'000);
@@ -34,12 +47,7 @@ QF_TEST(monitor_frozen) {
   scene.setup.channel[frozen].fault = stim::Fault::FrozenWord;
   scene.start(tb);
   tb.reset();
-  SafeWatch safe(tb);
-  StreamWatch stream(tb);
-  scene.time_offset = flow::measure_time_offset(tb);
-  safe.forget();
-  flow::Invariants invariants(tb);
-  scene.decide_all(scene.generator->field_off_ns());
+  Watches watch(tb, scene);
   scene.silence(frozen);
 
   tlm::MonitorConfig cfg = reset_config();
@@ -51,7 +59,7 @@ QF_TEST(monitor_frozen) {
 
   // Run the field out and collect the records
   flow::run_until(tb, flow::ns_to_cycle(scene.generator->field_off_ns()) + kDrainCycles, "frozen");
-  std::vector<Record> records = flow::collect(tb, invariants);
+  std::vector<Record> records = flow::collect(tb, watch.invariants);
   const tlm::Prediction prediction = scene.predict();
   const auto accepted = prediction.accepted();
   tb.checker().check(accepted.size() == 3, "model accepts %zu telegrams, expected 3", accepted.size());
@@ -68,7 +76,7 @@ QF_TEST(monitor_frozen) {
     if (c != frozen) replay.open(c, window.first, window.second);
   replay.active(window.first, window.second);
   add_votes(replay, scene, prediction);
-  for (const auto& end : stream.ends()) replay.record(end);
+  for (const auto& end : watch.stream.ends()) replay.record(end);
   const HostView view = read_monitor(tb);
   const tlm::MonitorOutputs& want = replay.run_to(tb.cycle());
   check_view(tb, view, want, "after the field");
@@ -77,6 +85,7 @@ QF_TEST(monitor_frozen) {
 
   // The safe state only when the mask selects the fault
   const uint64_t fault_at = kFirstWindowEnd;
+  const SafeWatch& safe = watch.safe;
   if (masked) {
     tb.checker().check(safe.rises().size() == 1 && safe.falls().empty(), "safe_state_o rose %zu times, fell %zu",
                        safe.rises().size(), safe.falls().size());
@@ -103,12 +112,7 @@ QF_TEST(monitor_noise) {
   channel.ebn0_db = 10.0 * std::log10(channel.amplitude * channel.amplitude * 16.0 / (kNoiseSigma * kNoiseSigma));
   scene.start(tb);
   tb.reset();
-  SafeWatch safe(tb);
-  StreamWatch stream(tb);
-  scene.time_offset = flow::measure_time_offset(tb);
-  safe.forget();
-  flow::Invariants invariants(tb);
-  scene.decide_all(scene.generator->field_off_ns());
+  Watches watch(tb, scene);
   scene.silence(noisy);
   const tlm::Prediction prediction = scene.predict();
   const auto accepted = prediction.accepted();
@@ -132,7 +136,7 @@ QF_TEST(monitor_noise) {
   while (tb.cycle() < end) {
     Record record;
     if (!tb.wait_record(record, end - tb.cycle())) break;
-    invariants.check(record);
+    watch.invariants.check(record);
     records.push_back(record);
     if (!record.is_telegram()) continue;
     ++telegram_records;
@@ -141,7 +145,7 @@ QF_TEST(monitor_noise) {
     tb.checker().check(field(pass, QF_PASS_STATUS_CHAN_OPEN_MASK, QF_PASS_STATUS_CHAN_OPEN_LSB) >> noisy & 1u,
                        "noise-only channel %d is not open, so the case is not reached", noisy);
     const HostView view = read_monitor(tb);
-    for (; fed < stream.ends().size(); ++fed) replay.record(stream.ends()[fed]);
+    for (; fed < watch.stream.ends().size(); ++fed) replay.record(watch.stream.ends()[fed]);
     const tlm::MonitorOutputs& want = replay.run_to(tb.cycle());
     tb.checker().progress("telegram record %zu: missing level %u, expected %u", telegram_records,
                           view.level[noisy][mon::kCountMissing], want.level[noisy][mon::kCountMissing]);
@@ -159,7 +163,7 @@ QF_TEST(monitor_noise) {
   tb.checker().check(telegram_records == size_t(telegrams), "%zu telegram records, expected %d", telegram_records,
                      telegrams);
   compare_records(tb, scene, records, accepted);
-  tb.checker().check(safe.rises().empty(), "safe_state_o rose with two healthy channels left");
+  tb.checker().check(watch.safe.rises().empty(), "safe_state_o rose with two healthy channels left");
   const HostView view = read_monitor(tb);
   tb.checker().check(view.healthy == (7u & ~(1u << noisy)), "healthy %s at the end",
                      flow::mask_text(view.healthy).c_str());
@@ -177,16 +181,11 @@ QF_TEST(monitor_silent) {
   channel.ebn0_db = 10.0 * std::log10(channel.amplitude * channel.amplitude * 16.0 / (100.0 * 100.0));
   scene.start(tb);
   tb.reset();
-  SafeWatch safe(tb);
-  StreamWatch stream(tb);
-  scene.time_offset = flow::measure_time_offset(tb);
-  safe.forget();
-  flow::Invariants invariants(tb);
-  scene.decide_all(scene.generator->field_off_ns());
+  Watches watch(tb, scene);
   scene.silence(silent);
 
   flow::run_until(tb, flow::ns_to_cycle(scene.generator->field_off_ns()) + kDrainCycles, "silent");
-  std::vector<Record> records = flow::collect(tb, invariants);
+  std::vector<Record> records = flow::collect(tb, watch.invariants);
   const tlm::Prediction prediction = scene.predict();
   compare_records(tb, scene, records, prediction.accepted());
 
@@ -207,13 +206,13 @@ QF_TEST(monitor_silent) {
     if (c != silent) replay.open(c, window.first, window.second);
   replay.active(window.first, window.second);
   add_votes(replay, scene, prediction);
-  for (const auto& end : stream.ends()) replay.record(end);
+  for (const auto& end : watch.stream.ends()) replay.record(end);
   const HostView view = read_monitor(tb);
   const tlm::MonitorOutputs& want = replay.run_to(tb.cycle());
   check_view(tb, view, want, "after the passage");
   tb.checker().check(want.fault == mon::chan_bit(silent, mon::kPassage),
                      "model: fault %08X, expected the passage fault", want.fault);
-  tb.checker().check(safe.rises().empty(), "safe_state_o rose for an unmasked passage fault");
+  tb.checker().check(watch.safe.rises().empty(), "safe_state_o rose for an unmasked passage fault");
 }
 
 // Two channels frozen: fewer than two healthy channels give the safe state
@@ -272,12 +271,7 @@ QF_TEST(monitor_content) {
     return codes;
   });
   tb.reset();
-  SafeWatch safe(tb);
-  StreamWatch stream(tb);
-  scene.time_offset = flow::measure_time_offset(tb);
-  safe.forget();
-  flow::Invariants invariants(tb);
-  scene.decide_all(scene.generator->field_off_ns());
+  Watches watch(tb, scene);
 
   // The odd channel's bits come from the neighbour
   std::array<tlm::ChannelBits, tlm::kChannels> bits;
@@ -302,7 +296,7 @@ QF_TEST(monitor_content) {
   Record record;
   bool got = tb.wait_record(record, 2'000'000);
   while (got) {
-    invariants.check(record);
+    watch.invariants.check(record);
     if (record.is_telegram()) break;
     got = tb.wait_record(record, 2'000'000);
   }
@@ -313,7 +307,7 @@ QF_TEST(monitor_content) {
 
   flow::run_until(tb, flow::ns_to_cycle(scene.generator->field_off_ns()) + kDrainCycles, "content");
   std::vector<Record> records = {record};
-  for (Record& r : flow::collect(tb, invariants)) records.push_back(std::move(r));
+  for (Record& r : flow::collect(tb, watch.invariants)) records.push_back(std::move(r));
   compare_records(tb, scene, records, {first[0], later[1], later[2]});
 
   Replay replay(reset_config());
@@ -321,9 +315,9 @@ QF_TEST(monitor_content) {
   for (int c = 0; c < kChannels; ++c) replay.open(c, window.first, window.second);
   replay.active(window.first, window.second);
   add_votes(replay, scene, all);
-  for (const auto& end : stream.ends()) replay.record(end);
+  for (const auto& end : watch.stream.ends()) replay.record(end);
   check_view(tb, read_monitor(tb), replay.run_to(tb.cycle()), "after the field");
-  tb.checker().check(safe.rises().empty(), "safe_state_o rose for an unmasked content fault");
+  tb.checker().check(watch.safe.rises().empty(), "safe_state_o rose for an unmasked content fault");
 }
 
 // One early strobe: a block fault that leaves every channel healthy and its ADC level at 0
