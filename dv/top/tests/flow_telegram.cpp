@@ -60,6 +60,16 @@ Outcome run_scene(Harness& tb, Scene& scene, Invariants& invariants, const std::
   return outcome;
 }
 
+// Start a scene from reset and run it against the model, with every telegram of the field decided
+Outcome run_from_reset(Harness& tb, Scene& scene) {
+  scene.start(tb);
+  tb.reset();
+  scene.time_offset = measure_time_offset(tb);
+  Invariants invariants(tb);
+  scene.decide_all(scene.generator->field_off_ns());
+  return run_scene(tb, scene, invariants, {}, 1.0);
+}
+
 // Vote counters against the model
 void check_vote_counts(Harness& tb, const tlm::Prediction& prediction) {
   const uint32_t counts = tb.apb_read(QF_VOTE_COUNT_OFFSET);
@@ -183,14 +193,9 @@ QF_TEST(flow_phase_step_bits) {
     tb.checker().progress("channel %d: 180 degree step %d samples into bit %lld, in telegram %d", c, sample[c],
                           static_cast<long long>(bit), telegram[c]);
   }
-  scene.start(tb);
-  tb.reset();
-  scene.time_offset = measure_time_offset(tb);
-  Invariants invariants(tb);
-  scene.decide_all(scene.generator->field_off_ns());
 
   // Compare every record with the model
-  Outcome outcome = run_scene(tb, scene, invariants, {}, 1.0);
+  Outcome outcome = run_from_reset(tb, scene);
   const auto accepted = outcome.prediction.accepted();
   if (!tb.checker().check(accepted.size() == 5, "model accepts %zu telegrams, expected 5", accepted.size())) return;
   check_vote_counts(tb, outcome.prediction);
@@ -310,13 +315,7 @@ QF_TEST(flow_entry_mid) {
   const double period = bit_period_ns(scene.setup.carrier_offset_hz);
   scene.setup.field_on_ns = scene.setup.start_ns + (stim::kPreambleBits + 300 + 0.37) * period;
   end_after(scene, 3);
-  scene.start(tb);
-  tb.reset();
-  scene.time_offset = measure_time_offset(tb);
-  Invariants invariants(tb);
-  scene.decide_all(scene.generator->field_off_ns());
-
-  Outcome outcome = run_scene(tb, scene, invariants, {}, 1.0);
+  Outcome outcome = run_from_reset(tb, scene);
   const auto accepted = outcome.prediction.accepted();
   if (tb.checker().check(accepted.size() == 2, "model accepts %zu telegrams, expected 2", accepted.size()))
     tb.checker().check(accepted[0]->index[0] + scene.first_bit[0] == stim::kPreambleBits + stim::kTelegramBits,
@@ -333,13 +332,7 @@ QF_TEST(flow_false_sync) {
   const double period = bit_period_ns(scene.setup.carrier_offset_hz);
   scene.setup.field_on_ns = scene.setup.start_ns + (stim::kPreambleBits + 200 + 0.5) * period;
   end_after(scene, 4);
-  scene.start(tb);
-  tb.reset();
-  scene.time_offset = measure_time_offset(tb);
-  Invariants invariants(tb);
-  scene.decide_all(scene.generator->field_off_ns());
-
-  Outcome outcome = run_scene(tb, scene, invariants, {}, 1.0);
+  Outcome outcome = run_from_reset(tb, scene);
   const auto accepted = outcome.prediction.accepted();
   tb.checker().check(accepted.size() == 2, "model accepts %zu telegrams, expected 2", accepted.size());
   tb.checker().check(outcome.prediction.votes.size() == 3 && !outcome.prediction.votes[0].accepted,
@@ -530,13 +523,7 @@ QF_TEST(flow_selftest_header) {
   Scene scene = Scene::clean(tb.rng(), 1200.0);
   scene.setup.telegrams = {stim::random_payload(tb.rng(), true)};
   end_after(scene, 2);
-  scene.start(tb);
-  tb.reset();
-  scene.time_offset = measure_time_offset(tb);
-  Invariants invariants(tb);
-  scene.decide_all(scene.generator->field_off_ns());
-
-  Outcome outcome = run_scene(tb, scene, invariants, {}, 1.0);
+  Outcome outcome = run_from_reset(tb, scene);
   const auto accepted = outcome.prediction.accepted();
   tb.checker().check(accepted.size() == 2 && accepted[0]->copy.self_test(), "model accepts %zu self-test telegrams",
                      accepted.size());
