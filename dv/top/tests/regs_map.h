@@ -132,16 +132,22 @@ inline std::vector<Field> load_header(const std::string& path, std::string* erro
   return fields;
 }
 
-// Rows of every list-table in the specification whose header names offset, field, bits and access columns
-inline std::vector<Field> load_spec(const std::string& path, std::string* error) {
+// Read a text file into lines, with an error when it cannot be opened
+inline bool read_lines(const std::string& path, std::vector<std::string>& lines, std::string* error) {
   std::ifstream in(path);
   if (!in) {
     *error = "cannot open " + path;
-    return {};
+    return false;
   }
-  std::vector<std::string> lines;
   std::string line;
   while (std::getline(in, line)) lines.push_back(line);
+  return true;
+}
+
+// Rows of every list-table in the specification whose header names offset, field, bits and access columns
+inline std::vector<Field> load_spec(const std::string& path, std::string* error) {
+  std::vector<std::string> lines;
+  if (!read_lines(path, lines, error)) return {};
 
   // Split each list-table into rows of cells
   std::vector<Field> fields;
@@ -226,14 +232,8 @@ inline std::vector<Field> load_spec(const std::string& path, std::string* error)
 // A row may name several fields with one reset value each, in the same order.
 inline std::map<std::string, uint32_t> load_unit_resets(const std::string& path, const std::string& unit,
                                                         std::string* error) {
-  std::ifstream in(path);
-  if (!in) {
-    *error = "cannot open " + path;
-    return {};
-  }
   std::vector<std::string> lines;
-  std::string line;
-  while (std::getline(in, line)) lines.push_back(line);
+  if (!read_lines(path, lines, error)) return {};
 
   // Find the heading, then the first list-table after it
   const std::string heading = "Configuration (``cfg." + unit + "``)";
