@@ -22,26 +22,68 @@ Running the plan
    * - Command
      - What it runs
    * - ``make test``
-     - Every unit test and every top-level test, judged from the closing line of each log against
-       the known-issues list. The top-level tests count line, branch and cover-point coverage as
-       they run
+     - Every top-level and unit test once, ``JOBS`` at a time, with the longest top-level tests
+       first. The top-level tests run on a Verilator build with line, branch and cover-point
+       counters. Each unit test runs on its harness built by Verilator with the same counters, so
+       that one run gives both its verdict and its coverage. The suite is judged from the closing
+       line of each log against the failing tests of the known-issues list
+   * - ``make coverage-report``
+     - Merges the counters that ``make test`` left, one file for each unit and top-level run, and
+       reports lines and branches per RTL file and the hits of every cover point
+   * - ``make coverage``
+     - ``make test``, then ``make coverage-report``
+   * - ``make mutants``
+     - Every row of the planted test bug table, ``JOBS`` rows side by side (see Planted test bugs
+       below)
+   * - ``make mutants-ci``
+     - The rows of the units named in ``MUTANT_UNITS``, or every row when it is empty, as in
+       ``make ci``
+   * - ``make formal``
+     - Every task of every proof in ``formal/``, ``JOBS`` tasks side by side (see Proofs below)
    * - ``make targets``
      - The target measurements, split into parallel parts (see Targets below)
-   * - ``make coverage``
-     - ``make test`` with every unit test run a second time with Verilator line and user coverage
-       in the same call (``cov-unit-<name>``), then the per-file report and the cover-point list
-       over the unit and top-level runs (``make coverage-report``). ``make ci`` does the same
-   * - ``make formal``
-     - The proofs in ``formal/``
-   * - ``make mutants``
-     - The planted-fault table, each fault against the test that must catch it
    * - ``make gate``
      - Synthesis of ``qf_top``, then the netlist from X through reset and three short top-level
        tests on the netlist (a release step, not part of ``make ci``, see Gate-level checks)
 
-A single test runs as ``make unit-<name>`` or ``make top-<name>``. Give each run its own build
-folder with ``BUILD=build/<folder>``. The unit tests run in the default simulator, and
-``SIM=verilator`` must pass as well. The top-level tests run in Verilator.
+Each step ends with the line ``N passed, N failed`` and fails on any failed count.
+``make coverage-report`` also fails when a run left no counters, when lines or branches are below
+90 %, or when a cover point is missed without an exclusion.
+
+A single test runs as ``make unit-<name>`` or ``make top-<name>`` on a build without counters. A
+unit test then runs on the simulator's harness and a top-level test on the Verilator build. Add
+``UNIT_COVERAGE=1`` or ``TOP_COVERAGE=1`` to run it on the counted build of ``make test``. Give
+each run its own build folder with ``BUILD=build/<folder>``. ``SIM=verilator`` must pass the unit
+tests as well.
+
+Planted test bugs
+~~~~~~~~~~~~~~~~~
+
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs, each a one-line change of the RTL.
+A row with an equivalence proof in ``dv/mutants/equivalence`` is settled by that proof and runs no
+test. Every other row is planted in its own copy of the committed tree, and the tests of the row
+are tried in the table's order, the cheapest first, until one fails. Each test is built in the
+copy when it is reached, so a row that is killed early builds nothing else.
+
+A row passes when a test fails on the copy, a stop by the testbench's cycle watchdog included, or
+when its proof passes. A build error, a planted line that is no longer found, a failed proof, and
+a build, test or proof that runs past the wall-clock limit of 900 s fail the row. A test named
+among the failing tests of the known-issues list is skipped, because it cannot show a kill. A row
+that survives passes only when ``dv/mutants/waivers.tsv`` waives it (two waivers at most). A
+survivor that the known-issues list names is counted as open and does not fail the step. Any other
+survivor fails it.
+
+A passing proof removes its work folder in the temporary folder. A failed or unfinished proof
+keeps it, and the step prints its path under the row.
+
+Proofs
+~~~~~~
+
+``make formal`` runs each task in its own folder under ``build/formal`` and writes the prover's
+output to ``build/formal/<proof>_<task>.log``. A task passes when the prover ends with PASS. The
+``fault`` task of ``bank_hold`` plants a fault and passes when the proof ends FAIL or UNKNOWN with
+a trace. A task that cannot start, crashes, leaves no status or runs past ``FORMAL_TIMEOUT``
+(600 s) fails, and its solvers are stopped with it.
 
 Unit tests
 ----------
@@ -139,8 +181,9 @@ Unit tests
        self-test through three coupler models, with and without the offset ramp
    * - ``unit-dsm_injector``
      - The injector alone: DAC element counts against the modulator model for ramp steps of 0,
-       1, 80 and 4,095 cycles, abort holds of 2 and 0, an abort in mid-ramp, and a request with no
-       channel enabled
+       1, 80 and 4,095 cycles, abort holds of 2 and 0, an abort in mid-ramp, a request with no
+       channel enabled, and requests in the cycle of an abort, in reset and in the first cycle
+       after it
    * - ``unit-monitor``, ``unit-monitor_restart``, ``_overdue_on``, ``_watchdog_on``,
        ``_leak_passages``, ``_selftest_masked``
      - The safety monitor alone against its cycle model in every cycle, with each rule's
