@@ -2,26 +2,38 @@
 
 module qf_fv_host_records
   import qf_pkg::*;
-(
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  qf_rec_word_t         vote_rec_i,
-    input  qf_rec_word_t         pass_rec_i,
-    input  logic                 tready_i,
-    output logic                 vote_rec_ready_o,
-    output logic                 pass_rec_ready_o,
-    output logic                 tvalid_o,
-    output logic [WordWidth-1:0] tdata_o,
-    output logic                 tlast_o,
-    output logic                 accept_o,
-    output qf_rec_word_t         accepted_o,
-    output logic                 pop_o,
-    output logic                 past_valid_o
+#(
+    parameter int unsigned IndexWidth = 6,
+    parameter int unsigned OccupancyWidth = 5
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  qf_rec_word_t              vote_rec_i,
+    input  qf_rec_word_t              pass_rec_i,
+    input  logic                      tready_i,
+    output logic                      vote_rec_ready_o,
+    output logic                      pass_rec_ready_o,
+    output logic                      tvalid_o,
+    output logic [     WordWidth-1:0] tdata_o,
+    output logic                      tlast_o,
+    output logic                      accept_o,
+    output qf_rec_word_t              accepted_o,
+    output logic                      pop_o,
+    output logic                      past_valid_o,
+    output logic                      first_word_o,
+    output logic                      complete_o,
+    output logic [    IndexWidth-1:0] word_index_o,
+    output logic [OccupancyWidth-1:0] occupancy_o
 );
 
-  logic vote_accept;
-  logic pass_accept;
-  logic past_valid_q = 1'b0;
+  logic                      vote_accept;
+  logic                      pass_accept;
+  logic                      keep;
+  logic                      past_valid_q = 1'b0;
+  logic                      in_record_q;
+  logic                      keep_q;
+  logic [    IndexWidth-1:0] word_index_q;
+  logic [OccupancyWidth-1:0] occupancy_q;
 
   qf_host_if u_dut (
       .clk_i            (clk_i),
@@ -59,9 +71,33 @@ module qf_fv_host_records
   assign accepted_o = vote_accept ? vote_rec_i : pass_rec_i;
   assign pop_o = tvalid_o && tready_i;
   assign past_valid_o = past_valid_q;
+  assign first_word_o = accept_o && !in_record_q;
+  assign word_index_o = word_index_q;
+  assign occupancy_o = occupancy_q;
+
+  // Keep a record when a slot is free as its first word is taken
+  assign keep = first_word_o ? (occupancy_q != OccupancyWidth'(RecordSlots)) : keep_q;
+  assign complete_o = accept_o && accepted_o.last && keep;
 
   always_ff @(posedge clk_i) begin
     past_valid_q <= 1'b1;
+  end
+
+  // Count the words of the record in progress and the kept records waiting in the buffer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_record_q <= 1'b0;
+      keep_q <= 1'b0;
+      word_index_q <= '0;
+      occupancy_q <= '0;
+    end else begin
+      if (accept_o) begin
+        in_record_q <= !accepted_o.last;
+        keep_q <= keep;
+        word_index_q <= accepted_o.last ? '0 : word_index_q + 1'b1;
+      end
+      occupancy_q <= occupancy_q + OccupancyWidth'(complete_o) - OccupancyWidth'(pop_o && tlast_o);
+    end
   end
 
   // Start from reset

@@ -31,15 +31,11 @@ module qf_fv_record_order
   logic                         accept;
   qf_rec_word_t                    accepted;
   logic                         pop;
-  logic                         first_word;
-  logic                         keep;
   logic                         complete;
 
-  logic                         in_record_q;
-  logic                         keep_q;
   logic        [  SeqWidth-1:0] number_q;
-  logic        [IndexWidth-1:0] word_index_q;
-  logic        [OccupancyWidth-1:0] occupancy_q;
+  logic        [IndexWidth-1:0] word_index;
+  logic        [OccupancyWidth-1:0] occupancy;
   shadow_t                      shadow_q     [ShadowDepth];
   logic        [ShadowAddrWidth-1:0] shadow_write_q;
   logic        [ShadowAddrWidth-1:0] shadow_read_q;
@@ -49,7 +45,10 @@ module qf_fv_record_order
   shadow_t                      head;
 
   // Host interface, with the words and beats it takes
-  qf_fv_host_records u_records (
+  qf_fv_host_records #(
+      .IndexWidth    (IndexWidth),
+      .OccupancyWidth(OccupancyWidth)
+  ) u_records (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .vote_rec_i      (vote_rec_i),
@@ -63,33 +62,19 @@ module qf_fv_record_order
       .accept_o        (accept),
       .accepted_o      (accepted),
       .pop_o           (pop),
-      .past_valid_o    ()
+      .past_valid_o    (),
+      .first_word_o    (),
+      .complete_o      (complete),
+      .word_index_o    (word_index),
+      .occupancy_o     (occupancy)
   );
 
-  assign first_word = accept && !in_record_q;
-
-  // Keep a record exactly when a slot is free as its first word is taken
-  assign keep = first_word ? (occupancy_q != OccupancyWidth'(RecordSlots)) : keep_q;
-  assign complete = accept && accepted.last && keep;
-
-  // Count offered records and the kept ones waiting in the buffer
+  // Number the offered records
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_record_q <= 1'b0;
-      keep_q <= 1'b0;
       number_q <= '0;
-      word_index_q <= '0;
-      occupancy_q <= '0;
-    end else begin
-      if (accept) begin
-        in_record_q <= !accepted.last;
-        keep_q <= keep;
-        word_index_q <= accepted.last ? '0 : word_index_q + 1'b1;
-        if (accepted.last) begin
-          number_q <= number_q + 1'b1;
-        end
-      end
-      occupancy_q <= occupancy_q + OccupancyWidth'(complete) - OccupancyWidth'(pop && tlast_o);
+    end else if (accept && accepted.last) begin
+      number_q <= number_q + 1'b1;
     end
   end
 
@@ -102,7 +87,7 @@ module qf_fv_record_order
       beat_q <= '0;
     end else begin
       if (complete) begin
-        shadow_q[shadow_write_q] <= '{number: number_q, length: word_index_q + 1'b1};
+        shadow_q[shadow_write_q] <= '{number: number_q, length: word_index + 1'b1};
         shadow_write_q <= shadow_write_q + 1'b1;
       end
       if (pop) begin
@@ -136,16 +121,16 @@ module qf_fv_record_order
   // Sources carry tagged words and fit a slot
   always @(posedge clk_i) begin
     if (accept) begin
-      assume (accepted.data == word_tag(number_q, word_index_q, 1'b0));
-      assume (accepted.last || word_index_q < IndexWidth'(MaxWords - 1));
+      assume (accepted.data == word_tag(number_q, word_index, 1'b0));
+      assume (accepted.last || word_index < IndexWidth'(MaxWords - 1));
     end
   end
 
   // Check every beat against the queue of kept records
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      assert (occupancy_q <= OccupancyWidth'(RecordSlots));
-      assert (shadow_count_q == occupancy_q);
+      assert (occupancy <= OccupancyWidth'(RecordSlots));
+      assert (shadow_count_q == occupancy);
       if (pop) begin
         assert (shadow_count_q != '0);
         assert (beat_q < head.length);
@@ -182,7 +167,7 @@ module qf_fv_record_order
 
   a_occupancy :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      occupancy_q <= OccupancyWidth'(RecordSlots) && shadow_count_q == occupancy_q);
+      occupancy <= OccupancyWidth'(RecordSlots) && shadow_count_q == occupancy);
 `endif
 
 endmodule

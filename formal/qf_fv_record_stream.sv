@@ -25,19 +25,18 @@ module qf_fv_record_stream
   qf_rec_word_t              accepted;
   logic                      pop;
   logic                      first_word;
-  logic                      keep;
-  logic                      complete;
   logic                      pending;
 
   logic                      past_valid;
-  logic                      in_record_q;
-  logic                      keep_q;
-  logic [    IndexWidth-1:0] word_index_q;
-  logic [OccupancyWidth-1:0] occupancy_q;
+  logic [    IndexWidth-1:0] word_index;
+  logic [OccupancyWidth-1:0] occupancy;
   logic [    StallWidth-1:0] stall_q;
 
   // Host interface, with the words and beats it takes
-  qf_fv_host_records u_records (
+  qf_fv_host_records #(
+      .IndexWidth    (IndexWidth),
+      .OccupancyWidth(OccupancyWidth)
+  ) u_records (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .vote_rec_i      (vote_rec_i),
@@ -51,31 +50,20 @@ module qf_fv_record_stream
       .accept_o        (accept),
       .accepted_o      (accepted),
       .pop_o           (pop),
-      .past_valid_o    (past_valid)
+      .past_valid_o    (past_valid),
+      .first_word_o    (first_word),
+      .complete_o      (),
+      .word_index_o    (word_index),
+      .occupancy_o     (occupancy)
   );
 
-  assign first_word = accept && !in_record_q;
+  assign pending = (occupancy != '0);
 
-  // Keep a record when a slot is free as its first word is taken
-  assign keep = first_word ? (occupancy_q != OccupancyWidth'(RecordSlots)) : keep_q;
-  assign complete = accept && accepted.last && keep;
-  assign pending = (occupancy_q != '0);
-
-  // Count kept records waiting in the buffer and cycles without a beat
+  // Count cycles without a beat while a record waits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_record_q <= 1'b0;
-      keep_q <= 1'b0;
-      word_index_q <= '0;
-      occupancy_q <= '0;
       stall_q <= '0;
     end else begin
-      if (accept) begin
-        in_record_q <= !accepted.last;
-        keep_q <= keep;
-        word_index_q <= accepted.last ? '0 : word_index_q + 1'b1;
-      end
-      occupancy_q <= occupancy_q + OccupancyWidth'(complete) - OccupancyWidth'(pop && tlast_o);
       if (pending && tready_i && !pop) begin
         stall_q <= (stall_q == '1) ? stall_q : stall_q + 1'b1;
       end else begin
@@ -87,7 +75,7 @@ module qf_fv_record_stream
   // Sources fit a record into a slot
   always @(posedge clk_i) begin
     if (accept) begin
-      assume (accepted.last || word_index_q < IndexWidth'(SlotWords - 1));
+      assume (accepted.last || word_index < IndexWidth'(SlotWords - 1));
     end
   end
 
@@ -100,7 +88,7 @@ module qf_fv_record_stream
     end
     if (rst_ni) begin
       assert (stall_q <= StallWidth'(StallBound));
-      assert (occupancy_q <= OccupancyWidth'(RecordSlots));
+      assert (occupancy <= OccupancyWidth'(RecordSlots));
       assert (!pop || pending);
     end
   end
@@ -109,7 +97,7 @@ module qf_fv_record_stream
   always @(posedge clk_i) begin
     if (rst_ni) begin
       cover (stall_q == StallWidth'(StallBound));
-      cover (occupancy_q == OccupancyWidth'(RecordSlots) && first_word);
+      cover (occupancy == OccupancyWidth'(RecordSlots) && first_word);
     end
   end
 
@@ -127,14 +115,14 @@ module qf_fv_record_stream
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> pending);
 
   a_occupancy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy_q <= OccupancyWidth'(RecordSlots));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy <= OccupancyWidth'(RecordSlots));
 
   c_stall_bound :
   cover property (@(posedge clk_i) disable iff (!rst_ni) stall_q == StallWidth'(StallBound));
 
   c_full_drop :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      occupancy_q == OccupancyWidth'(RecordSlots) && first_word);
+      occupancy == OccupancyWidth'(RecordSlots) && first_word);
 `endif
 
 endmodule
