@@ -35,6 +35,7 @@ module qf_carrier_recovery #(
   localparam logic [GainWidth-1:0] InverseGain = 17'd39797;
   localparam logic signed [IqWidth-1:0] IqMax = $signed({1'b0, {(IqWidth - 1) {1'b1}}});
   localparam logic signed [IqWidth-1:0] IqMin = $signed({1'b1, {(IqWidth - 1) {1'b0}}});
+  localparam logic signed [AngleWidth-1:0] HalfTurn = $signed({1'b1, {(AngleWidth - 1) {1'b0}}});
 
   logic                           capture_valid_q;
   logic signed [     IqWidth-1:0] sample_i_q;
@@ -42,12 +43,18 @@ module qf_carrier_recovery #(
   logic        [    RefWidth-1:0] ref_phase_q;
   logic        [  AngleWidth-1:0] doubled_phase_q;
 
+  logic signed [    SumWidth-1:0] sum;
+  logic signed [    SumWidth-1:0] difference;
+  logic                           fold;
   logic                           sum_valid_q;
   logic signed [    SumWidth-1:0] sum_q;
-  logic signed [    SumWidth-1:0] difference_q;
+  logic signed [    SumWidth-1:0] factor_re_q;
+  logic signed [    SumWidth-1:0] factor_im_q;
+  logic                           fold_q;
   logic                           square_valid_q;
   logic signed [ SquareWidth-1:0] square_re_q;
   logic signed [ SquareWidth-1:0] square_im_q;
+  logic signed [  AngleWidth-1:0] detect_angle_q;
 
   logic                           detect_done;
   logic signed [  AngleWidth-1:0] doubled_error;
@@ -111,17 +118,28 @@ module qf_carrier_recovery #(
     end
   end
 
+  // Fold z^2 into the right half plane by negating one factor of each product
+  // The detector's CORDIC then loads its start vector without a negation, which missed timing
+  // behind the wide fan-out of its start. z^2 has a negative real part exactly when the two sums
+  // differ in sign and neither is zero.
+  assign sum = SumWidth'(sample_i_q) + SumWidth'(sample_q_q);
+  assign difference = SumWidth'(sample_i_q) - SumWidth'(sample_q_q);
+  assign fold = (sum[SumWidth-1] != difference[SumWidth-1]) && sum != '0 && difference != '0;
+
   always_ff @(posedge clk_i) begin
     if (capture_valid_q) begin
-      sum_q <= SumWidth'(sample_i_q) + SumWidth'(sample_q_q);
-      difference_q <= SumWidth'(sample_i_q) - SumWidth'(sample_q_q);
+      sum_q <= sum;
+      factor_re_q <= fold ? SumWidth'(sample_q_q) - SumWidth'(sample_i_q) : difference;
+      factor_im_q <= fold ? -SumWidth'(sample_q_q) : SumWidth'(sample_q_q);
+      fold_q <= fold;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (sum_valid_q) begin
-      square_re_q <= SquareWidth'(sum_q * difference_q);
-      square_im_q <= SquareWidth'(sample_i_q * sample_q_q) <<< 1;
+      square_re_q <= SquareWidth'(sum_q * factor_re_q);
+      square_im_q <= SquareWidth'(sample_i_q * factor_im_q) <<< 1;
+      detect_angle_q <= -$signed(doubled_phase_q) + (fold_q ? HalfTurn : '0);
     end
   end
 
@@ -132,14 +150,15 @@ module qf_carrier_recovery #(
       .Width     (DetectWidth),
       .AngleWidth(AngleWidth),
       .Iterations(Iterations),
-      .Vectoring (1'b1)
+      .Vectoring (1'b1),
+      .FoldStart (1'b0)
   ) u_detect (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .start_i(square_valid_q),
       .x_i    (DetectWidth'(square_re_q)),
       .y_i    (DetectWidth'(square_im_q)),
-      .angle_i(-$signed(doubled_phase_q)),
+      .angle_i(detect_angle_q),
       .done_o (detect_done),
       .x_o    (),
       .y_o    (),
@@ -215,7 +234,8 @@ module qf_carrier_recovery #(
       .Width     (RotateWidth),
       .AngleWidth(AngleWidth),
       .Iterations(Iterations),
-      .Vectoring (1'b0)
+      .Vectoring (1'b0),
+      .FoldStart (1'b1)
   ) u_derotate (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -4,7 +4,8 @@ module qf_cr_cordic #(
     parameter int unsigned Width = 20,
     parameter int unsigned AngleWidth = 20,
     parameter int unsigned Iterations = 16,
-    parameter bit Vectoring = 1'b0
+    parameter bit Vectoring = 1'b0,
+    parameter bit FoldStart = 1'b1
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -79,8 +80,11 @@ module qf_cr_cordic #(
   logic signed [AngleWidth-1:0] atan_step;
 
   // Fold the start vector into the converging half plane
+  // Without FoldStart the caller delivers a folded start, so the load needs no negation.
   always_comb begin
-    if (Vectoring) begin
+    if (!FoldStart) begin
+      flip = 1'b0;
+    end else if (Vectoring) begin
       flip = x_i[Width-1];
     end else begin
       flip = angle_i[AngleWidth-1] ^ angle_i[AngleWidth-2];
@@ -145,6 +149,12 @@ module qf_cr_cordic #(
 
   a_no_restart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_q);
+
+  if (!FoldStart) begin : g_folded_start
+    a_start_folded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        start_i |-> (Vectoring ? !x_i[Width-1] : angle_i[AngleWidth-1] == angle_i[AngleWidth-2]));
+  end
 
   // Carry the expected done in a shift register, because a long delay costs the simulators one
   // tracked state per cycle.
