@@ -7,6 +7,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vtb_carrier_top.h"
@@ -851,6 +852,154 @@ void test_reset(Bench& bench, qf::Checker& checker, int rounds) {
   }
 }
 
+// Differences between the hardware and the model after a reset, each the worst seen
+struct ResetMatch {
+  double phase = 0.0;
+  double output = 0.0;
+  double freq = 0.0;
+  double metric = 0.0;
+  long samples = 0;
+};
+
+// Compare one output and the status after it with the model's step on the same sample; returns
+// the phase and frequency differences
+std::pair<double, double> match_model(Bench& bench, qf::Checker& checker, ResetMatch& match, const SampleResult& out,
+                                      const qf::CarrierOutput& model, const qf::CarrierModel& state,
+                                      qf::Complex input, int round, int n) {
+  // Allow one reference unit of phase for the 16-bit output and the loop's fixed point
+  constexpr double kPhaseUnits = 1.5;
+  // Allow the integrator 16 units of 2^-20 turn of error at the acquisition gain (8 words each)
+  // after the first update, and 2^12 words later, which covers the CORDIC's angle error of about
+  // 5 units in each of a hundred updates. A dropped or repeated update is off by 10^5 words or more.
+  const double freq_limit = n == 0 ? 128.0 : 4096.0;
+  // Allow the cosine table's half step, as in the restart test
+  constexpr double kMetric = 0.02;
+
+  Vtb_carrier_top& dut = bench.dut();
+  const double phase = std::remainder(out.phase - model.reference_cycles * 65536.0, 65536.0);
+  const qf::Complex expected(std::clamp(model.derotated.real(), -32768.0, 32767.0),
+                             std::clamp(model.derotated.imag(), -32768.0, 32767.0));
+  const double output = std::abs(qf::Complex(out.i, out.q) - expected);
+  const double output_limit = 3.0 + 2e-4 * std::abs(input) + std::abs(input) * 2.0 * kPi * kPhaseUnits / 65536.0;
+  const double freq = static_cast<int32_t>(dut.freq_estimate_o) - state.freq_cycles() * 4294967296.0;
+  const double metric = static_cast<int16_t>(dut.lock_metric_o) / 32768.0 - model.lock_metric;
+  match.phase = std::max(match.phase, std::fabs(phase));
+  match.output = std::max(match.output, output / std::max(output_limit, 1.0));
+  match.freq = std::max(match.freq, std::fabs(freq));
+  match.metric = std::max(match.metric, std::fabs(metric));
+  ++match.samples;
+
+  checker.check(std::fabs(phase) <= kPhaseUnits, "reset round %d sample %d: phase %u, model %.1f", round, n,
+                out.phase, model.reference_cycles * 65536.0);
+  checker.check(output <= output_limit, "reset round %d sample %d: output (%d,%d), model (%.1f,%.1f)", round, n,
+                out.i, out.q, expected.real(), expected.imag());
+  checker.check(std::fabs(freq) <= freq_limit, "reset round %d sample %d: frequency %d, model %.0f", round, n,
+                static_cast<int32_t>(dut.freq_estimate_o), state.freq_cycles() * 4294967296.0);
+  checker.check(std::fabs(metric) <= kMetric, "reset round %d sample %d: metric %.4f, model %.4f", round, n,
+                static_cast<int16_t>(dut.lock_metric_o) / 32768.0, model.lock_metric);
+  checker.check(out.lock == model.lock && out.tracking == model.tracking,
+                "reset round %d sample %d: lock %d tracking %d, model %d %d", round, n, out.lock, out.tracking,
+                model.lock, model.tracking);
+  checker.check(dut.lock_loss_count_o == state.lock_loss_count() && dut.slip_count_o == 0 && out.lock_losses == 0 &&
+                    out.slips == 0,
+                "reset round %d sample %d: lock losses %u (model %llu), slips %u, events %d %d", round, n,
+                dut.lock_loss_count_o, static_cast<unsigned long long>(state.lock_loss_count()), dut.slip_count_o,
+                out.lock_losses, out.slips);
+  return {phase, freq};
+}
+
+// Reset alone and in mid-traffic, each followed by a sample in the first cycle after reset. The
+// first sample must be derotated at phase 0 and update the loop and the lock window like any
+// other, so the hardware follows the model from reset through the first lock.
+void test_reset_first(Bench& bench, qf::Checker& checker, int rounds) {
+  const qf::CarrierSettings settings = qf::carrier_reset_settings();
+  const int window = qf::kSamplesPerBit << settings.lock_window_log2;
+  const int compared = 4 * window;
+  const int depths[] = {1, 2, 3, 19, 20, 21, 22, 23, 24, 25, 26, 39};
+  const double offsets[] = {3000.0, -4500.0, 0.0, 5000.0};
+  ResetMatch match;
+  auto quantized = [](qf::Complex sample) { return qf::Complex(quantize(sample.real()), quantize(sample.imag())); };
+
+  for (int round = 0; round < rounds; ++round) {
+    qf::SourceSettings source_settings;
+    source_settings.offset_hz = offsets[round % 4];
+    source_settings.amplitude = kAmplitude;
+    source_settings.noise_on = false;
+    source_settings.phase_rad = 2.0 * kPi * (0.05 + 0.07 * round);
+    source_settings.seed = 40 + static_cast<uint64_t>(round);
+    qf::BasebandSource source(source_settings);
+    for (int n = 0; n < 64; ++n) source.next();
+    Vtb_carrier_top& dut = bench.dut();
+
+    // Keep the first error after reset a quarter turn clear of a half turn, where the hardware and
+    // the model could wrap it to opposite signs
+    auto clear_half_turn = [&source]() {
+      qf::BasebandSource probe = source;
+      const double doubled = 2.0 * std::arg(probe.next()) / (2.0 * kPi);
+      if (std::fabs(std::remainder(doubled, 1.0)) > 0.25) source.step_phase(kPi / 2.0);
+    };
+
+    // Round 0 resets an idle block, the others cut a sample in flight after lock
+    const bool alone = round == 0;
+    const int depth = depths[round % 12];
+    const int length = 1 + round % 3;
+    if (alone) {
+      clear_half_turn();
+      bench.reset(length);
+    } else {
+      acquire(bench, checker, source, "reset first");
+      for (int n = 0; n < 5 * qf::kSamplesPerBit + round; ++n) bench.push(source.next());
+      const qf::Complex sample = source.next();
+      dut.iq_valid_i = 1;
+      dut.iq_i_i = static_cast<uint16_t>(quantize(sample.real()));
+      dut.iq_q_i = static_cast<uint16_t>(quantize(sample.imag()));
+      dut.eval();
+      bench.tick();
+      dut.iq_valid_i = 0;
+      dut.eval();
+      for (int n = 1; n < depth; ++n) bench.tick();
+      clear_half_turn();
+      dut.rst_ni = 0;
+      dut.eval();
+      checker.check(!dut.ref_valid_o && !dut.lock_o && !dut.tracking_o && dut.freq_estimate_o == 0 &&
+                        dut.lock_loss_count_o == 0 && dut.slip_count_o == 0 && dut.lock_metric_o == 0,
+                    "reset round %d: status not cleared while in reset", round);
+      bench.reset(length);
+    }
+
+    // Send the first sample in the first cycle after reset, then follow the model
+    qf::CarrierModel model(settings);
+    model.reset();
+    double first_freq = 0.0;
+    double first_phase = 0.0;
+    int lock_at = -1;
+    int model_lock_at = -1;
+    for (int n = 0; n < compared; ++n) {
+      const qf::Complex sample = quantized(source.next());
+      const SampleResult out = bench.push(sample);
+      const qf::CarrierOutput reference = model.step(sample);
+      if (n == 0) {
+        checker.check(out.valid && out.phase == 0, "reset round %d: first output phase %u, expected 0", round,
+                      out.phase);
+      }
+      const auto [phase, freq] = match_model(bench, checker, match, out, reference, model, sample, round, n);
+      if (n == 0) first_freq = freq;
+      if (n == 1) first_phase = phase;
+      if (out.lock && lock_at < 0) lock_at = n;
+      if (reference.lock && model_lock_at < 0) model_lock_at = n;
+    }
+    checker.progress("reset first round %d, %s, %d cycles long, %+.0f Hz: first update phase %.2f units and "
+                     "frequency %.0f words from the model, lock after %.1f bits (model %.1f)",
+                     round, alone ? "idle" : ("cut at depth " + std::to_string(depth)).c_str(), length,
+                     source_settings.offset_hz, first_phase, first_freq, (lock_at + 1.0) / qf::kSamplesPerBit,
+                     (model_lock_at + 1.0) / qf::kSamplesPerBit);
+    checker.check(lock_at >= 0, "reset round %d: no lock within %d samples", round, compared);
+  }
+  checker.progress("reset first: %ld samples against the model, worst phase %.2f units, output %.2f of its "
+                   "limit, frequency %.0f words, metric %.4f",
+                   match.samples, match.phase, match.output, match.freq, match.metric);
+}
+
 // Phase step in 16-bit reference units, wrapped to half a turn either way
 int phase_step(uint16_t from, uint16_t to) { return static_cast<int16_t>(static_cast<uint16_t>(to - from)); }
 
@@ -1107,6 +1256,8 @@ int main(int argc, char** argv) {
     test_wrap(bench, checker, qf::plusarg(argc, argv, "bits", 3000));
   } else if (test == "reset") {
     test_reset(bench, checker, qf::plusarg(argc, argv, "rounds", 6));
+  } else if (test == "reset_first") {
+    test_reset_first(bench, checker, qf::plusarg(argc, argv, "rounds", 13));
   } else if (test == "restart") {
     test_restart(bench, checker, qf::plusarg(argc, argv, "trials", 32));
     test_restart_slip(bench, checker);

@@ -1,4 +1,4 @@
-CARRIER_TESTS := lock step slip quiet loss wrap reset restart
+CARRIER_TESTS := lock step slip quiet loss wrap reset reset_first restart
 UNIT_TESTS += $(addprefix carrier_,$(CARRIER_TESTS))
 
 $(foreach t,$(CARRIER_TESTS),$(eval carrier_$(t)_TOP := tb_carrier_top))
@@ -19,6 +19,7 @@ carrier_slip_target_ARGS := +test=slip +trials=624 +small_trials=80 +far_trials=
 carrier_loss_ARGS := +test=loss +bits=10000
 carrier_wrap_ARGS := +test=wrap +bits=3000
 carrier_reset_ARGS := +test=reset +rounds=6
+carrier_reset_first_ARGS := +test=reset_first +rounds=13
 carrier_restart_ARGS := +test=restart +trials=32
 
 # Slip detection figures at their stated bounds, outside the suite
