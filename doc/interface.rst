@@ -546,7 +546,9 @@ A lock decision, slip flag or loop update that completes in a cycle in which ``r
 Reset
 ~~~~~
 
-While ``rst_ni`` is low, ``ref_o.valid`` and both event pulses are low, and every status field reads zero. A sample in flight when reset is asserted is lost. After reset the NCO phase and frequency are zero, so the first sample is derotated with phase 0, the loop is in acquisition, and the lock window starts with the first sample. The first bit the slip detector can test is the one that starts at the first strobe, and it is tested when the second bit after it ends. A sample in the first cycle after reset is served normally.
+While ``rst_ni`` is low, ``ref_o.valid`` and both event pulses are low, and every status field reads zero. A sample in flight when reset is asserted is lost. After reset the NCO phase and frequency are zero, so the first sample is derotated with phase 0, the loop is in acquisition, and the lock window starts with the first sample. The first bit the slip detector can test is the one that starts at the first strobe, and it is tested when the second bit after it ends.
+
+A sample whose ``iq_i.valid`` is asserted in the first cycle after ``rst_ni`` rises is handled like any later sample. It is derotated with phase 0 and output ``LatCarrier`` cycles later, its doubled-phase error updates the loop, so the second sample is derotated with the phase after that update, and it is the first sample of the first lock window.
 
 Symbol timing
 -------------
