@@ -25,6 +25,7 @@ CONTROLS = {
     # The killed row of the filter (M28) changes saturation, which a bounded search reaches only
     # through the multipliers and did not finish, so an inverted output valid stands in.
     "M32": "M33",
+    "M42": "M21",
     "M18": {
         "id": "M18-control",
         "file": "rtl/frontend/qf_fe_fir.sv",
@@ -155,6 +156,17 @@ def prove_sby(ident, row, work):
             print(f"equivalence: {ident} no output difference within the bound, which proves nothing", flush=True)
         else:
             print(f"equivalence: {ident} search ended {status}", flush=True)
+
+    # A proof that starts in the first cycle after reset needs the reset step proved as well
+    if re.search(r"^reset$", template, re.M):
+        print(f"equivalence: {ident} reset step", flush=True)
+        status, _ = run_sby(job, work, "reset")
+        if status == "PASS":
+            print(f"equivalence: {ident} reset step proved", flush=True)
+            passed += 1
+        else:
+            print(f"equivalence: {ident} reset step not proved ({status})", flush=True)
+            failed += 1
 
     # The same miter must catch a row that a test kills
     print(f"equivalence: control {control['id']} must differ at the outputs", flush=True)
