@@ -125,6 +125,11 @@ Unit tests
      - Reference phase across NCO wraps at ±5 kHz
    * - ``unit-carrier_reset``
      - Resets in mid-traffic at every pipeline depth, status in reset, lock after it
+   * - ``unit-carrier_reset_first``
+     - A reset of an idle block and twelve resets in mid-traffic, cut 1 to 39 cycles after a sample
+       and 1 to 3 cycles long, each with a sample in the first cycle after reset. From that sample
+       to the 1,024th, every output phase, derotated value, frequency, lock metric, flag and counter
+       against the model, the first loop update included
    * - ``unit-carrier_restart``
      - Restarts while tracking at ±5 kHz, between samples, with a sample in flight, held for 961
        cycles and just before a sample. State cleared with no loss or slip counted, NCO phase
