@@ -196,6 +196,7 @@ Generator::Generator(const Setup& setup)
   omega_ = radians_per_ns(carrier_hz);
   bit_period_ns_ = kCarrierCyclesPerBit / carrier_hz * 1e9;
   if (setup_.linewidth_hz > 0.0) phase_step_sigma_ = std::sqrt(2.0 * kPi * setup_.linewidth_hz * kPhaseGridNs * 1e-9);
+  walking_ = phase_step_sigma_ > 0.0 || !setup_.phase_ramps.empty();
 
   // Place the field window
   field_on_ = std::max(setup_.field_on_ns, setup_.start_ns);
@@ -282,6 +283,7 @@ void Generator::extend_walk(int64_t index) const {
     int64_t k = phase_base_ + static_cast<int64_t>(phase_walk_.size()) - 1;
     double from = phase_walk_.back();
     double to = from + phase_step_sigma_ * phase_normal_(phase_rng_);
+    if (!setup_.phase_ramps.empty()) to += ramp_phase(k + 1) - ramp_phase(k);
     phase_walk_.push_back(to);
 
     // Solve for every boundary in this grid interval, where the total phase is linear in time
@@ -297,8 +299,19 @@ void Generator::extend_walk(int64_t index) const {
   }
 }
 
+double Generator::ramp_phase(int64_t grid) const {
+  double t = setup_.start_ns + static_cast<double>(grid) * kPhaseGridNs;
+  double phase = 0.0;
+  for (const PhaseRamp& ramp : setup_.phase_ramps) {
+    if (t <= ramp.start_ns) continue;
+    double share = ramp.duration_ns > 0.0 ? std::min(1.0, (t - ramp.start_ns) / ramp.duration_ns) : 1.0;
+    phase += share * ramp.degrees * kPi / 180.0;
+  }
+  return phase;
+}
+
 double Generator::phase_noise(double t_tx) const {
-  if (phase_step_sigma_ <= 0.0 || t_tx <= setup_.start_ns) return 0.0;
+  if (!walking_ || t_tx <= setup_.start_ns) return 0.0;
   double position = (t_tx - setup_.start_ns) / kPhaseGridNs;
   int64_t index = static_cast<int64_t>(position);
   extend_walk(index);
@@ -319,7 +332,7 @@ double Generator::carrier_phase(double t_tx) const {
 }
 
 double Generator::boundary_ns(int64_t bit) const {
-  if (phase_step_sigma_ <= 0.0 || bit <= 0) return setup_.start_ns + bit * bit_period_ns_;
+  if (!walking_ || bit <= 0) return setup_.start_ns + bit * bit_period_ns_;
 
   // Grow the walk until it holds this boundary
   while (static_cast<int64_t>(boundaries_.size()) <= bit) {
@@ -330,7 +343,7 @@ double Generator::boundary_ns(int64_t bit) const {
 }
 
 int64_t Generator::bit_at(double t_ns) const {
-  if (phase_step_sigma_ <= 0.0 || t_ns < setup_.start_ns)
+  if (!walking_ || t_ns < setup_.start_ns)
     return static_cast<int64_t>(std::floor((t_ns - setup_.start_ns) / bit_period_ns_));
 
   // Count whole bits of the carrier's own phase

@@ -85,9 +85,18 @@ struct ChannelSetup {
   std::vector<double> phase_steps_ns;  // 180 degree steps of this channel's carrier (transmitter time)
 };
 
+// Carrier phase ramp of the transponder, linear over its duration. The bit boundaries follow it,
+// as they follow the phase noise.
+struct PhaseRamp {
+  double start_ns = 0.0;         // transmitter time
+  double duration_ns = 0.0;
+  double degrees = 0.0;
+};
+
 struct Setup {
   double carrier_offset_hz = 0.0;
   double linewidth_hz = 0.0;     // phase noise as a Wiener process of this Lorentzian width
+  std::vector<PhaseRamp> phase_ramps;  // common to the three channels
   double start_ns = 1000.0;      // first bit of the preamble at the antenna plane
   double field_on_ns = -1.0;     // field onset, below start_ns means at start_ns
   double field_off_ns = -1.0;    // field end, negative means never
@@ -137,6 +146,7 @@ class Generator {
   int sign_after(int64_t bit);
   int sign_at(int channel, double t_tx);
   double phase_noise(double t_tx) const;
+  double ramp_phase(int64_t grid) const;  // summed ramps at a point of the phase grid, in rad
   double carrier_phase(double t_tx) const;  // total phase since the first boundary, in rad
   void extend_walk(int64_t index) const;
 
@@ -168,6 +178,7 @@ class Generator {
   mutable int64_t phase_base_ = 0;
   mutable std::vector<double> boundaries_;
   double phase_step_sigma_ = 0.0;
+  bool walking_ = false;         // phase noise or ramps, so the boundaries leave the nominal grid
   std::array<bool, 3> frozen_valid_{};
   std::array<int, 3> frozen_code_{};
   std::vector<Event> scratch_;

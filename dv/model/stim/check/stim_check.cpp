@@ -155,6 +155,61 @@ void check_noisy_boundaries(qf::Checker& checker) {
   }
 }
 
+void check_phase_ramps(qf::Checker& checker) {
+  // A ramp moves the boundaries with the carrier, so they stay on its positive-going zero
+  // crossings and end up shifted by the ramp's share of a carrier period
+  for (double degrees : {135.0, -135.0}) {
+    Setup setup;
+    std::mt19937_64 rng(29);
+    setup.telegrams = {random_payload(rng)};
+    setup.carrier_offset_hz = 5000.0;
+    setup.start_ns = 987.6;
+    setup.seed = 31;
+    const double ramp_start = setup.start_ns + 500.3 * 2000.0;
+    setup.phase_ramps.push_back({ramp_start, 2000.0, degrees});
+    for (auto& path : setup.path) path = AnalogPath::identity();
+    for (auto& ch : setup.channel) {
+      ch.noise = false;
+      ch.amplitude = 1.0;
+    }
+    Generator generator(setup);
+
+    // Walk the boundaries across the ramp
+    const int64_t bits = 1200;
+    const double period = generator.bit_period_ns();
+    double near = std::sin(2 * kPi * 4.005e6 * 0.5e-9);
+    int off_crossing = 0;
+    int wrong_index = 0;
+    int polarity = 1;
+    for (int64_t n = 1; n < bits; ++n) {
+      int previous = polarity;
+      if (generator.bit_value(n)) polarity = -polarity;
+      double tau = generator.boundary_ns(n);
+      double before = generator.analog(0, tau - 0.5) * previous;
+      double at = generator.analog(0, tau);
+      double after = generator.analog(0, tau + 0.5) * polarity;
+      if (std::abs(at) > 1e-6 || std::abs(before / near + 1.0) > 0.05 || std::abs(after / near - 1.0) > 0.05)
+        ++off_crossing;
+      if (generator.bit_at(tau + 0.01) != n || generator.bit_at(tau - 0.01) != n - 1) ++wrong_index;
+    }
+
+    // Compare the shift after the ramp with a share of the carrier period
+    double carrier_ns = period / kCarrierCyclesPerBit;
+    double expected = -degrees / 360.0 * carrier_ns;
+    double shift_before = generator.boundary_ns(400) - setup.start_ns - 400 * period;
+    double shift_after = generator.boundary_ns(1100) - setup.start_ns - 1100 * period;
+    checker.progress("ramp of %+.0f degrees: boundaries moved by %+.3f ns (expected %+.3f ns)", degrees, shift_after,
+                     expected);
+    checker.check(std::abs(shift_before) < 1e-6, "ramp of %+.0f degrees moved boundaries before it by %.3e ns", degrees,
+                  shift_before);
+    checker.check(std::abs(shift_after - expected) < 1e-6, "ramp of %+.0f degrees: boundaries moved by %+.6f ns, "
+                  "expected %+.6f ns", degrees, shift_after, expected);
+    checker.check(off_crossing == 0, "ramp of %+.0f degrees: %d boundaries off a positive-going zero crossing", degrees,
+                  off_crossing);
+    checker.check(wrong_index == 0, "ramp of %+.0f degrees: bit index wrong at %d boundaries", degrees, wrong_index);
+  }
+}
+
 void check_noise(qf::Checker& checker) {
   // Measure the noise variance before onset
   Setup setup;
@@ -292,6 +347,8 @@ int main() {
   check_boundaries(checker);
   checker.progress("bit boundaries with carrier phase noise");
   check_noisy_boundaries(checker);
+  checker.progress("bit boundaries with a carrier phase ramp");
+  check_phase_ramps(checker);
   checker.progress("noise");
   check_noise(checker);
   checker.progress("analog paths");
