@@ -1,0 +1,289 @@
+// Record stamps against the true sync boundaries
+
+#include <cstdio>
+#include <map>
+#include <string>
+
+#include "targets_common.h"
+#include "tlm/qf_tlm_record.h"
+
+using namespace qf;
+using namespace qf::targets;
+
+namespace {
+
+// A stamp outside the prelock mask must lie on its true candidate: within half a candidate of the
+// boundary, plus the one tick that a noise-free stamp may be off
+constexpr double kCandidateTicks = 40.0;
+constexpr double kLimitTicks = kCandidateTicks / 2 + kNoiseFreeTicks;
+
+// Earliest confirmed candidate after field onset with the reset values, in bits: a quality window
+// after the handover, the gear hold and a confirmation window. A sync word that starts earlier,
+// like the first one after the preamble, can never carry a locked stamp.
+constexpr int kFirstLockableBit = 16 + 16 + 32;
+
+struct Scene {
+  const char* name = "";
+  double offset_hz = 5000.0;
+  double ebn0_db = 12.0;
+  int noisy = -1;                 // the only noisy channel, or -1 for all three
+  int disabled = -1;
+  int telegrams = 6;
+  std::vector<int> ramp_before;   // telegrams whose sync word follows a carrier phase ramp
+  int onset_telegram = 0;         // field onset this many bits before that telegram's sync word,
+  int onset_lead_bits = 0;        // or at the preamble when the telegram is 0
+  uint64_t salt = 0;
+};
+
+constexpr int kRampLeadBits = 48;
+constexpr double kRampDegrees = 135.0;
+
+struct Tally {
+  int records = 0;
+  int channel_checked = 0;
+  int channel_prelock = 0;
+  int fused_checked = 0;
+  int channel_wrong = 0;
+  int fused_wrong = 0;
+  double worst_ticks = 0.0;
+  std::vector<double> fused_ns;
+  std::map<int64_t, int> telegrams;
+};
+
+// Drop the vote limits on CRC failures and missing copies, as the loss measurement does, so that a
+// channel that fails its CRC keeps its stamp in the records
+void open_monitor_limits(Harness& tb) {
+  uint32_t limits = (QF_MON_LIMIT_ADC_RESET << QF_MON_LIMIT_ADC_LSB) | (QF_MON_LIMIT_LOCK_RESET << QF_MON_LIMIT_LOCK_LSB);
+  tb.checker().check(!tb.apb_write(QF_MON_LIMIT_OFFSET, limits), "monitor limit write refused");
+}
+
+// Judge one telegram record against the stimulus
+void score(Harness& tb, const stim::Generator& generator, int64_t time_lag, const Record& record, unsigned enabled,
+           Tally& tally) {
+  Checker& checker = tb.checker();
+  int64_t telegram = 0;
+  const double fused = stamp_error_ns(generator, record.fused_stamp(), time_lag, &telegram) / kTickNs;
+  const unsigned member = record.member();
+  const unsigned joined = member | record.outlier();
+  const unsigned prelock = record.prelock();
+  const unsigned channel_prelock = static_cast<unsigned>(record.words.at(1) >> 8) & 0x7;
+  ++tally.records;
+  ++tally.telegrams[telegram];
+
+  // Check content and masks
+  checker.check(record.type() == 1, "record %u: type %u", record.sequence(), record.type());
+  checker.check(record.payload() == generator.payload_of(telegram), "record %u: payload differs from telegram %lld",
+                record.sequence(), static_cast<long long>(telegram));
+  checker.check((joined & ~enabled) == 0, "record %u: disabled channel joined (member %u outlier %u)",
+                record.sequence(), member, record.outlier());
+  checker.check((channel_prelock & ~joined) == 0, "record %u: W1 prelock bits %u outside the joined channels %u",
+                record.sequence(), channel_prelock, joined);
+  checker.check(prelock == (channel_prelock & member),
+                "record %u: header prelock %u, W1 bits 10:8 give %u for members %u (W1 bits 31:0 0x%08X)",
+                record.sequence(), prelock, channel_prelock & member, member,
+                static_cast<unsigned>(record.words.at(1) & 0xFFFFFFFFu));
+  std::array<uint64_t, kChannels> stamps{};
+  for (int c = 0; c < kChannels; ++c) {
+    stamps[c] = record.channel_stamp(c);
+    if (!(joined >> c & 1u))
+      checker.check(stamps[c] == 0, "record %u: channel %d did not join but has a stamp", record.sequence(), c);
+  }
+  checker.check(record.fused_stamp() == tlm::fuse_telegram(stamps, static_cast<uint8_t>(record.agree()),
+                                                            static_cast<uint8_t>(prelock)),
+                "record %u: fused stamp %llu is not the centre of the locked agreeing stamps", record.sequence(),
+                static_cast<unsigned long long>(record.fused_stamp()));
+
+  // Take the header's mask for members and W1 for outliers, which the header does not cover
+  const unsigned unlocked = prelock | (channel_prelock & record.outlier());
+  const double onset_bits = (generator.sync_ns(telegram) - generator.field_on_ns()) / generator.bit_period_ns();
+  if (onset_bits < kFirstLockableBit)
+    checker.check((unlocked & joined) == joined,
+                  "record %u: sync %.0f bits after field onset, but locked stamps (prelock %u, joined %u)",
+                  record.sequence(), onset_bits, unlocked, joined);
+
+  // Check every locked channel stamp
+  std::array<double, kChannels> error{};
+  for (int c = 0; c < kChannels; ++c) {
+    if (!(joined >> c & 1u)) continue;
+    error[c] = stamp_error_ns(generator, record.channel_stamp(c), time_lag, nullptr) / kTickNs;
+    if (unlocked >> c & 1u) {
+      ++tally.channel_prelock;
+      continue;
+    }
+    ++tally.channel_checked;
+    tally.worst_ticks = std::max(tally.worst_ticks, std::abs(error[c]));
+    if (std::abs(error[c]) > kLimitTicks) ++tally.channel_wrong;
+    checker.check(std::abs(error[c]) <= kLimitTicks,
+                  "record %u telegram %lld channel %d: locked stamp %+.1f ticks from the boundary (prelock %u)",
+                  record.sequence(), static_cast<long long>(telegram), c, error[c], prelock);
+  }
+
+  // Check the fused stamp when a locked member agrees
+  const bool fused_locked = (record.agree() & ~prelock & 0x7u) != 0;
+  if (fused_locked) {
+    ++tally.fused_checked;
+    tally.fused_ns.push_back(fused * kTickNs);
+    tally.worst_ticks = std::max(tally.worst_ticks, std::abs(fused));
+    if (std::abs(fused) > kLimitTicks) ++tally.fused_wrong;
+    checker.check(std::abs(fused) <= kLimitTicks,
+                  "record %u telegram %lld: fused stamp %+.1f ticks from the boundary (agree %u prelock %u)",
+                  record.sequence(), static_cast<long long>(telegram), fused, record.agree(), prelock);
+  }
+  checker.progress("record %u telegram %lld: fused %+.1f%s, channels %+.1f/%+.1f/%+.1f ticks, member %u agree %u "
+                   "crc_ok %u outlier %u prelock %u (W1 %u)",
+                   record.sequence(), static_cast<long long>(telegram), fused, fused_locked ? "" : " (unchecked)",
+                   error[0], error[1], error[2], member, record.agree(), record.crc_ok(), record.outlier(), prelock,
+                   channel_prelock);
+}
+
+void run(Harness& tb, const Scene& scene) {
+  Checker& checker = tb.checker();
+  const unsigned enabled = scene.disabled < 0 ? 0x7u : 0x7u & ~(1u << scene.disabled);
+  const int telegrams = static_cast<int>(tb.args().value("telegrams", scene.telegrams));
+  tb.set_ready_probability(0.7);
+  std::mt19937_64 rng(tb.args().seed * 1000 + 3000 + scene.salt);
+
+  // Build the scene
+  stim::Setup setup = base_setup(rng, scene.ebn0_db, scene.offset_hz);
+  if (scene.noisy >= 0) {
+    for (int c = 0; c < kChannels; ++c)
+      if (c != scene.noisy) setup.channel[c].noise = false;
+    // Keep the noisy channel out of clipping, as in the loss measurement
+    setup.channel[scene.noisy].amplitude = 250.0;
+  }
+  {
+    stim::Generator timing(setup);
+    const double period = timing.bit_period_ns();
+    double sign = 1.0;
+    if (scene.onset_telegram > 0)
+      setup.field_on_ns = timing.sync_ns(scene.onset_telegram) - scene.onset_lead_bits * period;
+    for (int k : scene.ramp_before) {
+      setup.phase_ramps.push_back({timing.sync_ns(k) - kRampLeadBits * period, period, sign * kRampDegrees});
+      sign = -sign;
+    }
+  }
+  checker.progress("%s: %.1f dB%s, offset %+.0f Hz, phase noise %.0f Hz, %d telegrams, channels %u enabled, "
+                   "%zu phase ramps of %.0f degrees, field onset %.0f bits before sync %d",
+                   scene.name, scene.ebn0_db,
+                   scene.noisy >= 0 ? (" on channel " + std::to_string(scene.noisy) + " alone").c_str() : "",
+                   scene.offset_hz, setup.linewidth_hz, telegrams, enabled, setup.phase_ramps.size(), kRampDegrees,
+                   scene.onset_telegram > 0 ? double(scene.onset_lead_bits) : double(stim::kPreambleBits),
+                   scene.onset_telegram);
+
+  // Configure the block
+  tb.reset();
+  open_monitor_limits(tb);
+  if (enabled != 0x7u)
+    checker.check(!tb.apb_write(QF_CHAN_ENABLE_OFFSET, enabled << QF_CHAN_ENABLE_MASK_LSB), "CHAN_ENABLE write refused");
+  configure_delays(tb, setup);
+  const unsigned applied = (tb.apb_read(QF_CHAN_ENABLE_OFFSET) & QF_CHAN_ENABLE_MASK_MASK) >> QF_CHAN_ENABLE_MASK_LSB;
+  checker.check(applied == enabled, "CHAN_ENABLE reads %u, expected %u", applied, enabled);
+  int64_t time_lag = time_offset(tb);
+  stim::Generator generator(setup);
+  attach(tb, generator);
+
+  // Collect the records
+  Tally tally;
+  const uint64_t end = static_cast<uint64_t>((generator.sync_ns(telegrams) + 40 * generator.bit_period_ns()) / kTickNs);
+  tb.set_cycle_limit(tb.total_cycles() + end + 100000);
+  while (tb.cycle() < end) {
+    Record record;
+    if (!tb.wait_record(record, end - tb.cycle())) break;
+    if (record.is_telegram()) score(tb, generator, time_lag, record, enabled, tally);
+  }
+
+  // List the telegrams that must have given a record. Those within a telegram of field onset are
+  // left to acquisition, and a telegram that holds a ramp carries its slip's bit error.
+  std::vector<int> required;
+  for (int k = 0; k < telegrams; ++k) {
+    if (generator.sync_ns(k) - generator.field_on_ns() < stim::kTelegramBits * generator.bit_period_ns()) continue;
+    bool ramped = false;
+    for (const auto& ramp : setup.phase_ramps)
+      ramped = ramped || (ramp.start_ns + ramp.duration_ns >= generator.sync_ns(k) - 2 * generator.bit_period_ns() &&
+                          ramp.start_ns <= generator.sync_ns(k + 1));
+    if (!ramped) required.push_back(k);
+  }
+  int present = 0;
+  for (int k : required) {
+    const bool seen = tally.telegrams.count(k) != 0;
+    present += seen;
+    checker.check(seen, "telegram %d gave no record", k);
+  }
+  for (const auto& entry : tally.telegrams) {
+    checker.check(entry.first >= 0 && entry.first < telegrams, "record for telegram %lld, never sent",
+                  static_cast<long long>(entry.first));
+    checker.check(entry.second == 1, "telegram %lld gave %d records", static_cast<long long>(entry.first),
+                  entry.second);
+  }
+
+  // Report the loops and the totals
+  for (int c = 0; c < kChannels; ++c) {
+    ChannelStatus status = read_status(tb, c);
+    checker.progress("channel %d: carrier lock losses %u, slips %u, timing lock losses %u, syncs %u", c,
+                     status.carrier_losses, status.slips, status.timing_losses, status.syncs);
+  }
+  const double fused_rms = rms(tally.fused_ns);
+  checker.progress("%d records (%d of %zu required telegrams), %d locked channel stamps checked, %d prelock, "
+                   "%d fused stamps checked", tally.records, present, required.size(), tally.channel_checked,
+                   tally.channel_prelock, tally.fused_checked);
+  checker.progress("stamps beyond %.0f ticks: %d channel, %d fused; worst %.1f ticks; fused RMS %.2f ns", kLimitTicks,
+                   tally.channel_wrong, tally.fused_wrong, tally.worst_ticks, fused_rms);
+  checker.check(tally.fused_checked > 0, "no fused stamp was formed from a locked member");
+  checker.check(fused_rms <= kStampRmsNs, "fused stamp error RMS %.2f ns above %.0f ns", fused_rms, kStampRmsNs);
+}
+
+}  // namespace
+
+// Three channels at 12 dB with phase noise
+QF_TEST(stamp_truth) {
+  Scene scene;
+  scene.name = "three channels";
+  scene.offset_hz = tb.args().value("offset_hz", 5000);
+  scene.salt = scene.offset_hz > 0 ? 0 : 1;
+  run(tb, scene);
+}
+
+// One channel disabled, so the fused stamp is the mean of two
+QF_TEST(stamp_truth_masked) {
+  Scene scene;
+  scene.name = "one channel disabled";
+  scene.offset_hz = tb.args().value("offset_hz", -5000);
+  scene.disabled = static_cast<int>(tb.args().value("disabled", 1));
+  scene.salt = 10 + scene.disabled;
+  run(tb, scene);
+}
+
+// One channel at the implementation-loss level, the other two clean so that they carry the vote
+QF_TEST(stamp_truth_weak) {
+  Scene scene;
+  scene.name = "weak channel";
+  const int part = tb.args().part;
+  scene.offset_hz = tb.args().value("offset_hz", (part / kChannels) % 2 ? -5000 : 5000);
+  scene.ebn0_db = debpsk_ebn0_db(kLossTargetPb) + kLossMarginDb;
+  scene.noisy = static_cast<int>(tb.args().value("noisy", part % kChannels));
+  scene.salt = 20 + 2 * scene.noisy + (scene.offset_hz > 0 ? 0 : 1) + 100 * part;
+  run(tb, scene);
+}
+
+// Fast carrier phase ramps of 135 degrees, which the carrier loop follows by slipping to the
+// nearer of its two points. The bit boundaries move with the carrier, so the stamps must too.
+QF_TEST(stamp_truth_ramp) {
+  Scene scene;
+  scene.name = "carrier phase ramps";
+  scene.offset_hz = tb.args().value("offset_hz", 5000);
+  scene.ramp_before = {2, 5};
+  scene.salt = 40;
+  run(tb, scene);
+}
+
+// Field onset shortly before a sync word in mid-telegram, so that sync cannot carry a locked stamp
+QF_TEST(stamp_truth_onset) {
+  Scene scene;
+  scene.name = "onset before a sync word";
+  scene.offset_hz = tb.args().value("offset_hz", -5000);
+  scene.telegrams = 4;
+  scene.onset_telegram = 1;
+  scene.onset_lead_bits = static_cast<int>(tb.args().value("lead_bits", 40));
+  scene.salt = 50;
+  run(tb, scene);
+}
