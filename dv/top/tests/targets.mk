@@ -25,3 +25,8 @@ targets-total:
 
 TOP_TESTS += harness_smoke
 harness_smoke_ARGS := +seed=$(SEED)
+
+# Longer runs of the weak-channel stamp scene, each channel at each offset in turn
+STAMP_TRUTH_WEAK_PARTS := 0 1 2 3 4 5
+TARGET_TESTS += $(addprefix stamp_truth_weak.long,$(STAMP_TRUTH_WEAK_PARTS))
+$(foreach k,$(STAMP_TRUTH_WEAK_PARTS),$(eval stamp_truth_weak.long$(k)_ARGS := +seed=$(SEED) +part=$(k) +telegrams=24))
