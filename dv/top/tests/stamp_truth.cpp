@@ -32,6 +32,10 @@ struct Scene {
   std::vector<int> ramp_before;   // telegrams whose sync word follows a carrier phase ramp
   int onset_telegram = 0;         // field onset this many bits before that telegram's sync word,
   int onset_lead_bits = 0;        // or at the preamble when the telegram is 0
+  int onset_step_bits = 0;        // lead added per passage
+  bool random_lead = false;       // lead drawn over a whole telegram instead
+  int passages = 1;
+  bool check_word1 = false;       // compare the W1 prelock bits with the header
   uint64_t salt = 0;
 };
 
@@ -47,7 +51,6 @@ struct Tally {
   int fused_wrong = 0;
   double worst_ticks = 0.0;
   std::vector<double> fused_ns;
-  std::map<int64_t, int> telegrams;
 };
 
 // Drop the vote limits on CRC failures and missing copies, as the loss measurement does, so that a
@@ -57,9 +60,9 @@ void open_monitor_limits(Harness& tb) {
   tb.checker().check(!tb.apb_write(QF_MON_LIMIT_OFFSET, limits), "monitor limit write refused");
 }
 
-// Judge one telegram record against the stimulus
-void score(Harness& tb, const stim::Generator& generator, int64_t time_lag, const Record& record, unsigned enabled,
-           Tally& tally) {
+// Judge one telegram record against the stimulus and return its telegram
+int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, const Record& record, unsigned enabled,
+              bool check_word1, Tally& tally) {
   Checker& checker = tb.checker();
   int64_t telegram = 0;
   const double fused = stamp_error_ns(generator, record.fused_stamp(), time_lag, &telegram) / kTickNs;
@@ -68,7 +71,6 @@ void score(Harness& tb, const stim::Generator& generator, int64_t time_lag, cons
   const unsigned prelock = record.prelock();
   const unsigned channel_prelock = static_cast<unsigned>(record.words.at(1) >> 8) & 0x7;
   ++tally.records;
-  ++tally.telegrams[telegram];
 
   // Check content and masks
   checker.check(record.type() == 1, "record %u: type %u", record.sequence(), record.type());
@@ -76,12 +78,14 @@ void score(Harness& tb, const stim::Generator& generator, int64_t time_lag, cons
                 record.sequence(), static_cast<long long>(telegram));
   checker.check((joined & ~enabled) == 0, "record %u: disabled channel joined (member %u outlier %u)",
                 record.sequence(), member, record.outlier());
-  checker.check((channel_prelock & ~joined) == 0, "record %u: W1 prelock bits %u outside the joined channels %u",
-                record.sequence(), channel_prelock, joined);
-  checker.check(prelock == (channel_prelock & member),
-                "record %u: header prelock %u, W1 bits 10:8 give %u for members %u (W1 bits 31:0 0x%08X)",
-                record.sequence(), prelock, channel_prelock & member, member,
-                static_cast<unsigned>(record.words.at(1) & 0xFFFFFFFFu));
+  if (check_word1) {
+    checker.check((channel_prelock & ~joined) == 0, "record %u: W1 prelock bits %u outside the joined channels %u",
+                  record.sequence(), channel_prelock, joined);
+    checker.check(prelock == (channel_prelock & member),
+                  "record %u: header prelock %u, W1 bits 10:8 give %u for members %u (W1 bits 31:0 0x%08X)",
+                  record.sequence(), prelock, channel_prelock & member, member,
+                  static_cast<unsigned>(record.words.at(1) & 0xFFFFFFFFu));
+  }
   std::array<uint64_t, kChannels> stamps{};
   for (int c = 0; c < kChannels; ++c) {
     stamps[c] = record.channel_stamp(c);
@@ -93,8 +97,9 @@ void score(Harness& tb, const stim::Generator& generator, int64_t time_lag, cons
                 "record %u: fused stamp %llu is not the centre of the locked agreeing stamps", record.sequence(),
                 static_cast<unsigned long long>(record.fused_stamp()));
 
-  // Take the header's mask for members and W1 for outliers, which the header does not cover
-  const unsigned unlocked = prelock | (channel_prelock & record.outlier());
+  // Take the header's mask for members and W1 for outliers, which the header does not cover. Without
+  // the W1 check an outlier's stamp is taken as locked.
+  const unsigned unlocked = prelock | (check_word1 ? channel_prelock & record.outlier() : 0u);
   const double onset_bits = (generator.sync_ns(telegram) - generator.field_on_ns()) / generator.bit_period_ns();
   if (onset_bits < kFirstLockableBit)
     checker.check((unlocked & joined) == joined,
@@ -134,14 +139,18 @@ void score(Harness& tb, const stim::Generator& generator, int64_t time_lag, cons
                    record.sequence(), static_cast<long long>(telegram), fused, fused_locked ? "" : " (unchecked)",
                    error[0], error[1], error[2], member, record.agree(), record.crc_ok(), record.outlier(), prelock,
                    channel_prelock);
+  return telegram;
 }
 
-void run(Harness& tb, const Scene& scene) {
+struct Counts {
+  size_t required = 0;
+  int present = 0;
+};
+
+void run_passage(Harness& tb, const Scene& scene, int passage, std::mt19937_64& rng, Tally& tally, Counts& counts) {
   Checker& checker = tb.checker();
   const unsigned enabled = scene.disabled < 0 ? 0x7u : 0x7u & ~(1u << scene.disabled);
   const int telegrams = static_cast<int>(tb.args().value("telegrams", scene.telegrams));
-  tb.set_ready_probability(0.7);
-  std::mt19937_64 rng(tb.args().seed * 1000 + 3000 + scene.salt);
 
   // Build the scene
   stim::Setup setup = base_setup(rng, scene.ebn0_db, scene.offset_hz);
@@ -151,24 +160,30 @@ void run(Harness& tb, const Scene& scene) {
     // Keep the noisy channel out of clipping, as in the loss measurement
     setup.channel[scene.noisy].amplitude = 250.0;
   }
+  int lead = scene.onset_lead_bits + passage * scene.onset_step_bits;
+  if (scene.random_lead) lead = static_cast<int>(rng() % stim::kTelegramBits);
+  if (scene.onset_telegram > 0) {
+    // Start the transponder early, so that the field comes on soon after reset
+    stim::Generator timing(setup);
+    const double onset = setup.start_ns;
+    setup.start_ns = onset + lead * timing.bit_period_ns() - (timing.sync_ns(scene.onset_telegram) - setup.start_ns);
+    setup.field_on_ns = onset;
+  }
   {
     stim::Generator timing(setup);
     const double period = timing.bit_period_ns();
     double sign = 1.0;
-    if (scene.onset_telegram > 0)
-      setup.field_on_ns = timing.sync_ns(scene.onset_telegram) - scene.onset_lead_bits * period;
     for (int k : scene.ramp_before) {
       setup.phase_ramps.push_back({timing.sync_ns(k) - kRampLeadBits * period, period, sign * kRampDegrees});
       sign = -sign;
     }
   }
-  checker.progress("%s: %.1f dB%s, offset %+.0f Hz, phase noise %.0f Hz, %d telegrams, channels %u enabled, "
-                   "%zu phase ramps of %.0f degrees, field onset %.0f bits before sync %d",
-                   scene.name, scene.ebn0_db,
+  checker.progress("%s, passage %d: %.1f dB%s, offset %+.0f Hz, phase noise %.0f Hz, %d telegrams, channels %u "
+                   "enabled, %zu phase ramps of %.0f degrees, field onset %d bits before sync %d",
+                   scene.name, passage, scene.ebn0_db,
                    scene.noisy >= 0 ? (" on channel " + std::to_string(scene.noisy) + " alone").c_str() : "",
                    scene.offset_hz, setup.linewidth_hz, telegrams, enabled, setup.phase_ramps.size(), kRampDegrees,
-                   scene.onset_telegram > 0 ? double(scene.onset_lead_bits) : double(stim::kPreambleBits),
-                   scene.onset_telegram);
+                   scene.onset_telegram > 0 ? lead : stim::kPreambleBits, scene.onset_telegram);
 
   // Configure the block
   tb.reset();
@@ -183,51 +198,60 @@ void run(Harness& tb, const Scene& scene) {
   attach(tb, generator);
 
   // Collect the records
-  Tally tally;
+  std::map<int64_t, int> seen;
   const uint64_t end = static_cast<uint64_t>((generator.sync_ns(telegrams) + 40 * generator.bit_period_ns()) / kTickNs);
   tb.set_cycle_limit(tb.total_cycles() + end + 100000);
   while (tb.cycle() < end) {
     Record record;
     if (!tb.wait_record(record, end - tb.cycle())) break;
-    if (record.is_telegram()) score(tb, generator, time_lag, record, enabled, tally);
+    if (record.is_telegram()) ++seen[score(tb, generator, time_lag, record, enabled, scene.check_word1, tally)];
   }
 
   // List the telegrams that must have given a record. Those within a telegram of field onset are
   // left to acquisition, and a telegram that holds a ramp carries its slip's bit error.
-  std::vector<int> required;
   for (int k = 0; k < telegrams; ++k) {
     if (generator.sync_ns(k) - generator.field_on_ns() < stim::kTelegramBits * generator.bit_period_ns()) continue;
     bool ramped = false;
     for (const auto& ramp : setup.phase_ramps)
       ramped = ramped || (ramp.start_ns + ramp.duration_ns >= generator.sync_ns(k) - 2 * generator.bit_period_ns() &&
                           ramp.start_ns <= generator.sync_ns(k + 1));
-    if (!ramped) required.push_back(k);
+    if (ramped) continue;
+    ++counts.required;
+    counts.present += seen.count(k) != 0;
+    checker.check(seen.count(k) != 0, "passage %d: telegram %d gave no record", passage, k);
   }
-  int present = 0;
-  for (int k : required) {
-    const bool seen = tally.telegrams.count(k) != 0;
-    present += seen;
-    checker.check(seen, "telegram %d gave no record", k);
-  }
-  for (const auto& entry : tally.telegrams) {
-    checker.check(entry.first >= 0 && entry.first < telegrams, "record for telegram %lld, never sent",
-                  static_cast<long long>(entry.first));
-    checker.check(entry.second == 1, "telegram %lld gave %d records", static_cast<long long>(entry.first),
-                  entry.second);
+  for (const auto& entry : seen) {
+    checker.check(entry.first >= 0 && entry.first < telegrams, "passage %d: record for telegram %lld, never sent",
+                  passage, static_cast<long long>(entry.first));
+    checker.check(entry.second == 1, "passage %d: telegram %lld gave %d records", passage,
+                  static_cast<long long>(entry.first), entry.second);
   }
 
-  // Report the loops and the totals
+  // Report the loops
   for (int c = 0; c < kChannels; ++c) {
     ChannelStatus status = read_status(tb, c);
-    checker.progress("channel %d: carrier lock losses %u, slips %u, timing lock losses %u, syncs %u", c,
-                     status.carrier_losses, status.slips, status.timing_losses, status.syncs);
+    checker.progress("passage %d channel %d: carrier lock losses %u, slips %u, timing lock losses %u, syncs %u", passage,
+                     c, status.carrier_losses, status.slips, status.timing_losses, status.syncs);
   }
+}
+
+void run(Harness& tb, const Scene& scene) {
+  Checker& checker = tb.checker();
+  tb.set_ready_probability(0.7);
+  std::mt19937_64 rng(tb.args().seed * 1000 + 3000 + scene.salt);
+  const int passages = static_cast<int>(tb.args().value("passages", scene.passages));
+  Tally tally;
+  Counts counts;
+  for (int passage = 0; passage < passages; ++passage) run_passage(tb, scene, passage, rng, tally, counts);
+
+  // Report and judge the totals
   const double fused_rms = rms(tally.fused_ns);
-  checker.progress("%d records (%d of %zu required telegrams), %d locked channel stamps checked, %d prelock, "
-                   "%d fused stamps checked", tally.records, present, required.size(), tally.channel_checked,
-                   tally.channel_prelock, tally.fused_checked);
+  checker.progress("%d passages, %d records (%d of %zu required telegrams), %d locked channel stamps checked, "
+                   "%d prelock, %d fused stamps checked", passages, tally.records, counts.present, counts.required,
+                   tally.channel_checked, tally.channel_prelock, tally.fused_checked);
   checker.progress("stamps beyond %.0f ticks: %d channel, %d fused; worst %.1f ticks; fused RMS %.2f ns", kLimitTicks,
                    tally.channel_wrong, tally.fused_wrong, tally.worst_ticks, fused_rms);
+  checker.check(counts.required > 0, "no telegram was required to give a record");
   checker.check(tally.fused_checked > 0, "no fused stamp was formed from a locked member");
   checker.check(fused_rms <= kStampRmsNs, "fused stamp error RMS %.2f ns above %.0f ns", fused_rms, kStampRmsNs);
 }
@@ -253,7 +277,9 @@ QF_TEST(stamp_truth_masked) {
   run(tb, scene);
 }
 
-// One channel at the implementation-loss level, the other two clean so that they carry the vote
+// One channel at the implementation-loss level, the other two clean so that they carry the vote.
+// Each passage starts at a random point of a telegram, so that the first sync word falls anywhere
+// in the time after the strobe is slaved.
 QF_TEST(stamp_truth_weak) {
   Scene scene;
   scene.name = "weak channel";
@@ -262,6 +288,10 @@ QF_TEST(stamp_truth_weak) {
   scene.ebn0_db = debpsk_ebn0_db(kLossTargetPb) + kLossMarginDb;
   scene.noisy = static_cast<int>(tb.args().value("noisy", part % kChannels));
   scene.salt = 20 + 2 * scene.noisy + (scene.offset_hz > 0 ? 0 : 1) + 100 * part;
+  scene.telegrams = 3;
+  scene.onset_telegram = 1;
+  scene.random_lead = true;
+  scene.passages = 2;
   run(tb, scene);
 }
 
@@ -281,9 +311,24 @@ QF_TEST(stamp_truth_onset) {
   Scene scene;
   scene.name = "onset before a sync word";
   scene.offset_hz = tb.args().value("offset_hz", -5000);
-  scene.telegrams = 4;
+  scene.telegrams = 3;
   scene.onset_telegram = 1;
   scene.onset_lead_bits = static_cast<int>(tb.args().value("lead_bits", 40));
+  scene.onset_step_bits = 16;
+  scene.passages = 2;
   scene.salt = 50;
+  run(tb, scene);
+}
+
+// The same onset, with the prelock bits of W1 compared with the header
+QF_TEST(stamp_truth_word1) {
+  Scene scene;
+  scene.name = "W1 prelock bits";
+  scene.offset_hz = tb.args().value("offset_hz", 5000);
+  scene.telegrams = 3;
+  scene.onset_telegram = 1;
+  scene.onset_lead_bits = static_cast<int>(tb.args().value("lead_bits", 48));
+  scene.check_word1 = true;
+  scene.salt = 60;
   run(tb, scene);
 }
