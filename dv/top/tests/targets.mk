@@ -26,7 +26,7 @@ targets-total:
 TOP_TESTS += harness_smoke
 harness_smoke_ARGS := +seed=$(SEED)
 
-# Longer runs of the weak-channel stamp scene, each channel at each offset in turn
+# Longer runs of the weak-channel stamp scene, eight passages for each channel at each offset
 STAMP_TRUTH_WEAK_PARTS := 0 1 2 3 4 5
 TARGET_TESTS += $(addprefix stamp_truth_weak.long,$(STAMP_TRUTH_WEAK_PARTS))
-$(foreach k,$(STAMP_TRUTH_WEAK_PARTS),$(eval stamp_truth_weak.long$(k)_ARGS := +seed=$(SEED) +part=$(k) +telegrams=24))
+$(foreach k,$(STAMP_TRUTH_WEAK_PARTS),$(eval stamp_truth_weak.long$(k)_ARGS := +seed=$(SEED) +part=$(k) +passages=8))
