@@ -97,21 +97,25 @@ int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, c
                 "record %u: fused stamp %llu is not the centre of the locked agreeing stamps", record.sequence(),
                 static_cast<unsigned long long>(record.fused_stamp()));
 
-  // Take the header's mask for members and W1 for outliers, which the header does not cover. Without
-  // the W1 check an outlier's stamp is taken as locked.
-  const unsigned unlocked = prelock | (check_word1 ? channel_prelock & record.outlier() : 0u);
+  // Expect no locked stamp on a sync word that starts too soon after onset
   const double onset_bits = (generator.sync_ns(telegram) - generator.field_on_ns()) / generator.bit_period_ns();
-  if (onset_bits < kFirstLockableBit)
-    checker.check((unlocked & joined) == joined,
-                  "record %u: sync %.0f bits after field onset, but locked stamps (prelock %u, joined %u)",
-                  record.sequence(), onset_bits, unlocked, joined);
+  if (onset_bits < kFirstLockableBit) {
+    checker.check(prelock == member, "record %u: sync %.0f bits after field onset, but header prelock %u for members %u",
+                  record.sequence(), onset_bits, prelock, member);
+    if (check_word1)
+      checker.check(channel_prelock == joined,
+                    "record %u: sync %.0f bits after field onset, but W1 prelock bits %u for joined channels %u",
+                    record.sequence(), onset_bits, channel_prelock, joined);
+  }
 
-  // Check every locked channel stamp
+  // Check every member stamp outside the header's prelock mask. An outlier's stamp is left out of
+  // the vote and only reported.
   std::array<double, kChannels> error{};
   for (int c = 0; c < kChannels; ++c) {
     if (!(joined >> c & 1u)) continue;
     error[c] = stamp_error_ns(generator, record.channel_stamp(c), time_lag, nullptr) / kTickNs;
-    if (unlocked >> c & 1u) {
+    if (!(member >> c & 1u)) continue;
+    if (prelock >> c & 1u) {
       ++tally.channel_prelock;
       continue;
     }
