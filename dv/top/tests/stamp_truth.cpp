@@ -267,6 +267,7 @@ QF_TEST(stamp_truth) {
   Scene scene;
   scene.name = "three channels";
   scene.offset_hz = tb.args().value("offset_hz", 5000);
+  scene.telegrams = 5;
   scene.salt = scene.offset_hz > 0 ? 0 : 1;
   run(tb, scene);
 }
@@ -276,6 +277,7 @@ QF_TEST(stamp_truth_masked) {
   Scene scene;
   scene.name = "one channel disabled";
   scene.offset_hz = tb.args().value("offset_hz", -5000);
+  scene.telegrams = 5;
   scene.disabled = static_cast<int>(tb.args().value("disabled", 1));
   scene.salt = 10 + scene.disabled;
   run(tb, scene);
