@@ -4,6 +4,7 @@
 #include <map>
 #include <string>
 
+#include "selftest_common.h"
 #include "targets_common.h"
 #include "tlm/qf_tlm_record.h"
 
@@ -337,4 +338,68 @@ QF_TEST(stamp_truth_word1) {
   scene.check_word1 = true;
   scene.salt = 60;
   run(tb, scene);
+}
+
+// A transponder arrives while a self-test sends, 1.5 copies in. The abort restarts the channels,
+// which releases a strobe slaved to the injected carrier, so the first sync word after onset must
+// be in the prelock mask and every later locked stamp on the transponder's own boundaries.
+QF_TEST(stamp_truth_selftest) {
+  Checker& checker = tb.checker();
+  const int telegrams = 3;
+  tb.set_cycle_limit(12'000'000);
+  tb.set_coupler(selftest::coupler_setup(tb.args().seed + 37));
+  std::mt19937_64 rng(tb.args().seed * 1000 + 3070);
+  stim::Setup setup = base_setup(rng, 12.0, tb.args().value("offset_hz", 5000));
+  for (int c = 0; c < kChannels; ++c) {
+    setup.channel[c].noise = false;
+    setup.channel[c].amplitude = 700.0 + 40.0 * c;
+  }
+
+  // Configure the injector and the delays, then send a self-test
+  tb.reset();
+  tlm::SelfTestConfig config;
+  config.quiet_time = 64;
+  selftest::configure(tb, config);
+  configure_delays(tb, setup);
+  const int64_t time_lag = time_offset(tb);
+  selftest::request(tb);
+  checker.check(selftest::wait_send(tb, 400000, "waiting for the quiet time"), "no self-test sent");
+
+  // Start the transponder's preamble 1.5 copies into the self-test
+  const uint64_t send_start = tb.coupler().stats().first_enabled;
+  setup.start_ns = (double(send_start) + double(tlm::dac_bit_start(stim::kPreambleBits + 1536, config)) + 0.37) * kTickNs;
+  stim::Generator generator(setup);
+  attach(tb, generator);
+  checker.progress("self-test sends from cycle %llu, transponder from %.0f ns, noise-free, offset %+.0f Hz",
+                   static_cast<unsigned long long>(send_start), setup.start_ns, setup.carrier_offset_hz);
+
+  // Collect the transponder's records
+  Tally tally;
+  std::map<int64_t, int> seen;
+  int selftest_records = 0;
+  const uint64_t end = static_cast<uint64_t>((generator.sync_ns(telegrams) + 40 * generator.bit_period_ns()) / kTickNs);
+  while (tb.cycle() < end) {
+    Record record;
+    if (!tb.wait_record(record, end - tb.cycle())) break;
+    if (record.type() == 2) ++selftest_records;
+    if (record.type() == 1) ++seen[score(tb, generator, time_lag, record, 0x7u, false, tally)];
+  }
+  const uint64_t dac_off = tb.coupler().stats().last_enabled;
+  const double dac_off_bits = (double(dac_off) * kTickNs - setup.start_ns) / generator.bit_period_ns();
+  checker.progress("DAC last on %.1f bits after the transponder's onset, %d self-test records", dac_off_bits,
+                   selftest_records);
+  checker.check(dac_off_bits > 0.0 && dac_off_bits < stim::kPreambleBits,
+                "DAC last on %.1f bits after onset, expected an abort within the preamble", dac_off_bits);
+
+  // Expect every telegram from the second on
+  for (int k = 1; k < telegrams; ++k)
+    checker.check(seen.count(k) != 0, "telegram %d gave no record", k);
+  for (const auto& entry : seen)
+    checker.check(entry.first >= 0 && entry.first < telegrams && entry.second == 1, "telegram %lld gave %d records",
+                  static_cast<long long>(entry.first), entry.second);
+  checker.progress("%d records, %d locked channel stamps checked, %d prelock, %d fused stamps checked; "
+                   "stamps beyond %.0f ticks: %d channel, %d fused; worst %.1f ticks",
+                   tally.records, tally.channel_checked, tally.channel_prelock, tally.fused_checked, kLimitTicks,
+                   tally.channel_wrong, tally.fused_wrong, tally.worst_ticks);
+  checker.check(tally.fused_checked > 0, "no fused stamp was formed from a locked member");
 }
