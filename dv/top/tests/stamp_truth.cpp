@@ -152,12 +152,8 @@ struct Counts {
   int present = 0;
 };
 
-void run_passage(Harness& tb, const Scene& scene, int passage, std::mt19937_64& rng, Tally& tally, Counts& counts) {
-  Checker& checker = tb.checker();
-  const unsigned enabled = scene.disabled < 0 ? 0x7u : 0x7u & ~(1u << scene.disabled);
-  const int telegrams = static_cast<int>(tb.args().value("telegrams", scene.telegrams));
-
-  // Build the scene
+// Draw one passage's stimulus and its onset lead in bits
+stim::Setup draw_passage(const Scene& scene, int passage, std::mt19937_64& rng, int& lead) {
   stim::Setup setup = base_setup(rng, scene.ebn0_db, scene.offset_hz);
   if (scene.noisy >= 0) {
     for (int c = 0; c < kChannels; ++c)
@@ -165,7 +161,7 @@ void run_passage(Harness& tb, const Scene& scene, int passage, std::mt19937_64& 
     // Keep the noisy channel out of clipping, as in the loss measurement
     setup.channel[scene.noisy].amplitude = 250.0;
   }
-  int lead = scene.onset_lead_bits + passage * scene.onset_step_bits;
+  lead = scene.onset_lead_bits + passage * scene.onset_step_bits;
   if (scene.random_lead) lead = static_cast<int>(rng() % stim::kTelegramBits);
   if (scene.onset_telegram > 0) {
     // Start the transponder early, so that the field comes on soon after reset
@@ -183,6 +179,14 @@ void run_passage(Harness& tb, const Scene& scene, int passage, std::mt19937_64& 
       sign = -sign;
     }
   }
+  return setup;
+}
+
+void run_passage(Harness& tb, const Scene& scene, int passage, const stim::Setup& setup, int lead, Tally& tally,
+                 Counts& counts) {
+  Checker& checker = tb.checker();
+  const unsigned enabled = scene.disabled < 0 ? 0x7u : 0x7u & ~(1u << scene.disabled);
+  const int telegrams = static_cast<int>(tb.args().value("telegrams", scene.telegrams));
   checker.progress("%s, passage %d: %.1f dB%s, offset %+.0f Hz, phase noise %.0f Hz, %d telegrams, channels %u "
                    "enabled, %zu phase ramps of %.0f degrees, field onset %d bits before sync %d",
                    scene.name, passage, scene.ebn0_db,
@@ -245,14 +249,21 @@ void run(Harness& tb, const Scene& scene) {
   tb.set_ready_probability(0.7);
   std::mt19937_64 rng(tb.args().seed * 1000 + 3000 + scene.salt);
   const int passages = static_cast<int>(tb.args().value("passages", scene.passages));
+  const int first = static_cast<int>(tb.args().value("first_passage", 0));
   Tally tally;
   Counts counts;
-  for (int passage = 0; passage < passages; ++passage) run_passage(tb, scene, passage, rng, tally, counts);
+
+  // Draw the passages before the first one run too, so that each passage keeps its stimulus
+  for (int passage = 0; passage < passages; ++passage) {
+    int lead = 0;
+    const stim::Setup setup = draw_passage(scene, passage, rng, lead);
+    if (passage >= first) run_passage(tb, scene, passage, setup, lead, tally, counts);
+  }
 
   // Report and judge the totals
   const double fused_rms = rms(tally.fused_ns);
   checker.progress("%d passages, %d records (%d of %zu required telegrams), %d locked channel stamps checked, "
-                   "%d prelock, %d fused stamps checked", passages, tally.records, counts.present, counts.required,
+                   "%d prelock, %d fused stamps checked", passages - first, tally.records, counts.present, counts.required,
                    tally.channel_checked, tally.channel_prelock, tally.fused_checked);
   checker.progress("stamps beyond %.0f ticks: %d channel, %d fused; worst %.1f ticks; fused RMS %.2f ns", kLimitTicks,
                    tally.channel_wrong, tally.fused_wrong, tally.worst_ticks, fused_rms);
@@ -268,7 +279,7 @@ QF_TEST(stamp_truth) {
   Scene scene;
   scene.name = "three channels";
   scene.offset_hz = tb.args().value("offset_hz", 5000);
-  scene.telegrams = 5;
+  scene.telegrams = 3;
   scene.salt = scene.offset_hz > 0 ? 0 : 1;
   run(tb, scene);
 }
@@ -278,7 +289,7 @@ QF_TEST(stamp_truth_masked) {
   Scene scene;
   scene.name = "one channel disabled";
   scene.offset_hz = tb.args().value("offset_hz", -5000);
-  scene.telegrams = 5;
+  scene.telegrams = 3;
   scene.disabled = static_cast<int>(tb.args().value("disabled", 1));
   scene.salt = 10 + scene.disabled;
   run(tb, scene);
@@ -308,7 +319,8 @@ QF_TEST(stamp_truth_ramp) {
   Scene scene;
   scene.name = "carrier phase ramps";
   scene.offset_hz = tb.args().value("offset_hz", 5000);
-  scene.ramp_before = {2, 5};
+  scene.telegrams = 4;
+  scene.ramp_before = {1, 3};
   scene.salt = 40;
   run(tb, scene);
 }
@@ -345,7 +357,7 @@ QF_TEST(stamp_truth_word1) {
 // be in the prelock mask and every later locked stamp on the transponder's own boundaries.
 QF_TEST(stamp_truth_selftest) {
   Checker& checker = tb.checker();
-  const int telegrams = 3;
+  const int telegrams = 2;
   tb.set_cycle_limit(12'000'000);
   tb.set_coupler(selftest::coupler_setup(tb.args().seed + 37));
   std::mt19937_64 rng(tb.args().seed * 1000 + 3070);

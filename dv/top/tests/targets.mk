@@ -30,3 +30,9 @@ harness_smoke_ARGS := +seed=$(SEED)
 STAMP_TRUTH_WEAK_PARTS := 0 1 2 3 4 5
 TARGET_TESTS += $(addprefix stamp_truth_weak.long,$(STAMP_TRUTH_WEAK_PARTS))
 $(foreach k,$(STAMP_TRUTH_WEAK_PARTS),$(eval stamp_truth_weak.long$(k)_ARGS := +seed=$(SEED) +part=$(k) +passages=8))
+
+# Longer runs of the 12 dB stamp scenes
+TARGET_TESTS += stamp_truth.long_plus stamp_truth.long_minus stamp_truth_masked.long
+stamp_truth.long_plus_ARGS := +seed=$(SEED) +offset_hz=5000 +telegrams=20
+stamp_truth.long_minus_ARGS := +seed=$(SEED) +offset_hz=-5000 +telegrams=20
+stamp_truth_masked.long_ARGS := +seed=$(SEED) +offset_hz=-5000 +disabled=1 +telegrams=20
