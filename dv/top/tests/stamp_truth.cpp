@@ -31,6 +31,7 @@ struct Scene {
   int disabled = -1;
   int telegrams = 6;
   std::vector<int> ramp_before;   // telegrams whose sync word follows a carrier phase ramp
+  double ramp_sign = 1.0;         // of the first ramp, the next ones alternate
   int onset_telegram = 0;         // field onset this many bits before that telegram's sync word,
   int onset_lead_bits = 0;        // or at the preamble when the telegram is 0
   int onset_step_bits = 0;        // lead added per passage
@@ -173,7 +174,7 @@ stim::Setup draw_passage(const Scene& scene, int passage, std::mt19937_64& rng, 
   {
     stim::Generator timing(setup);
     const double period = timing.bit_period_ns();
-    double sign = 1.0;
+    double sign = scene.ramp_sign;
     for (int k : scene.ramp_before) {
       setup.phase_ramps.push_back({timing.sync_ns(k) - kRampLeadBits * period, period, sign * kRampDegrees});
       sign = -sign;
@@ -319,9 +320,10 @@ QF_TEST(stamp_truth_ramp) {
   Scene scene;
   scene.name = "carrier phase ramps";
   scene.offset_hz = tb.args().value("offset_hz", 5000);
-  scene.telegrams = 4;
-  scene.ramp_before = {1, 3};
-  scene.salt = 40;
+  scene.telegrams = 2;
+  scene.ramp_before = {1};
+  scene.ramp_sign = tb.args().value("ramp_sign", 1) < 0 ? -1.0 : 1.0;
+  scene.salt = scene.ramp_sign > 0 ? 40 : 41;
   run(tb, scene);
 }
 
@@ -352,7 +354,7 @@ QF_TEST(stamp_truth_word1) {
   run(tb, scene);
 }
 
-// A transponder arrives while a self-test sends, 1.5 copies in. The abort restarts the channels,
+// A transponder arrives while a self-test sends, half a copy in. The abort restarts the channels,
 // which releases a strobe slaved to the injected carrier, so the first sync word after onset must
 // be in the prelock mask and every later locked stamp on the transponder's own boundaries.
 QF_TEST(stamp_truth_selftest) {
@@ -377,9 +379,9 @@ QF_TEST(stamp_truth_selftest) {
   selftest::request(tb);
   checker.check(selftest::wait_send(tb, 400000, "waiting for the quiet time"), "no self-test sent");
 
-  // Start the transponder's preamble 1.5 copies into the self-test
+  // Start the transponder's preamble half a copy into the self-test
   const uint64_t send_start = tb.coupler().stats().first_enabled;
-  setup.start_ns = (double(send_start) + double(tlm::dac_bit_start(stim::kPreambleBits + 1536, config)) + 0.37) * kTickNs;
+  setup.start_ns = (double(send_start) + double(tlm::dac_bit_start(stim::kPreambleBits + 512, config)) + 0.37) * kTickNs;
   stim::Generator generator(setup);
   attach(tb, generator);
   checker.progress("self-test sends from cycle %llu, transponder from %.0f ns, noise-free, offset %+.0f Hz",

@@ -1,11 +1,12 @@
 # Record stamps against the true sync boundaries
 
-TOP_TESTS += stamp_truth.plus stamp_truth.minus stamp_truth_masked stamp_truth_ramp stamp_truth_word1 \
-  stamp_truth_selftest
+TOP_TESTS += stamp_truth.plus stamp_truth.minus stamp_truth_masked stamp_truth_ramp.plus stamp_truth_ramp.minus \
+  stamp_truth_word1 stamp_truth_selftest
 stamp_truth.plus_ARGS := +seed=$(SEED) +offset_hz=5000
 stamp_truth.minus_ARGS := +seed=$(SEED) +offset_hz=-5000
 stamp_truth_masked_ARGS := +seed=$(SEED) +offset_hz=-5000 +disabled=1
-stamp_truth_ramp_ARGS := +seed=$(SEED) +offset_hz=5000
+stamp_truth_ramp.plus_ARGS := +seed=$(SEED) +offset_hz=5000 +ramp_sign=1
+stamp_truth_ramp.minus_ARGS := +seed=$(SEED) +offset_hz=-5000 +ramp_sign=-1
 stamp_truth_word1_ARGS := +seed=$(SEED) +offset_hz=5000 +lead_bits=48
 stamp_truth_selftest_ARGS := +seed=$(SEED) +offset_hz=5000
 
