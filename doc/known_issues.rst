@@ -17,6 +17,14 @@ Failing tests
      - Reason
    * - ``unit-timing_chain_hold``
      - At 6.2 dB and -5 kHz the bit error rate is 1.85·10⁻² against 10⁻². Carrier lock came only at bit 997, so the first ~950 locked bits ran on the crossing loop, which walks off before the strobe is slaved. At +5 kHz the rate is 4.78·10⁻³. Timing lock is held through 8,000 bits at both offsets and drops 234 bits after the field ends, as required.
+   * - ``top-stamp_truth_ramp.plus``, ``top-stamp_truth_ramp.minus``
+     - A carrier phase ramp of 135° over one bit makes each channel's carrier loop slip. The strobe stays one candidate off, so the next sync stamp lies about 40 ticks from the true boundary on all three channels with the prelock mask clear, and the fused stamp is 40 ticks off too.
+   * - ``top-stamp_truth_weak.plus1``, ``top-stamp_truth_weak.long0``
+     - At 6.2 dB the strobe of channel 0 was slaved several samples off in the second passage. The sync stamp of telegram 2 lies 120 ticks (three candidates) from the true boundary with its prelock bit clear. The median of three hides it in the fused stamp.
+   * - ``top-stamp_truth_weak.long1``
+     - At 6.2 dB the sync stamp of channel 1 in the sixth passage lies 40 ticks (one candidate) from the true boundary with its prelock bit clear. The median of three hides it.
+   * - ``top-stamp_truth_word1``
+     - W1 bits 10:8, the channels whose sync stamp was formed before timing lock, read zero in every record, also when the header's prelock mask is set. The transaction-level model leaves them at zero too.
 
 Targets
 -------
