@@ -116,10 +116,12 @@ It runs `make lint` (Verilator `-Wall` and slang on the shipped build), `make el
 driven nets), `make test` (every unit and top-level test, fixed seeds, assertions on,
 random initial state, with the top-level tests counting coverage as they run and the unit
 tests run once each on harnesses with coverage counters, so that one run gives both the verdict
-and the coverage), `make coverage-report` (line, branch and cover-point coverage over every
-run), `make mutants-ci` (every planted test bug of the table, each in a copy of the committed
-tree, tried against the tests of its row in order until one catches it, the cheapest first, with
-the rows side by side) and `make formal` (the proofs in `formal/`, side by side). Each step ends with a line
+and the coverage), `make coverage-report` (line, branch and cover-point coverage over the counters of every run of
+`make test`), `make mutants-ci` (every planted test bug of the table, with the rows side by side.
+A row with an equivalence proof is settled by that proof. Any other row is planted in a copy of
+the committed tree and tried against the tests of its row in order, the cheapest first, until
+one catches it, each test built when it is reached) and `make formal` (every task of the proofs
+in `formal/`, side by side, each with a time limit of 600 s). Each step ends with a line
 `N passed, N failed`. The targets of the specification are measured by `make targets`, which
 is not part of `make ci` (see the known-issues list). `make synth`, `make pnr` and `make gate`
 run the release sign-off steps.
