@@ -63,6 +63,10 @@ module qf_voter #(
   localparam int unsigned WordOdoCount = 8;
   localparam int unsigned WordOdoStamp = 9;
 
+  // W1 fields below the received CRC
+  localparam int unsigned PrelockLsb = 8;
+  localparam int unsigned SyncErrorsWidth = 2;
+
   vote_state_e                                               state_q;
   logic           [                 15:0]                    elapsed_q;
   qf_chan_mask_t                                             joined_q;
@@ -135,6 +139,7 @@ module qf_voter #(
   logic                                                      source;
   qf_chan_mask_t                                             agree;
   qf_chan_mask_t                                             agree_locked;
+  qf_chan_mask_t                                             joined_prelock;
   logic                                                      selftest;
   logic                                                      move;
   logic                                                      fetch_ready;
@@ -227,6 +232,9 @@ module qf_voter #(
   // Fuse the locked agreeing stamps, or every agreeing one when none is locked
   assign agree_locked = agree & stamp_locked_q;
 
+  // Flag every joined stamp formed before timing lock, outliers included
+  assign joined_prelock = joined_q & ~stamp_locked_q;
+
   // Record words ahead of the payload
   always_comb begin
     header = '0;
@@ -238,7 +246,7 @@ module qf_voter #(
     header.agree = agree_q;
     header.repeat_match = repeat_q & member_q;
     header.outlier = outlier_q;
-    header.prelock = member_q & ~stamp_locked_q;
+    header.prelock = member_q & joined_prelock;
   end
 
   always_comb begin
@@ -247,8 +255,9 @@ module qf_voter #(
       RecIndexWidth'(WordHeader): meta_word = header;
       RecIndexWidth'(WordCrc): begin
         meta_word[WordWidth-1-:CrcBits] = crc_word_q[source_q];
+        meta_word[PrelockLsb+:NumChannels] = joined_prelock;
         for (int c = 0; c < NumChannels; c++) begin
-          meta_word[2*c+:2] = joined_q[c] ? sync_errors_q[c] : 2'd0;
+          meta_word[SyncErrorsWidth*c+:SyncErrorsWidth] = joined_q[c] ? sync_errors_q[c] : '0;
         end
       end
       RecIndexWidth'(WordFused): meta_word = fused_q;
@@ -599,6 +608,28 @@ module qf_voter #(
     end
   end
 
+  // Track the outgoing word and the prelock mask of the header already sent
+  localparam int unsigned HeaderPrelockLsb = $bits(header.reserved);
+
+  logic          [RecIndexWidth-1:0] sent_index_q;
+  qf_chan_mask_t                     sent_header_prelock_q;
+  qf_chan_mask_t                     sent_prelock;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_index_q <= '0;
+      sent_header_prelock_q <= '0;
+    end else if (rec_o.valid && rec_ready_i) begin
+      sent_index_q <= rec_o.last ? '0 : sent_index_q + 1'b1;
+      if (sent_index_q == RecIndexWidth'(WordHeader)) begin
+        sent_header_prelock_q <= rec_o.data[HeaderPrelockLsb+:NumChannels];
+      end
+    end
+  end
+
+  // Pick the prelock bits of the outgoing W1
+  assign sent_prelock = rec_o.data[PrelockLsb+:NumChannels];
+
   // No record leaves without two agreeing CRC-valid members
   a_two_valid_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_o.valid |-> $countones(
@@ -647,5 +678,11 @@ module qf_voter #(
   // A vote ends near_centre its cycle budget
   a_vote_duration :
   assert property (@(posedge clk_i) disable iff (!rst_ni) vote_cycles_q < 13'(VoteCycleLimit));
+
+  // W1 flags only joined channels, and the header flags exactly the members among them
+  a_prelock_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_o.valid && sent_index_q == RecIndexWidth'(WordCrc) |->
+      (sent_prelock & ~joined_q) == '0 && sent_header_prelock_q == (sent_prelock & member_q));
 
 endmodule
