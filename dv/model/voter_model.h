@@ -48,7 +48,8 @@ struct VoteOutcome {
   unsigned outlier = 0;
   unsigned crc_ok = 0;
   unsigned agree = 0;
-  unsigned prelock = 0;
+  unsigned prelock = 0;         // members whose stamp was formed before timing lock
+  unsigned joined_prelock = 0;  // the same for every joined channel, outliers included
   unsigned fused_from = 0;
   unsigned expect_match = 0;
   bool selftest_outside = false;
@@ -141,7 +142,12 @@ class VoterModel {
     VoteOutcome out;
     out.joined = group.joined;
     std::array<uint64_t, kChannels> stamps{};
-    for (int c = 0; c < kChannels; ++c) stamps[c] = group.completion[c].stamp;
+
+    // Collect the stamps and the joined pre-lock mask
+    for (int c = 0; c < kChannels; ++c) {
+      stamps[c] = group.completion[c].stamp;
+      if (((group.joined >> c) & 1u) && !group.completion[c].stamp_locked) out.joined_prelock |= 1u << c;
+    }
 
     // Drop members too far from the centre
     uint64_t centre = stamp_centre(group.joined, stamps);
@@ -252,6 +258,7 @@ class VoterModel {
       }
       if ((out.member >> c) & 1u) disagree_word |= static_cast<uint64_t>(disagree[c]) << (16 * c);
     }
+    crc_word |= static_cast<uint64_t>(out.joined_prelock) << 8;
 
     out.record.push_back(header);
     out.record.push_back(crc_word);

@@ -85,7 +85,8 @@ inline std::vector<uint64_t> telegram_record(const VoteResult& vote, uint16_t se
   uint64_t sync_field = 0;
   for (int c = 0; c < kChannels; ++c)
     if (vote.joined >> c & 1u) sync_field |= uint64_t(vote.sync_errors[c] & 3) << (2 * c);
-  words[1] = uint64_t(vote.copy.crc) << 32 | sync_field;
+  const uint64_t prelock_field = uint64_t(vote.joined_prelock & vote.joined & 7) << 8;
+  words[1] = uint64_t(vote.copy.crc) << 32 | prelock_field | sync_field;
   words[2] = vote.fused;
   for (int c = 0; c < kChannels; ++c) words[3 + c] = vote.stamp[c];
   for (int c = 0; c < kChannels; ++c)

@@ -5,6 +5,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdint>
+#include <optional>
 #include <vector>
 
 #include "tlm/qf_tlm_framer.h"
@@ -34,8 +35,9 @@ struct VoteResult {
   uint8_t agree = 0;
   uint8_t repeat = 0;
   uint8_t outlier = 0;
-  uint8_t prelock = 0;        // members whose sync stamp was formed before timing lock
-  bool prelock_known = true;  // false when a member's lock flag was not given to the model
+  uint8_t prelock = 0;         // members whose sync stamp was formed before timing lock
+  uint8_t joined_prelock = 0;  // joined channels, outliers included, with such a stamp
+  bool prelock_known = true;   // false when a joined channel's lock flag was not given to the model
   uint64_t start_cycle = 0;
   uint64_t fused = 0;
   Telegram copy;
@@ -87,8 +89,13 @@ inline VoteResult vote_group(const std::vector<Arrival>& group, const VoteRules&
 
   // Record what every joined channel reported
   for (const Arrival& arrival : group) {
-    result.sync_errors[arrival.done.channel] = arrival.done.sync_errors;
-    result.coasted[arrival.done.channel] = arrival.done.coasted;
+    const int c = arrival.done.channel;
+    result.sync_errors[c] = arrival.done.sync_errors;
+    result.coasted[c] = arrival.done.coasted;
+    if (!arrival.done.stamp_locked)
+      result.prelock_known = false;
+    else if (!*arrival.done.stamp_locked)
+      result.joined_prelock |= uint8_t(1u << c);
   }
 
   // Drop members far from the group median
@@ -111,10 +118,7 @@ inline VoteResult vote_group(const std::vector<Arrival>& group, const VoteRules&
     copies.push_back(&done.copy);
     if (done.crc_ok) result.crc_ok |= uint8_t(1u << c);
     if (done.repeat) result.repeat |= uint8_t(1u << c);
-    if (!done.stamp_locked)
-      result.prelock_known = false;
-    else if (!*done.stamp_locked)
-      result.prelock |= uint8_t(1u << c);
+    if (done.stamp_locked && !*done.stamp_locked) result.prelock |= uint8_t(1u << c);
   }
   if (copies.empty()) return result;
   const Telegram majority = majority_of(copies);
@@ -138,14 +142,19 @@ inline VoteResult vote_group(const std::vector<Arrival>& group, const VoteRules&
   // Fuse the agreeing stamps, only the locked ones when there is one
   std::vector<uint64_t> agreeing;
   std::vector<uint64_t> locked;
+  bool agree_known = true;
   for (int c = 0; c < kChannels; ++c) {
     if ((result.member >> c & 1u) && by_channel[c]->copy == result.copy) {
+      const std::optional<bool>& flag = by_channel[c]->stamp_locked;
       result.agree |= uint8_t(1u << c);
       agreeing.push_back(by_channel[c]->stamp);
-      if (!(result.prelock >> c & 1u)) locked.push_back(by_channel[c]->stamp);
+      if (!flag)
+        agree_known = false;
+      else if (*flag)
+        locked.push_back(by_channel[c]->stamp);
     }
   }
-  result.fused = median_stamp(result.prelock_known && !locked.empty() ? locked : agreeing);
+  result.fused = median_stamp(agree_known && !locked.empty() ? locked : agreeing);
   return result;
 }
 

@@ -322,15 +322,25 @@ inline void compare_telegrams(Harness& tb, const Scene& scene, const std::vector
                   mask_text(record.agree()).c_str(), mask_text(record.repeat()).c_str(),
                   mask_text(record.outlier()).c_str(), mask_text(want.member).c_str(), mask_text(want.crc_ok).c_str(),
                   mask_text(want.agree).c_str(), mask_text(want.repeat).c_str(), mask_text(want.outlier).c_str());
-    checker.check(record.words[1] == words[1], "record %u: W1 0x%016llx, expected 0x%016llx", seq,
-                  static_cast<unsigned long long>(record.words[1]), static_cast<unsigned long long>(words[1]));
 
-    // Compare the prelock mask only where the scene gave the model each bit's timing lock
+    // Leave out the W1 pre-lock bits (10:8) where the model has no timing-lock flags
+    const uint64_t word1_unknown = vote.prelock_known ? 0 : uint64_t(7) << 8;
+    checker.check((record.words[1] & ~word1_unknown) == (words[1] & ~word1_unknown),
+                  "record %u: W1 0x%016llx, expected 0x%016llx", seq, static_cast<unsigned long long>(record.words[1]),
+                  static_cast<unsigned long long>(words[1]));
+
+    // Compare the prelock masks only where the scene gave the model each bit's timing lock
+    const unsigned word1_prelock = static_cast<unsigned>(record.words[1] >> 8) & 0x7u;
     if (vote.prelock_known) {
       checker.check(record.prelock() == want.prelock, "record %u: prelock %s, expected %s", seq,
                     mask_text(record.prelock()).c_str(), mask_text(want.prelock).c_str());
     } else {
-      checker.progress("record %u: prelock %s, not predicted", seq, mask_text(record.prelock()).c_str());
+      checker.progress("record %u: prelock %s, W1 pre-lock bits %s, not predicted", seq,
+                       mask_text(record.prelock()).c_str(), mask_text(word1_prelock).c_str());
+      checker.check((word1_prelock & ~vote.joined) == 0 && record.prelock() == (word1_prelock & vote.member),
+                    "record %u: W1 pre-lock bits %s for joined %s, header prelock %s for members %s", seq,
+                    mask_text(word1_prelock).c_str(), mask_text(vote.joined).c_str(),
+                    mask_text(record.prelock()).c_str(), mask_text(vote.member).c_str());
       ++prelock_unchecked;
     }
 
@@ -378,7 +388,8 @@ inline void compare_telegrams(Harness& tb, const Scene& scene, const std::vector
     checker.check(payload_errors == 0, "record %u: %d payload words differ", seq, payload_errors);
   }
   if (prelock_unchecked)
-    checker.progress("prelock mask of %llu telegram records not compared, the scene gives no timing-lock flags",
+    checker.progress("prelock masks of %llu telegram records not compared with the model, the scene gives no "
+                     "timing-lock flags",
                      static_cast<unsigned long long>(prelock_unchecked));
   compare.prelock_unchecked += prelock_unchecked;
 }

@@ -49,6 +49,7 @@ qf::VoteArrival prelock(qf::VoteArrival a) {
 }
 
 unsigned prelock_mask(const qf::VoteOutcome& o) { return static_cast<unsigned>(o.record[0] >> 14) & 7u; }
+unsigned word1_prelock(const qf::VoteOutcome& o) { return static_cast<unsigned>(o.record[1] >> 8) & 7u; }
 
 struct Plan {
   std::vector<qf::VoteArrival> arrivals;  // cycles relative to the group start
@@ -551,8 +552,9 @@ int main(int argc, char** argv) {
     p.arrivals = {bench.arrival(0, 0, t, true, base), prelock(bench.arrival(1, 20, t, true, base + candidate))};
     qf::VoteOutcome o = bench.run(p);
     checker.check(o.accepted && o.member == 3 && o.record[2] == base && prelock_mask(o) == 2 &&
-                      o.record[3] == base && o.record[4] == base + candidate,
-                  "two members, channel 1 pre-lock: fused %llu, mask %u", ull(o.record[2]), prelock_mask(o));
+                      word1_prelock(o) == 2 && o.record[3] == base && o.record[4] == base + candidate,
+                  "two members, channel 1 pre-lock: fused %llu, mask %u, W1 %u", ull(o.record[2]), prelock_mask(o),
+                  word1_prelock(o));
 
     Plan q;
     q.enable = 3;
@@ -589,17 +591,17 @@ int main(int argc, char** argv) {
     w.enable = 5;
     w.arrivals = {prelock(bench.arrival(0, 0, t, true, base)), prelock(bench.arrival(2, 10, t, true, base + candidate))};
     o = bench.run(w);
-    checker.check(o.accepted && o.record[2] == base + candidate / 2 && prelock_mask(o) == 5,
-                  "two members, both pre-lock: mean base%+lld, mask %u", static_cast<long long>(o.record[2] - base),
-                  prelock_mask(o));
+    checker.check(o.accepted && o.record[2] == base + candidate / 2 && prelock_mask(o) == 5 && word1_prelock(o) == 5,
+                  "two members, both pre-lock: mean base%+lld, mask %u, W1 %u",
+                  static_cast<long long>(o.record[2] - base), prelock_mask(o), word1_prelock(o));
 
     Plan x;
     x.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 10, t, true, base + candidate),
                   bench.arrival(2, 30, t, true, base + 10)};
     o = bench.run(x);
-    checker.check(o.accepted && o.record[2] == base + 10 && prelock_mask(o) == 0,
-                  "three members, none pre-lock: median base%+lld, mask %u",
-                  static_cast<long long>(o.record[2] - base), prelock_mask(o));
+    checker.check(o.accepted && o.record[2] == base + 10 && prelock_mask(o) == 0 && word1_prelock(o) == 0,
+                  "three members, none pre-lock: median base%+lld, mask %u, W1 %u",
+                  static_cast<long long>(o.record[2] - base), prelock_mask(o), word1_prelock(o));
 
     // The only locked member disagrees, so the agreeing pre-lock members fuse as before
     Plan y;
@@ -616,15 +618,32 @@ int main(int argc, char** argv) {
     z.arrivals = {bench.arrival(0, 0, t, true, base), prelock(bench.arrival(1, 2, t, true, base + 10)),
                   prelock(bench.arrival(2, 30, t, true, base + 10 + kTolerance + 1))};
     o = bench.run(z);
-    checker.check(o.accepted && o.member == 3 && o.outlier == 4 && o.record[2] == base && prelock_mask(o) == 2,
-                  "pre-lock outlier beyond the tolerance of the joined median: member %u, mask %u", o.member,
-                  prelock_mask(o));
+    checker.check(o.accepted && o.member == 3 && o.outlier == 4 && o.record[2] == base && prelock_mask(o) == 2 &&
+                      word1_prelock(o) == 6,
+                  "pre-lock outlier beyond the tolerance of the joined median: member %u, mask %u, W1 %u", o.member,
+                  prelock_mask(o), word1_prelock(o));
     Plan zz = z;
     zz.arrivals = {bench.arrival(0, 0, t, true, base), prelock(bench.arrival(1, 2, t, true, base + 10)),
                    prelock(bench.arrival(2, 30, t, true, base + 10 + kTolerance))};
     o = bench.run(zz);
-    checker.check(o.accepted && o.member == 7 && o.record[2] == base && prelock_mask(o) == 6,
-                  "pre-lock stamp at the tolerance stays a member: member %u, mask %u", o.member, prelock_mask(o));
+    checker.check(o.accepted && o.member == 7 && o.record[2] == base && prelock_mask(o) == 6 && word1_prelock(o) == 6,
+                  "pre-lock stamp at the tolerance stays a member: member %u, mask %u, W1 %u", o.member,
+                  prelock_mask(o), word1_prelock(o));
+
+    // A locked outlier stays out of W1, and a channel that never joined leaves its bit clear
+    Plan zo;
+    zo.enable = 3;
+    zo.arrivals = {prelock(bench.arrival(0, 0, t, true, base)), bench.arrival(1, 2, t, true, base + 10),
+                   prelock(bench.arrival(2, 30, t, true, base + 20))};
+    o = bench.run(zo);
+    checker.check(o.accepted && o.joined == 3 && prelock_mask(o) == 1 && word1_prelock(o) == 1,
+                  "channel 2 not enabled: joined %u, mask %u, W1 %u", o.joined, prelock_mask(o), word1_prelock(o));
+    Plan zl;
+    zl.arrivals = {prelock(bench.arrival(0, 0, t, true, base)), prelock(bench.arrival(1, 2, t, true, base + 10)),
+                   bench.arrival(2, 30, t, true, base + 10 + kTolerance + 1)};
+    o = bench.run(zl);
+    checker.check(o.accepted && o.outlier == 4 && prelock_mask(o) == 3 && word1_prelock(o) == 3,
+                  "locked outlier: outlier %u, mask %u, W1 %u", o.outlier, prelock_mask(o), word1_prelock(o));
   }
 
   // Window edges, ineligible channels and repeated completions
@@ -734,6 +753,7 @@ int main(int argc, char** argv) {
   checker.progress("random groups");
   std::mt19937_64 lock_rng(qf::plusarg(argc, argv, "seed", 1) + 0x10C6);
   unsigned prelock_records = 0;
+  unsigned prelock_outlier_records = 0;
   for (int round = 0; round < 300; ++round) {
     Plan p;
     p.ready_percent = (round % 4 == 0) ? 100 : 5 + static_cast<int>(rng() % 90);
@@ -766,6 +786,26 @@ int main(int argc, char** argv) {
     if (o.accepted && prelock_mask(o) != 0) ++prelock_records;
     if (round % 50 == 0) checker.progress("round %d, cycle %llu", round, ull(bench.cycle()));
   }
+
+  // Random groups with one channel beyond the tolerance and random lock flags
+  checker.progress("random groups with an outlier");
+  for (int round = 0; round < 60; ++round) {
+    Plan p;
+    p.ready_percent = 5 + static_cast<int>(rng() % 96);
+    Words t = make_telegram(rng, false);
+    uint64_t stamp = (round % 10 == 0) ? ~0ull - 1000 : rng() >> 4;
+    int far = static_cast<int>(rng() % qf::kChannels);
+    for (int c = 0; c < qf::kChannels; ++c) {
+      uint64_t skew = rng() % 200;
+      uint64_t offset = (c == far) ? kTolerance + 300 + rng() % 2000 : rng() % 100;
+      p.arrivals.push_back(bench.arrival(c, skew, t, true, stamp + offset));
+      p.arrivals.back().completion.stamp_locked = lock_rng() % 2 != 0;
+    }
+    qf::VoteOutcome o = bench.run(p);
+    if (o.accepted && (word1_prelock(o) & ~prelock_mask(o)) != 0) ++prelock_outlier_records;
+  }
+  checker.progress("%u records with a pre-lock outlier in W1", prelock_outlier_records);
+  checker.check(prelock_outlier_records > 10, "random groups exercised pre-lock outliers");
 
   // Every channel completes on every cycle behind a held record until the count saturates
   checker.progress("lost count saturation");

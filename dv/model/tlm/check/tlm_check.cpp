@@ -283,6 +283,15 @@ void test_voter(qf::Checker& checker) {
   checker.check(pre_outlier.outlier == 4 && pre_outlier.prelock == 2 && pre_outlier.fused == 1000,
                 "pre-lock outlier stays out of the mask");
 
+  // W1 flags every joined pre-lock channel, the outlier included
+  checker.check(pre_outlier.joined_prelock == 6 && (telegram_record(pre_outlier, 0, {})[1] >> 8 & 7) == 6,
+                "W1 pre-lock bits %u for joined %u", pre_outlier.joined_prelock, pre_outlier.joined);
+  auto pair_prelock = vote_group({{locked_done(0, good, 1000, false), 0}, {locked_done(2, good, 1040, true), 0}}, rules);
+  checker.check(pair_prelock.prelock == 1 && pair_prelock.joined_prelock == 1 &&
+                    (telegram_record(pair_prelock, 0, {})[1] >> 8 & 7) == 1,
+                "W1 pre-lock bits with channel 1 absent: %u", pair_prelock.joined_prelock);
+  checker.check(!unknown.prelock_known && unknown.joined_prelock == 0, "unknown lock flag leaves W1 unpredicted");
+
   // Skip a completion that arrives while the group votes
   std::vector<Arrival> late = {{done_of(0, good, 0), 0}, {done_of(1, good, 0), 10}, {done_of(2, good, 0), 60}};
   rules.enabled = 3;
@@ -317,6 +326,18 @@ void test_records(qf::Checker& checker) {
   auto words = telegram_record(vote, 0xABCD, {7, 99});
   checker.check((words[0] & 0xFFFFFFFF00000000ull) == 0x266af34100000000ull, "self-test header word");
   checker.check(words[10] >> 48 == 0xF123 && words[8] == 7 && words[9] == 99, "payload and odometer words");
+
+  // W1 fields: received CRC, joined pre-lock channels and sync errors
+  vote.copy.crc = 0x89ABCDEF;
+  vote.joined = 5;
+  vote.joined_prelock = 4;
+  vote.sync_errors = {1, 3, 2};
+  words = telegram_record(vote, 0, {});
+  checker.check(words[1] == 0x89ABCDEF00000421ull, "W1 0x%016llx", static_cast<unsigned long long>(words[1]));
+  vote.joined_prelock = 6;
+  words = telegram_record(vote, 0, {});
+  checker.check(words[1] == 0x89ABCDEF00000421ull, "W1 pre-lock bit of a channel that did not join: 0x%016llx",
+                static_cast<unsigned long long>(words[1]));
 
   // Fill the buffer with no host
   RecordBuffer buffer;
@@ -500,7 +521,8 @@ void test_predict(qf::Checker& checker) {
     const uint64_t first = 50000 + (kPreambleBits + i * kTelegramBits) * kBitTicks;
     const uint8_t want_prelock = i < 2 ? 4 : 0;
     const uint64_t want_fused = i < 2 ? first + kBitTicks / 2 : first + kBitTicks;
-    checker.check(vote.prelock_known && vote.prelock == want_prelock && vote.fused == want_fused,
+    checker.check(vote.prelock_known && vote.prelock == want_prelock && vote.joined_prelock == want_prelock &&
+                      vote.fused == want_fused,
                   "telegram %zu prelock %u fused %llu, expected %u %llu", i, vote.prelock,
                   static_cast<unsigned long long>(vote.fused), want_prelock,
                   static_cast<unsigned long long>(want_fused));
