@@ -23,8 +23,6 @@ Failing tests
      - At 6.2 dB the strobe of channel 0 was slaved several samples off in the second passage. The sync stamp of telegram 2 lies 120 ticks (three candidates) from the true boundary with its prelock bit clear. The median of three hides it in the fused stamp.
    * - ``top-stamp_truth_weak.long1``
      - At 6.2 dB the sync stamp of channel 1 in the sixth passage lies 40 ticks (one candidate) from the true boundary with its prelock bit clear. The median of three hides it.
-   * - ``top-stamp_truth_word1``
-     - W1 bits 10:8, the channels whose sync stamp was formed before timing lock, read zero in every record, also when the header's prelock mask is set. The transaction-level model leaves them at zero too.
 
 Targets
 -------
@@ -124,7 +122,7 @@ Weaknesses
    * - Symbol timing
      - ``step_shift`` is one field for all three channels, and a pure-delay path with ``step_shift`` 2 was not measured at 12 dB. This is a gap in the measurements and not a known fault.
    * - Voter
-     - The top-level tests do not compare the ``prelock`` mask of a record header with the model, because their scenes give the model no timing-lock flags. They check that the mask lies within the member mask, that it is zero in passage records and that it agrees with the fused stamp in W2, and the framer, voter and record path unit tests compare it with their models. This is a limit of the top-level checks and not a known fault.
+     - The top-level flow tests do not compare the ``prelock`` mask of a record header or the pre-lock bits of W1 with the model, because their scenes give the model no timing-lock flags. They check that the W1 bits lie within the joined channels, that the header mask equals them restricted to the members, that the mask is zero in passage records and that it agrees with the fused stamp in W2. The ``top-stamp_truth`` tests check both against the true boundaries of the stimulus, and the framer, voter and record path unit tests and ``make tlm-check`` compare them with their models. This is a limit of the top-level flow checks and not a known fault.
    * - Carrier recovery
      - Through the Q = 4 winding at 12 dB the slip flag fired 0 to 243 times per channel per target part, measured with the earlier detector and not rerun. A restart also clears the slip detector, which only an assertion checks, because tracking falls at a restart and no testbench can see the detector then.
    * - Framer

@@ -171,8 +171,9 @@ Unit tests
    * - ``unit-voter``
      - Every record word, rejection and status field against the bit-true voter model, with
        skew, outliers, corrupted and CRC-invalid copies, self-test headers, backpressure and reset.
-       Pre-lock sync stamps are checked for the fused stamp of the locked agreeing members and
-       the ``prelock`` mask, with one, two, three and no pre-lock members
+       Pre-lock sync stamps are checked for the fused stamp of the locked agreeing members, the
+       ``prelock`` mask with one, two, three and no pre-lock members, and the pre-lock bits of W1,
+       which also flag a pre-lock outlier and stay clear for a channel that did not join
    * - ``unit-passage``
      - Channel events, centres and passage records against the passage model, with stopped
        trains, split exits, a silent channel, drops on a held stream and resets. The window is
@@ -247,6 +248,30 @@ invariants listed further below.
        CRC, every later copy is valid and agrees at a found sync, its stamp stays within one tick
        and on the candidate of the other channels, and each channel counts one slip flag and no
        lock loss
+   * - ``top-stamp_truth.plus``, ``.minus``
+     - 12 dB at ±5 kHz with carrier phase noise, three channels, three telegrams. Every member stamp
+       outside the header's prelock mask, and every fused stamp with a locked agreeing member, lies
+       within 21 ticks of the true sync boundary taken from the stimulus, the fused stamp is the
+       centre of the locked agreeing stamps, their RMS is within 25 ns, and every telegram from the
+       second on gives exactly one record
+   * - ``top-stamp_truth_masked``
+     - The same at -5 kHz with channel 1 disabled, so that the fused stamp is a mean of two
+   * - ``top-stamp_truth_weak.plus0``, ``.plus1``, ``.minus0``, ``.minus1``
+     - One channel at 6.2 dB (channel 0 at +5 kHz, channel 2 at -5 kHz), the others noise-free,
+       one passage each that starts at a random bit of a telegram, with the same stamp checks
+   * - ``top-stamp_truth_ramp.plus``, ``.minus``
+     - A carrier phase ramp of +135° or -135° over one bit, 48 bits before a sync word, which the
+       carrier loop follows by slipping. The bit boundaries follow the carrier, and the stamps must
+       too
+   * - ``top-stamp_truth_onset.0``, ``.1``
+     - Field onset 40 or 56 bits before a sync word in mid-stream. That sync word's stamps are all
+       in the prelock mask, and the next telegram's are checked as above
+   * - ``top-stamp_truth_word1``
+     - As the onset test at 48 bits, with W1 bits 10:8 compared with the header's prelock mask
+   * - ``top-stamp_truth_selftest``
+     - A noise-free transponder arrives half a copy into a self-test. The abort restarts the
+       channels, the first sync word after onset is in the prelock mask, and the later stamps are
+       checked against the transponder's own boundaries as above
    * - ``top-flow_entry_mid``
      - Field onset mid-telegram, so the first sync is cut off
    * - ``top-flow_false_sync``
@@ -534,7 +559,8 @@ The cases are those of the design review. A finding whose fix is not built is li
    * - TR-8
      - ``unit-framer`` (lock flag of the sync stamp), ``unit-voter`` (pre-lock members),
        ``unit-record_path`` (``prelock`` mask), ``make tlm-check``
-     - The top-level tests compare no ``prelock`` mask with the model (see the known-issues list)
+     - The top-level tests compare neither the ``prelock`` mask nor the W1 pre-lock bits with the
+       model, and check them against the true boundaries instead (``top-stamp_truth*``)
 
 Cover points
 ------------
