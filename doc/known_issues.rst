@@ -120,6 +120,8 @@ Weaknesses
    * - Symbol timing
      - Timing now hands over before carrier lock, so the averaged boundary phase starts during the carrier pull-in. At 12 dB its worst distance from the true boundary was 16.9 of the 20 ticks that keep the candidate right (``make unit-timing_chain_slip``), and with earlier acquisition settings one passage in 300 took a candidate one off from bit 47 to bit 79. Restarting the average at carrier lock was tried and cost 7 of 160 syncs at 10 dB, so it was not kept.
    * - Symbol timing
+     - The quality window's lock decision reads the acquisition's agreement 35 cycles after the window's last sample, so with samples 18 to 20 cycles apart, which the unit accepts, it reads the estimate of the next sample instead of the last one. In the block the samples are 40 cycles apart, where the read is right. At the closer spacing only the moment at which lock is declared can change, so it is neither data corruption nor a hang.
+   * - Symbol timing
      - ``step_shift`` is one field for all three channels, and a pure-delay path with ``step_shift`` 2 was not measured at 12 dB. This is a gap in the measurements and not a known fault.
    * - Voter
      - The top-level flow tests do not compare the ``prelock`` mask of a record header or the pre-lock bits of W1 with the model, because their scenes give the model no timing-lock flags. They check that the W1 bits lie within the joined channels, that the header mask equals them restricted to the members, that the mask is zero in passage records and that it agrees with the fused stamp in W2. The ``top-stamp_truth`` tests check both against the true boundaries of the stimulus, and the framer, voter and record path unit tests and ``make tlm-check`` compare them with their models. This is a limit of the top-level flow checks and not a known fault.
