@@ -113,7 +113,8 @@ Harness::Harness(const TestArgs& args)
   context_ = std::make_unique<VerilatedContext>();
   context_->commandArgs(args.argc, args.argv);
   dut_ = std::make_unique<Vqf_top>(context_.get());
-  cycle_limit_ = static_cast<uint64_t>(args.value("cycle_limit", static_cast<long long>(cycle_limit_)));
+  cycle_cap_ = static_cast<uint64_t>(args.value("cycle_cap", -1));
+  set_cycle_limit(static_cast<uint64_t>(args.value("cycle_limit", static_cast<long long>(cycle_limit_))));
 
   // Park every input
   dut_->clk_i = 0;

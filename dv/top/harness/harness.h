@@ -180,8 +180,9 @@ class Harness {
   uint64_t total_cycles() const { return total_cycles_; }
   bool step_until(const std::function<bool()>& done, uint64_t max_cycles);
 
-  // Watchdog on simulated cycles since construction (never wall clock)
-  void set_cycle_limit(uint64_t cycles) { cycle_limit_ = cycles; }
+  // Watchdog on simulated cycles since construction (never wall clock). A +cycle_cap plusarg
+  // bounds every limit a test sets, which cuts a run short for profiling.
+  void set_cycle_limit(uint64_t cycles) { cycle_limit_ = cycles < cycle_cap_ ? cycles : cycle_cap_; }
 
   // ADC strobe on every cycle where cycle % 10 == strobe_phase, data from the source
   void set_adc_source(AdcSource source) { adc_source_ = std::move(source); }
@@ -229,6 +230,7 @@ class Harness {
   uint64_t cycle_ = 0;
   uint64_t total_cycles_ = 0;
   uint64_t cycle_limit_ = 200'000'000;
+  uint64_t cycle_cap_ = UINT64_MAX;
 
   AdcSource adc_source_;
   std::function<bool(uint64_t)> strobe_schedule_;
