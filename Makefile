@@ -17,6 +17,11 @@ VERILATE_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-i
   -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT --error-limit 50 \
   -CFLAGS "-O2 -std=c++17 -I$(abspath dv/common) -I$(abspath dv/model)"
 
+# Verilator's make file puts its own -Os after the -CFLAGS above on the testbench sources, so the
+# level is set through its variables instead. Link-time optimization inlines the assertion control
+# queries, which every assertion makes on every cycle, into the model.
+VERILATOR_SPEED_FLAGS := -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" -CFLAGS -flto=auto -LDFLAGS "-O2 -flto=auto"
+
 UNIT_TESTS :=
 TOP_TESTS :=
 TARGET_TESTS :=
@@ -87,7 +92,8 @@ $(TOP_BUILD)/top/tb: $(TOP_CPP) $(RTL_SOURCES) $(wildcard dv/common/*.h dv/top/*
   $(if $(top_counted),$(COV_DEPS) $(COV_RUNTIME))
 	@mkdir -p $(TOP_BUILD)/top
 	$(if $(top_counted),@echo "bind qf_top qf_coverage_dump u_coverage_dump ();" > $(TOP_BUILD)/top/coverage_bind.sv)
-	$(TOP_VERILATE) $(VERILATE_FLAGS) $(TOP_COV_FLAGS) -CFLAGS "-I$(abspath dv/top) -I$(abspath dv/model)" \
+	$(TOP_VERILATE) $(VERILATE_FLAGS) $(if $(filter verilator,$(TOP_VERILATE)),$(VERILATOR_SPEED_FLAGS)) \
+	  $(TOP_COV_FLAGS) -CFLAGS "-I$(abspath dv/top) -I$(abspath dv/model)" \
 	  --top-module qf_top -f $(SIM_FLIST) $(TOP_COV_SOURCES) $(abspath $(TOP_CPP)) --Mdir $(TOP_BUILD)/top -o tb \
 	  > $(TOP_BUILD)/top/build.log 2>&1 || { tail -40 $(TOP_BUILD)/top/build.log; exit 1; }
 

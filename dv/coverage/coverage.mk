@@ -20,7 +20,7 @@ COV_RUNTIME_FLAGS = -MAKEFLAGS "VM_GLOBAL_FAST= VM_GLOBAL_SLOW=" -LDFLAGS $(absp
 $(COV_RUNTIME): dv/coverage/qf_coverage_dump.sv
 	@mkdir -p $(COV_DIR)/runtime
 	@echo "== coverage build runtime"
-	@$(COVERAGE_VERILATE) $(filter-out --exe,$(VERILATE_FLAGS)) $(COV_FLAGS) --top-module qf_coverage_dump \
+	@$(COVERAGE_VERILATE) $(filter-out --exe,$(VERILATE_FLAGS)) $(VERILATOR_SPEED_FLAGS) $(COV_FLAGS) --top-module qf_coverage_dump \
 	  dv/coverage/qf_coverage_dump.sv --Mdir $(COV_DIR)/runtime > $(COV_DIR)/runtime/build.log 2>&1 \
 	  || { tail -40 $(COV_DIR)/runtime/build.log; exit 1; }
 
@@ -32,7 +32,7 @@ $(COV_DIR)/unit/$(1)/tb: $$($(2)_CPP) $$($(2)_FLIST) $(RTL_SOURCES) $(wildcard d
 	@mkdir -p $(COV_DIR)/unit/$(1)
 	@echo "bind $$($(2)_TOP) qf_coverage_dump u_coverage_dump ();" > $(COV_DIR)/unit/$(1)/coverage_bind.sv
 	@echo "== coverage build unit $(1)"
-	@$(COVERAGE_VERILATE) $(VERILATE_FLAGS) $(COV_FLAGS) $(COV_RUNTIME_FLAGS) $$($(2)_VFLAGS) \
+	@$(COVERAGE_VERILATE) $(VERILATE_FLAGS) $(VERILATOR_SPEED_FLAGS) $(COV_FLAGS) $(COV_RUNTIME_FLAGS) $$($(2)_VFLAGS) \
 	  --top-module $$($(2)_TOP) -f $$($(2)_FLIST) \
 	  $(COV_DUMP) $$(call cov_points,$$($(2)_TOP)) $$($(2)_COV_POINTS) $(COV_DIR)/unit/$(1)/coverage_bind.sv \
 	  $$(abspath $$($(2)_CPP)) \
