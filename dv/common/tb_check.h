@@ -13,20 +13,23 @@ class Checker {
  public:
   explicit Checker(const char* name) : name_(name) {}
 
-  // Record one named check
+  // Record one named check. Format the message only for a printed failure, because some tests
+  // make millions of passing checks.
   bool check(bool ok, const char* fmt, ...) {
-    char text[512];
-    va_list args;
-    va_start(args, fmt);
-    vsnprintf(text, sizeof text, fmt, args);
-    va_end(args);
     if (ok) {
       ++passed_;
-    } else {
-      ++failed_;
-      if (failed_ <= kMaxPrinted) std::printf("[%s] FAIL: %s\n", name_.c_str(), text);
+      return true;
     }
-    return ok;
+    ++failed_;
+    if (failed_ <= kMaxPrinted) {
+      char text[512];
+      va_list args;
+      va_start(args, fmt);
+      vsnprintf(text, sizeof text, fmt, args);
+      va_end(args);
+      std::printf("[%s] FAIL: %s\n", name_.c_str(), text);
+    }
+    return false;
   }
 
   void progress(const char* fmt, ...) {
