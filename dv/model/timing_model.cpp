@@ -14,6 +14,8 @@ namespace {
 constexpr double kPi = 3.14159265358979323846;
 constexpr double kTicksPerSample = 40.0;
 constexpr double kNominalCarrierHz = 4.0e6;
+constexpr double kDepartureLimit = 4.0;
+constexpr double kGateAmplitudes = 8.0;
 
 double normal_cdf(double x) { return 0.5 * std::erfc(-x / std::sqrt(2.0)); }
 
@@ -138,7 +140,6 @@ void TimingModel::release() {
   slaved_ = false;
   confirmed_ = false;
   move_pending_ = 0;
-  freq_ = std::clamp(-rate_, -0.064, 0.064);
 }
 
 void TimingModel::set_delays(double analog_delay, double phase_delay, double crossing_offset) {
@@ -161,6 +162,7 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
   phase_history_[0] = phase_rad;
 
   // Dump the bit at the strobe and stamp the new boundary
+  bool stamped = strobe_;
   if (strobe_) {
     if (start_valid_) {
       bit->boundary_time = start_time_;
@@ -175,6 +177,20 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
       move_.early_score += gate_old_ * new_sign;
       move_.amplitude_sum += amp_;
       ++move_.reversals;
+
+      // Confirm the candidate once both sums of a move window are clearly below zero while the
+      // reversal estimate lies within two samples, and withdraw it once either is clearly above
+      double limit = kGateAmplitudes * amp_;
+      if (!move_.confirm) {
+        if (!confirmed_ && move_.late_score <= -limit && move_.early_score <= -limit &&
+            std::fabs(reversal_position()) < 32.0) {
+          confirmed_ = true;
+          move_.positive = true;
+        } else if (confirmed_ && (move_.late_score >= limit || move_.early_score >= limit)) {
+          confirmed_ = false;
+          ++gate_withdrawals_;
+        }
+      }
     }
     gate_ready_ = false;
     gate_fill_ = 0;
@@ -228,7 +244,13 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
 
   bool counted = crossing && !hist_mode_ && std::fabs(error) <= config_.window_half;
   int kp = tracking_ ? config_.kp_trk_shift : config_.kp_acq_shift;
-  int ki = tracking_ ? config_.ki_trk_shift : config_.ki_acq_shift;
+
+  // Take the reference step that carries the grid from this sample to the next, and average it as
+  // the bit rate. The departure below takes the average before this step.
+  int lag = std::max(config_.phase_lag, 1);
+  double reference_step = std::remainder(phase_history_[lag - 1] - phase_history_[lag], 2.0 * kPi) * 16.0 / kPi;
+  double rate_before = rate_;
+  rate_ += (reference_step - rate_) / 256.0;
   double advance = 16.0;
   bool jump = false;
   bool hist_jump = false;
@@ -295,14 +317,8 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
       }
     }
   } else {
-    // Take the reference step that carries the grid from this sample to the next
-    int lag = std::max(config_.phase_lag, 1);
-    double reference_step =
-        std::remainder(phase_history_[lag - 1] - phase_history_[lag], 2.0 * kPi) * 16.0 / kPi;
-
     // Slave at carrier lock and timing lock in tracking onto the candidate nearest the present bit
-    // phase, and release at the loss of carrier lock. The rate average starts from the crossing
-    // loop's integrator, which it replaces at release.
+    // phase, and release at the loss of carrier lock
     bool slave_now = config_.slave && carrier_lock && tracking_;
     double snap = 0.0;
     if (slave_now && (!slaved_ || resnap_)) {
@@ -313,8 +329,8 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
       double candidate = grid + std::round(coarse - grid);
       snap = 16.0 * (coarse - candidate);
       if (!slaved_) {
-        rate_ = -freq_;
         ++slavings_;
+        departure_ = departure_before_ = 0.0;
       }
       slaved_ = true;
       confirmed_ = false;
@@ -324,7 +340,18 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
       release();
     }
     resnap_ = false;
-    rate_ += (reference_step - rate_) / 256.0;
+
+    // Withdraw the confirmation when the reference departs from its mean rate by a quarter sample
+    // within two bits, and confirm again from a new confirmation window
+    if (slaved_) {
+      departure_ += reference_step - rate_before;
+      if (std::fabs(departure_ + departure_before_) >= kDepartureLimit) {
+        departure_withdrawals_ += confirmed_;
+        confirmed_ = false;
+        move_pending_ = 0;
+        open_window(true);
+      }
+    }
 
     if (slaved_) {
       // Move by one candidate in the middle of a bit, so that the running bit lasts 17 or 15 samples
@@ -333,15 +360,14 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
         advance -= 16.0 * move_pending_;
         move_pending_ = 0;
       }
-      if (!confirmed_ && counted) {
+      if (counted) {
         crossing_sum_ += error;
         ++move_.crossings;
       }
     } else {
+      // Steer the phase on the crossings at the carrier loop's mean rate
       double prop = counted ? std::ldexp(error, -kp) : 0.0;
-      if (counted) freq_ += std::ldexp(error, -ki);
-      freq_ = std::clamp(freq_, -0.064, 0.064);
-      advance = 16.0 - std::clamp(prop + freq_, -15.0, 15.0);
+      advance = 16.0 - std::clamp(prop - rate_, -15.0, 15.0);
     }
     if (crossing && std::fabs(error) <= 2.0 * config_.window_half) {
       ++window_crossings_;
@@ -371,19 +397,22 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
   }
   bool window_strobe = strobe_ && !hist_mode_ && !jump;
   phase_ = next;
+  if (strobe_) {
+    departure_before_ = departure_;
+    departure_ = 0.0;
+  }
 
   // Close a move window. The confirmation window takes the candidate nearest the mean crossing,
   // the later windows move on a clear gate sum.
   if (window_strobe && slaved_ && ++move_bits_ >= (1 << window_log2_)) {
+    if (move_.crossings > 0) move_.crossing_mean = crossing_sum_ / move_.crossings;
     if (move_.confirm) {
       if (move_.crossings > 0) {
-        move_.crossing_mean = crossing_sum_ / move_.crossings;
         if (crossing_sum_ >= 8.0 * move_.crossings) {
           move_.direction = 1;
         } else if (crossing_sum_ <= -8.0 * move_.crossings) {
           move_.direction = -1;
         }
-        confirmed_ = true;
       }
     } else {
       double threshold = window_margin_ * move_.amplitude_sum / 64.0;
@@ -393,10 +422,16 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
         move_.direction = -1;
       }
     }
+
+    // A move leaves the confirmed candidate, so the new one must be confirmed
+    if (move_.direction != 0) {
+      move_withdrawals_ += confirmed_;
+      confirmed_ = false;
+    }
     move_pending_ = move_.direction;
     moves_ += move_.direction != 0;
     move_windows_.push_back(move_);
-    open_window(!confirmed_);
+    open_window(move_.confirm && move_.crossings == 0);
   }
 
   // Close an exit window and drop lock on too many far crossings
@@ -430,21 +465,17 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
     } else {
       bad_ = 0;
     }
-    if (reacquire) {
-      hist_mode_ = true;
-      freq_ = 0.0;
-    }
+    if (reacquire) hist_mode_ = true;
   }
   if (far_loss) {
     lock_ = false;
     good_ = bad_ = 0;
     hist_mode_ = true;
-    freq_ = 0.0;
   }
-  if (hist_mode_ && slaved_) {
-    release();
-    freq_ = 0.0;
-  }
+  if (hist_mode_ && slaved_) release();
+  // Drop the flag of the bit stamped at this sample when its confirmation was withdrawn here
+  if (stamped) start_locked_ = start_locked_ && confirmed_;
+
   if (!lock_) {
     tracking_ = false;
     gear_ = 0;

@@ -79,9 +79,7 @@ class TimingStimulus {
 
 struct TimingModelConfig {
   int kp_acq_shift = 2;
-  int ki_acq_shift = 11;
   int kp_trk_shift = 4;
-  int ki_trk_shift = 13;
   int step_shift = 1;
   int window_half = 24;
   int hist_crossings = 16;
@@ -123,6 +121,7 @@ struct MoveWindow {
   double crossing_mean = 0.0;  // units, confirmation windows only
   int crossings = 0;
   int direction = 0;  // +1 strobe moved later, -1 earlier
+  bool positive = false;  // the gate sums confirmed the candidate in this window
 };
 
 struct ModelBit {
@@ -149,6 +148,9 @@ class TimingModel {
   void set_delays(double analog_delay, double phase_delay, double crossing_offset);
   bool slaved() const { return slaved_; }
   bool confirmed() const { return confirmed_; }
+  int gate_withdrawals() const { return gate_withdrawals_; }
+  int move_withdrawals() const { return move_withdrawals_; }
+  int departure_withdrawals() const { return departure_withdrawals_; }
   int moves() const { return moves_; }
   int slavings() const { return slavings_; }
   double bit_phase() const { return phase_; }
@@ -165,6 +167,11 @@ class TimingModel {
   bool acquiring() const { return hist_mode_; }
   double reversal_magnitude() const { return std::abs(reversal_sum_); }
   int handovers() const { return handovers_; }
+  // Boundary of the reversal sum against the bit phase, in units within half a bit either way
+  double reversal_position() const {
+    double position = std::fmod(std::arg(reversal_last_) * 128.0 / 3.14159265358979323846 - 64.0 + 768.0, 256.0);
+    return position >= 128.0 ? position - 256.0 : position;
+  }
 
  private:
   bool reversal_agrees() const;
@@ -177,7 +184,6 @@ class TimingModel {
   double prev_ = 0.0;
   double amp_ = 0.0;
   double phase_ = 0.0;
-  double freq_ = 0.0;
   bool strobe_ = false;
   bool hist_mode_ = true;
   int hist_bins_[16] = {};
@@ -207,6 +213,11 @@ class TimingModel {
   bool slaved_ = false;
   bool confirmed_ = false;
   bool resnap_ = false;
+  double departure_ = 0.0;         // reference departure from its mean rate over the running bit
+  double departure_before_ = 0.0;  // and over the bit before it
+  int gate_withdrawals_ = 0;
+  int move_withdrawals_ = 0;
+  int departure_withdrawals_ = 0;
   bool start_locked_ = false;
   int slavings_ = 0;
   double rate_ = 0.0;

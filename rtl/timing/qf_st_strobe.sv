@@ -30,7 +30,7 @@ module qf_st_strobe
     input  logic        [  AmpWidth-1:0] amplitude_i,
     input  logic                         counted_i,
     input  logic signed [ErrorWidth-1:0] error_i,
-    input  logic signed [ FreqWidth-1:0] freq_i,
+    input  logic        [           7:0] reversal_position_i,
     input  logic        [          14:0] grid_base_i,
     input  logic                         config_change_i,
     output logic                         slaved_o,
@@ -38,7 +38,7 @@ module qf_st_strobe
     output logic        [PhaseWidth-1:0] advance_o,
     output logic                         advance_back_o,
     output logic                         release_o,
-    output logic signed [ FreqWidth-1:0] release_freq_o
+    output logic signed [ FreqWidth-1:0] rate_o
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -49,8 +49,14 @@ module qf_st_strobe
   localparam int unsigned StepSumWidth = DeltaWidth + 1;
   localparam logic [PhaseWidth-1:0] PhaseOne = PhaseWidth'(UnitsPerSample) << PhaseFrac;
   localparam logic [PhaseWidth-1:0] PhaseTwo = PhaseWidth'(2 * UnitsPerSample) << PhaseFrac;
-  localparam logic signed [FreqWidth-1:0] FreqLimit = FreqWidth'(1073742);
   localparam int unsigned RateShift = 8;
+  localparam logic [7:0] ReversalNear = 8'(2 * UnitsPerSample);
+  localparam int unsigned GateAmplitudesLog2 = 3;
+
+  // A departure of the reference from its mean rate by a quarter sample within two bits withdraws
+  // the confirmation
+  localparam int unsigned DepartureWidth = FreqWidth + 6;
+  localparam logic signed [DepartureWidth-1:0] DepartureLimit = DepartureWidth'(UnitsPerSample / 4) <<< PhaseFrac;
 
   // The stamp's candidate grid relative to the bit phase. It is the grid offset of the
   // refinement, which places the boundary stamp reference of LatBoundary.
@@ -91,7 +97,6 @@ module qf_st_strobe
   logic slaved_q;
   logic confirmed_q;
   logic snap_q;
-  logic start_q;
   logic release_q;
   logic resnap_pending_q;
   logic signed [DeltaWidth-1:0] delta_q;
@@ -104,8 +109,10 @@ module qf_st_strobe
   logic [PhaseWidth-1:0] advance_q;
   logic signed [FreqWidth-1:0] rate_q;
   logic signed [FreqWidth-1:0] rate_diff_q;
-  logic signed [FreqWidth:0] rate_negated_q;
-  logic signed [FreqWidth-1:0] release_freq_q;
+  logic signed [DepartureWidth-1:0] departure_q;
+  logic signed [DepartureWidth-1:0] departure_before_q;
+  logic signed [DepartureWidth-1:0] departure_total_q;
+  logic departed_q;
 
   logic [1:0] gate_fill_q;
   logic gate_ready_q;
@@ -135,6 +142,11 @@ module qf_st_strobe
   logic window_close_q;
   logic window_sum_q;
   logic window_decide_q;
+  logic reversal_near;
+  logic gate_check_q;
+  logic signed [GateSumWidth-1:0] gate_limit_q;
+  logic gate_confirm_q;
+  logic gate_withdraw_q;
   logic [PartialWidth-1:0] margin_low_q;
   logic [PartialWidth-1:0] margin_high_q;
   logic signed [ThreshWidth:0] thresh_q;
@@ -172,17 +184,17 @@ module qf_st_strobe
 
   // Slave at carrier lock and timing lock in tracking, release at the loss of carrier lock
   // A change of the delays or the crossing offset while slaved snaps the strobe onto the new grid
-  // at the next sample and confirms the candidate again.
+  // at the next sample and confirms the candidate again. A departure of the reference opens a
+  // confirmation window in the same way, without the snap.
   assign slave_start = !slaved_q && carrier_lock_q && tracking_i && !acquire_mode_i && !reacquire_i;
   assign slave_release = slaved_q && !carrier_lock_q;
-  assign window_open = slave_start || (slaved_q && !slave_release && resnap_pending_q);
+  assign window_open = slave_start || (slaved_q && !slave_release && (resnap_pending_q || departed_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slaved_q <= 1'b0;
       confirmed_q <= 1'b0;
       snap_q <= 1'b0;
-      start_q <= 1'b0;
       release_q <= 1'b0;
       resnap_pending_q <= 1'b0;
     end else begin
@@ -194,11 +206,9 @@ module qf_st_strobe
         slaved_q <= 1'b0;
         confirmed_q <= 1'b0;
         snap_q <= 1'b0;
-        start_q <= 1'b0;
         resnap_pending_q <= 1'b0;
       end else if (step_i == StepDecide) begin
-        snap_q <= window_open;
-        start_q <= slave_start;
+        snap_q <= slave_start || (slaved_q && !slave_release && resnap_pending_q);
         resnap_pending_q <= config_change_i;
         if (slave_start) begin
           slaved_q <= 1'b1;
@@ -212,8 +222,14 @@ module qf_st_strobe
       end else if (step_i == StepLast && reacquire_i) begin
         slaved_q <= 1'b0;
         confirmed_q <= 1'b0;
-      end else if (window_decide_q && confirm_window_q && cross_count_q != '0) begin
+      end else if (departed_q) begin
+        confirmed_q <= 1'b0;
+      end else if (window_decide_q && move_next != '0) begin
+        confirmed_q <= 1'b0;
+      end else if (gate_confirm_q) begin
         confirmed_q <= 1'b1;
+      end else if (gate_withdraw_q) begin
+        confirmed_q <= 1'b0;
       end
     end
   end
@@ -279,13 +295,10 @@ module qf_st_strobe
     end
   end
 
-  // Average the slaved rate for the crossing loop's integrator at release
-  // The average starts from that integrator when the strobe is slaved.
+  // Average the reference step as the bit rate of the crossing loop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rate_q <= '0;
-    end else if (step_i == StepGrid && start_q) begin
-      rate_q <= -freq_i;
     end else if (step_i == StepSnap) begin
       rate_q <= rate_q + (rate_diff_q >>> RateShift);
     end
@@ -295,16 +308,38 @@ module qf_st_strobe
     if (step_i == StepReference) begin
       rate_diff_q <= (FreqWidth'(delta_q) <<< DeltaShift) - rate_q;
     end
-    if (step_i == StepSum) begin
-      rate_negated_q <= -(FreqWidth + 1)'(rate_q);
-    end
-    if (step_i == StepShift) begin
-      if (rate_negated_q > (FreqWidth + 1)'(FreqLimit)) begin
-        release_freq_q <= FreqLimit;
-      end else if (rate_negated_q < -(FreqWidth + 1)'(FreqLimit)) begin
-        release_freq_q <= -FreqLimit;
-      end else begin
-        release_freq_q <= FreqWidth'(rate_negated_q);
+  end
+
+  // Sum the departure from the mean rate over the running bit and the bit before it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      departure_q <= '0;
+      departure_before_q <= '0;
+      departure_total_q <= '0;
+      departed_q <= 1'b0;
+    end else if (restart_i || (step_i == StepDecide && (slave_start || slave_release))) begin
+      departure_q <= '0;
+      departure_before_q <= '0;
+      departure_total_q <= '0;
+      departed_q <= 1'b0;
+    end else begin
+      if (step_i == StepSnap && slaved_q) begin
+        if (strobe_i) begin
+          departure_before_q <= departure_q;
+          departure_q <= DepartureWidth'(rate_diff_q);
+        end else begin
+          departure_q <= departure_q + DepartureWidth'(rate_diff_q);
+        end
+      end
+      if (step_i == StepSum) begin
+        departure_total_q <= departure_q + departure_before_q;
+      end
+      if (step_i == StepShift) begin
+        departed_q <= slaved_q
+            && (departure_total_q >= DepartureLimit || departure_total_q <= -DepartureLimit);
+      end
+      if (step_i == StepDecide) begin
+        departed_q <= 1'b0;
       end
     end
   end
@@ -439,6 +474,33 @@ module qf_st_strobe
     end
   end
 
+  // Confirm the candidate once both gate sums of a move window lie at or below eight running
+  // amplitudes under zero, and withdraw it once either lies that far above
+  // The gate sums of a strobe near half a bit off are both close to zero, so the reversal estimate
+  // must also lie within two samples of the bit phase to confirm.
+  assign reversal_near = reversal_position_i < ReversalNear || reversal_position_i > -ReversalNear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_check_q <= 1'b0;
+      gate_confirm_q <= 1'b0;
+      gate_withdraw_q <= 1'b0;
+    end else begin
+      gate_check_q <= step_i == StepDecide && strobe_i && slaved_q && !confirm_window_q && gate_ready_q
+          && reversal && !window_open && !restart_i;
+      gate_confirm_q <= gate_check_q && !confirmed_q && late_sum_q <= -gate_limit_q
+          && early_sum_q <= -gate_limit_q && reversal_near;
+      gate_withdraw_q <= gate_check_q && confirmed_q
+          && (late_sum_q >= gate_limit_q || early_sum_q >= gate_limit_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_i == StepDecide) begin
+      gate_limit_q <= GateSumWidth'(amplitude_i) <<< (WeightWidth + GateAmplitudesLog2);
+    end
+  end
+
   // Decide the move of the closing window
   // A confirmation window moves to the candidate nearest the mean crossing, and a later window
   // moves when a gate sum reaches its margin.
@@ -460,7 +522,7 @@ module qf_st_strobe
   assign advance_o = advance_q;
   assign advance_back_o = advance_q[PhaseWidth-1];
   assign release_o = release_q;
-  assign release_freq_o = release_freq_q;
+  assign rate_o = rate_q;
 
   // A later move makes the only negative advance, and it comes in the second half of a bit
   a_back_late :

@@ -36,8 +36,6 @@ module qf_symbol_timing #(
   localparam int unsigned CorrWidth = PhaseWidth + 4;
   localparam int unsigned FreqWidth = 32;
   localparam logic signed [CorrWidth-1:0] CorrLimit = CorrWidth'(UnitsPerSample - 1) << PhaseFrac;
-  // Hold the bit-rate estimate to 4000 ppm so that noise alone cannot walk it off.
-  localparam logic signed [FreqWidth-1:0] FreqLimit = FreqWidth'(1073742);
 
   // Crossing datapath widths
   localparam int unsigned ErrorWidth = 10;
@@ -62,8 +60,6 @@ module qf_symbol_timing #(
   localparam logic [StepWidth-1:0] StepError = 5'd9;
   localparam logic [StepWidth-1:0] StepWindow = 5'd10;
   localparam logic [StepWidth-1:0] StepGain = 5'd11;
-  localparam logic [StepWidth-1:0] StepFreqSum = 5'd12;
-  localparam logic [StepWidth-1:0] StepFreq = 5'd13;
   localparam logic [StepWidth-1:0] StepCorr = 5'd14;
   localparam logic [StepWidth-1:0] StepClamp = 5'd15;
   localparam logic [StepWidth-1:0] StepAdvance = 5'd16;
@@ -78,7 +74,6 @@ module qf_symbol_timing #(
 
   logic [PhaseWidth-1:0] phase_q;
   logic strobe_q;
-  logic signed [FreqWidth-1:0] freq_q;
   logic acquire_mode_q;
   logic reacquire_pending_q;
 
@@ -101,8 +96,6 @@ module qf_symbol_timing #(
   logic measured_q;
 
   logic signed [CorrWidth-1:0] prop_q;
-  logic signed [CorrWidth-1:0] integ_q;
-  logic signed [CorrWidth-1:0] freq_sum_q;
   logic signed [CorrWidth-1:0] corr_q;
   logic [PhaseWidth-1:0] corr_clamped_q;
   logic [PhaseWidth-1:0] advance_q;
@@ -144,7 +137,6 @@ module qf_symbol_timing #(
   logic signed [LevelWideWidth-1:0] level_wide;
   logic signed [CorrWidth-1:0] error_wide;
   logic [4:0] kp_shift;
-  logic [4:0] ki_shift;
   logic [PhaseWidth:0] phase_sum;
 
   logic slaved;
@@ -153,7 +145,7 @@ module qf_symbol_timing #(
   logic slaved_back;
   logic advance_back_q;
   logic strobe_release;
-  logic signed [FreqWidth-1:0] release_freq;
+  logic signed [FreqWidth-1:0] carrier_rate;
   logic [14:0] grid_base;
   logic config_change;
   logic refine_restart;
@@ -263,26 +255,22 @@ module qf_symbol_timing #(
     return (magnitude > ErrorWidth'({AbsErrorWidth{1'b1}})) ? '1 : magnitude[AbsErrorWidth-1:0];
   endfunction
 
-  // Form the loop corrections
+  // Form the loop correction
+  // The bit rate is the carrier loop's, averaged from its reference steps, because a bit is eight
+  // carrier cycles. An integrator of the crossing error walks off at 6.2 dB before carrier lock.
   assign kp_shift   = status_o.tracking ? cfg_i.kp_trk_shift : cfg_i.kp_acq_shift;
-  assign ki_shift   = status_o.tracking ? cfg_i.ki_trk_shift : cfg_i.ki_acq_shift;
   assign error_wide = CorrWidth'(error_q) <<< PhaseFrac;
 
   always_ff @(posedge clk_i) begin
-    // Keep the shifts out of a conditional, which would make them unsigned
+    // Keep the shift out of a conditional, which would make it unsigned
     if (step_q == StepGain) begin
-      prop_q  <= '0;
-      integ_q <= '0;
+      prop_q <= '0;
       if (counted_q) begin
-        prop_q  <= error_wide >>> kp_shift;
-        integ_q <= error_wide >>> ki_shift;
+        prop_q <= error_wide >>> kp_shift;
       end
     end
-    if (step_q == StepFreqSum) begin
-      freq_sum_q <= CorrWidth'(freq_q) + integ_q;
-    end
     if (step_q == StepCorr) begin
-      corr_q <= prop_q + CorrWidth'(freq_q);
+      corr_q <= prop_q - CorrWidth'(carrier_rate);
     end
     if (step_q == StepClamp) begin
       if (corr_q > CorrLimit) begin
@@ -291,25 +279,6 @@ module qf_symbol_timing #(
         corr_clamped_q <= PhaseWidth'(-CorrLimit);
       end else begin
         corr_clamped_q <= PhaseWidth'(corr_q);
-      end
-    end
-  end
-
-  // Integrate the bit-rate error
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      freq_q <= '0;
-    end else if (step_q == StepPhase && reacquire_pending_q) begin
-      freq_q <= '0;
-    end else if (strobe_release) begin
-      freq_q <= release_freq;
-    end else if (step_q == StepFreq && !slaved) begin
-      if (freq_sum_q > CorrWidth'(FreqLimit)) begin
-        freq_q <= FreqLimit;
-      end else if (freq_sum_q < -CorrWidth'(FreqLimit)) begin
-        freq_q <= -FreqLimit;
-      end else begin
-        freq_q <= FreqWidth'(freq_sum_q);
       end
     end
   end
@@ -347,33 +316,33 @@ module qf_symbol_timing #(
       .ErrorWidth(ErrorWidth),
       .AmpWidth  (SampleWidth)
   ) u_strobe (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .restart_i       (restart_i),
-      .cfg_i           (cfg_i),
-      .step_i          (step_q),
-      .sample_valid_i  (ref_i.valid),
-      .sample_real_i   (real_q),
-      .sample_phase_i  (ref_i.phase),
-      .carrier_lock_i  (carrier_lock_i),
-      .tracking_i      (status_o.tracking),
-      .acquire_mode_i  (acquire_mode_q),
-      .reacquire_i     (reacquire_pending_q),
-      .bit_phase_i     (phase_q),
-      .strobe_i        (strobe_q),
-      .level_negative_i(acc_q[AccWidth-1]),
-      .amplitude_i     (amp_q[AmpWidth-1:AmpFrac]),
-      .counted_i       (counted_q),
-      .error_i         (error_q),
-      .freq_i          (freq_q),
-      .grid_base_i     (grid_base),
-      .config_change_i (config_change),
-      .slaved_o        (slaved),
-      .confirmed_o     (confirmed),
-      .advance_o       (slaved_advance),
-      .advance_back_o  (slaved_back),
-      .release_o       (strobe_release),
-      .release_freq_o  (release_freq)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .restart_i          (restart_i),
+      .cfg_i              (cfg_i),
+      .step_i             (step_q),
+      .sample_valid_i     (ref_i.valid),
+      .sample_real_i      (real_q),
+      .sample_phase_i     (ref_i.phase),
+      .carrier_lock_i     (carrier_lock_i),
+      .tracking_i         (status_o.tracking),
+      .acquire_mode_i     (acquire_mode_q),
+      .reacquire_i        (reacquire_pending_q),
+      .bit_phase_i        (phase_q),
+      .strobe_i           (strobe_q),
+      .level_negative_i   (acc_q[AccWidth-1]),
+      .amplitude_i        (amp_q[AmpWidth-1:AmpFrac]),
+      .counted_i          (counted_q),
+      .error_i            (error_q),
+      .reversal_position_i(acquire_position),
+      .grid_base_i        (grid_base),
+      .config_change_i    (config_change),
+      .slaved_o           (slaved),
+      .confirmed_o        (confirmed),
+      .advance_o          (slaved_advance),
+      .advance_back_o     (slaved_back),
+      .release_o          (strobe_release),
+      .rate_o             (carrier_rate)
   );
 
   // Advance the bit phase, skipping or repeating a sample as it crosses one
@@ -584,10 +553,11 @@ module qf_symbol_timing #(
     end
   end
 
+  // Drop the flag when the confirmation is withdrawn before the stamp is complete
   always_ff @(posedge clk_i) begin
     if (refine_done) begin
       start_stamp_q  <= refine_stamp;
-      start_locked_q <= locked_hold_q;
+      start_locked_q <= locked_hold_q && confirmed;
     end
   end
 

@@ -109,9 +109,11 @@ class Bench {
   void set_config(const qf::TimingModelConfig& config) {
     config_ = config;
     dut_->kp_acq_shift_i = config.kp_acq_shift;
-    dut_->ki_acq_shift_i = config.ki_acq_shift;
     dut_->kp_trk_shift_i = config.kp_trk_shift;
-    dut_->ki_trk_shift_i = config.ki_trk_shift;
+
+    // Drive the unused integral gains at their reset values
+    dut_->ki_acq_shift_i = 11;
+    dut_->ki_trk_shift_i = 13;
     dut_->step_shift_i = config.step_shift;
     dut_->window_half_i = config.window_half;
     dut_->hist_crossings_i = config.hist_crossings;
@@ -462,7 +464,7 @@ int main(int argc, char** argv) {
   // of the new grid and confirms it again, so the later stamps move by the shift the new offset
   // gives, and no locked stamp lies between the two grids.
   {
-    auto config = clean_stimulus(5.4, 2500.0, 400, seed + 38);
+    auto config = clean_stimulus(5.4, 2500.0, 500, seed + 38);
     config.group_delay = 102;
     config.phase_delay = 0;
     config.envelope_delay = 71;
