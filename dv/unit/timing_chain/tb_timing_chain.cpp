@@ -358,7 +358,7 @@ void test_clean(qf::Checker& checker, Chain& chain, int positions, bool winding)
       Passage passage;
       passage.offset_hz = offset;
       passage.start_ns = 20000.0 + step * kAdcSampleNs / positions;
-      passage.bits = 200.0;
+      passage.bits = 320.0;
       passage.seed = 100 + step;
       if (winding) Chain::set_winding(&passage);
       Outcome outcome = chain.run(passage);
@@ -402,7 +402,9 @@ void test_noise(qf::Checker& checker, Chain& chain, long bits, bool winding) {
     std::vector<double> coarse;
     int over_20 = 0;
     int coarse_over_20 = 0;
+    int candidate_far = 0;
     for (const Stamp& stamp : outcome.stamps) {
+      if (stamp.locked) candidate_far += std::fabs(stamp.error_ticks) > 20.0;
       if (!stamp.locked || stamp.boundary < 100) continue;
       errors_ns.push_back(stamp.error_ticks * kTickNs);
       coarse.push_back(stamp.coarse_ticks);
@@ -430,6 +432,8 @@ void test_noise(qf::Checker& checker, Chain& chain, long bits, bool winding) {
                   expected);
     checker.check(outcome.st_lock_falls == 0, "12 dB %+.0f Hz%s: %d timing lock losses", offset, path,
                   outcome.st_lock_falls);
+    checker.check(candidate_far == 0, "12 dB %+.0f Hz%s: %d locked stamps a candidate or more off", offset, path,
+                  candidate_far);
   }
 }
 
@@ -639,6 +643,7 @@ void test_hold(qf::Checker& checker, Chain& chain, long bits, long tail) {
     checker.check(decided >= held - 64.0, "%+.0f Hz: only %ld decisions under timing lock in the %.0f bits after lock", offset,
                   decided, held);
     checker.check(rate <= kHoldRate, "%+.0f Hz: bit error rate %.2e above %.0e", offset, rate, kHoldRate);
+    checker.check(candidate_far == 0, "%+.0f Hz: %ld locked stamps a candidate or more off", offset, candidate_far);
     checker.check(drop_after >= 0.0 && drop_after <= kHoldDropBits,
                   "%+.0f Hz: lock dropped %.1f bits after the field ended, limit %.0f", offset, drop_after,
                   kHoldDropBits);
@@ -679,7 +684,7 @@ void test_winding_exact(qf::Checker& checker, Chain& chain, int positions, doubl
     passage.phase_delay = phase_delay;
     passage.crossing_offset = crossing_offset;
     passage.step_shift = winding_step_shift;
-    passage.bits = 200.0;
+    passage.bits = 320.0;
     passage.seed = 500 + step;
     Outcome outcome = chain.run(passage);
 
