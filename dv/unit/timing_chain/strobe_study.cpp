@@ -47,6 +47,7 @@ struct Tally {
   long slips = 0;
   long stamps = 0;
   long candidate_errors = 0;
+  long displaced_errors = 0;  // locked stamps off after a forced displacement, which bypasses the reference
   long windows_right = 0;
   long false_moves = 0;
   std::vector<double> side_margin;  // larger gate sum per counted reversal, 1/64 amplitude, right candidate
@@ -61,6 +62,11 @@ struct Tally {
   long step_slips = 0;
   long lock_losses = 0;
   long carrier_losses = 0;
+  long gate_withdrawals = 0;
+  long move_withdrawals = 0;
+  long departure_withdrawals = 0;
+  long withdrawals_right = 0;  // gate and departure withdrawals with the last locked stamp on its candidate
+  std::vector<double> confirm_delay;  // bits from slaving to the first locked stamp
 };
 
 // One channel from ADC codes through the front end, carrier loop and symbol timing models
@@ -79,9 +85,25 @@ class Channel {
     double centre = static_cast<double>(tick) - kCentreLagTicks;
     ModelBit bit;
     bool was_locked = timing_.lock();
+    int gate_before = timing_.gate_withdrawals();
+    int departure_before = timing_.departure_withdrawals();
+    int move_before = timing_.move_withdrawals();
+    int slavings_before = timing_.slavings();
     bool emitted = timing_.step(ref.derotated.real(), ref.derotated.imag(),
                                 2.0 * 3.14159265358979323846 * ref.reference_cycles, centre, &bit, ref.lock);
     if (was_locked && !timing_.lock()) ++tally->lock_losses;
+
+    // Count the withdrawals, and those made while the last locked stamp lay on its candidate
+    int gate = timing_.gate_withdrawals() - gate_before;
+    int departure = timing_.departure_withdrawals() - departure_before;
+    tally->gate_withdrawals += gate;
+    tally->departure_withdrawals += departure;
+    tally->move_withdrawals += timing_.move_withdrawals() - move_before;
+    if (right_ && !displaced_) tally->withdrawals_right += gate + departure;
+    if (timing_.slavings() != slavings_before) {
+      slaved_bit_ = bits_seen_;
+      awaiting_lock_ = true;
+    }
 
     // Judge the move windows closed on the right candidate
     for (const MoveWindow& window : timing_.take_move_windows()) {
@@ -118,10 +140,20 @@ class Channel {
     long index = std::lround((antenna_ticks * stim::kTickNs - boundary_ns) / period_ns);
     double stamp_error = antenna_ticks - generator.boundary_ns(index) / stim::kTickNs;
     bool locked = bit.lock;
+    if (locked && awaiting_lock_) {
+      tally->confirm_delay.push_back(static_cast<double>(bits_seen_ - slaved_bit_));
+      awaiting_lock_ = false;
+    }
     if (locked) {
       ++tally->stamps;
       right_ = std::fabs(stamp_error) <= kCandidateTicks;
-      tally->candidate_errors += !right_;
+      // The bit emitted now was stamped at the strobe before, so a displacement ended by a move
+      // since then still counts as displaced
+      if (displaced_ || displaced_at_last_bit_) {
+        tally->displaced_errors += !right_;
+      } else {
+        tally->candidate_errors += !right_;
+      }
       if (!right_ && std::getenv("STROBE_TRACE"))
         std::printf("candidate error bit %ld stamp error %.1f ticks slaved %d moves %d slavings %d\n", index,
                     stamp_error, timing_.slaved(), timing_.moves(), timing_.slavings());
@@ -160,6 +192,7 @@ class Channel {
     if (displaced_ && bits_seen_ - displaced_bit_ > 2048) {
       displaced_ = 0;
     }
+    displaced_at_last_bit_ = displaced_ != 0;
   }
 
  private:
@@ -176,6 +209,9 @@ class Channel {
   int displaced_ = 0;
   long displaced_bit_ = 0;
   int displacements_ = 0;
+  long slaved_bit_ = 0;
+  bool awaiting_lock_ = false;
+  bool displaced_at_last_bit_ = false;
 };
 
 stim::AnalogPath winding_path() {
@@ -308,6 +344,7 @@ int main(int argc, char** argv) {
       total.slips += tally.slips;
       total.stamps += tally.stamps;
       total.candidate_errors += tally.candidate_errors;
+      total.displaced_errors += tally.displaced_errors;
       total.windows_right += tally.windows_right;
       total.false_moves += tally.false_moves;
       total.side_margin.insert(total.side_margin.end(), tally.side_margin.begin(), tally.side_margin.end());
@@ -323,6 +360,11 @@ int main(int argc, char** argv) {
       total.step_slips += tally.step_slips;
       total.lock_losses += tally.lock_losses;
       total.carrier_losses += tally.carrier_losses;
+      total.gate_withdrawals += tally.gate_withdrawals;
+      total.move_withdrawals += tally.move_withdrawals;
+      total.departure_withdrawals += tally.departure_withdrawals;
+      total.withdrawals_right += tally.withdrawals_right;
+      total.confirm_delay.insert(total.confirm_delay.end(), tally.confirm_delay.begin(), tally.confirm_delay.end());
     }
 
     // Report the move statistics and the bit errors
@@ -333,19 +375,26 @@ int main(int argc, char** argv) {
     checker.progress("%.1f dB %+.0f Hz: Pb %.3e (%ld of %ld), %ld slips, %ld candidate errors in %ld locked stamps",
                      options.ebn0_db, offset, pb, total.errors, total.decided, total.slips, total.candidate_errors,
                      total.stamps);
-    checker.progress("%.1f dB %+.0f Hz: %ld confirmations, %ld of them moved, mean crossing error rms %.2f, worst %.2f "
-                     "units", options.ebn0_db, offset, total.confirmations, total.confirm_moves,
+    checker.progress("%.1f dB %+.0f Hz: %ld confirmation windows, %ld of them moved, mean crossing error rms %.2f, "
+                     "worst %.2f units", options.ebn0_db, offset, total.confirmations, total.confirm_moves,
                      std::sqrt(mean_of(squares(total.confirm_mean))), max_abs_of(total.confirm_mean));
+    checker.progress("%.1f dB %+.0f Hz: withdrawals by the gate %ld, by the reference departure %ld, by a move %ld; "
+                     "%ld of the first two on the right candidate; first locked stamp %.0f bits after slaving "
+                     "(median of %zu, worst %.0f)",
+                     options.ebn0_db, offset, total.gate_withdrawals, total.departure_withdrawals,
+                     total.move_withdrawals, total.withdrawals_right, percentile(total.confirm_delay, 0.5),
+                     total.confirm_delay.size(), percentile(total.confirm_delay, 1.0));
     checker.progress("%.1f dB %+.0f Hz: %zu move windows on the right candidate, larger gate sum per reversal mean "
                      "%.2f, sigma %.2f, worst %.1f (1/64 amplitude), margin %d is %.1f sigma away, %ld false moves",
                      options.ebn0_db, offset, total.side_margin.size(), mean, sigma, worst, options.move_margin,
                      sigma > 0.0 ? (options.move_margin - mean) / sigma : 0.0, total.false_moves);
     if (options.displace_every > 0) {
       checker.progress("%.1f dB %+.0f Hz: %ld displacements by one sample, %ld corrected by the first move, %ld "
-                       "first moves the wrong way, delay median %.0f, 95%% %.0f, worst %.0f bits",
+                       "first moves the wrong way, delay median %.0f, 95%% %.0f, worst %.0f bits, %ld locked stamps "
+                       "a candidate off before the gate withdrew",
                        options.ebn0_db, offset, total.displacements, total.corrected, total.wrong_first_moves,
                        percentile(total.correction_bits, 0.5), percentile(total.correction_bits, 0.95),
-                       percentile(total.correction_bits, 1.0));
+                       percentile(total.correction_bits, 1.0), total.displaced_errors);
       checker.check(total.corrected == total.displacements && total.wrong_first_moves == 0,
                     "%ld of %ld displacements not corrected by the first move", total.displacements - total.corrected,
                     total.displacements);
@@ -357,8 +406,7 @@ int main(int argc, char** argv) {
     checker.check(total.slips == 0, "%ld bit slips", total.slips);
     checker.check(pb <= bound, "Pb %.3e above %.1e", pb, bound);
     if (check_moves) checker.check(total.false_moves == 0, "%ld false moves", total.false_moves);
-    if (options.displace_every == 0)
-      checker.check(total.candidate_errors == 0, "%ld candidate errors", total.candidate_errors);
+    checker.check(total.candidate_errors == 0, "%ld locked stamps a candidate or more off", total.candidate_errors);
   }
   return checker.finish();
 }
