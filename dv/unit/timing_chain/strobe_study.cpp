@@ -26,6 +26,7 @@ constexpr unsigned kDcShift = 10;
 constexpr unsigned kGain = 0x100;
 constexpr double kCandidateTicks = 20.0;
 constexpr double kWindingGroupNs = 102.0 * stim::kTickNs;
+constexpr long kDisplaceTailBits = 1024;
 
 struct Options {
   double ebn0_db = 6.2;
@@ -179,8 +180,10 @@ class Channel {
     last_level_ = bit.level;
     have_last_ = true;
 
-    // Displace the strobe by one sample from time to time, on the right candidate only
-    if (options.displace_every > 0 && locked && right_ && !displaced_ && bits_seen_ >= next_displace_) {
+    // Displace the strobe by one sample from time to time, on the right candidate only, and not so
+    // late in the run that the gate has no time to move it back
+    if (options.displace_every > 0 && locked && right_ && !displaced_ && bits_seen_ >= next_displace_ &&
+        bits_seen_ + kDisplaceTailBits < options.bits) {
       int direction = (displacements_++ % 2 == 0) ? 1 : -1;
       // A strobe moved 16 units ahead must move later to recover
       timing_.displace(16.0 * direction);
@@ -190,6 +193,9 @@ class Channel {
       next_displace_ = bits_seen_ + options.displace_every;
     }
     if (displaced_ && bits_seen_ - displaced_bit_ > 2048) {
+      if (std::getenv("STROBE_TRACE"))
+        std::printf("displacement at bit %ld by %d not moved back, slaved %d, moves %d\n", displaced_bit_, displaced_,
+                    timing_.slaved(), timing_.moves());
       displaced_ = 0;
     }
     displaced_at_last_bit_ = displaced_ != 0;

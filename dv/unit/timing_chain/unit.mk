@@ -10,7 +10,7 @@ $(foreach t,$(TIMING_CHAIN_TESTS),$(eval timing_chain_$(t)_DEPS := dv/model/stim
 timing_chain_clean_ARGS := +test=clean +positions=10
 timing_chain_noise_ARGS := +test=noise +bits=1600
 timing_chain_lock_ARGS := +test=lock +passages=160
-timing_chain_winding_ARGS := +test=winding +positions=4 +bits=800 +step_shift=2
+timing_chain_winding_ARGS := +test=winding +positions=4 +bits=1000 +step_shift=2
 timing_chain_winding_exact_ARGS := +test=winding_exact +positions=40 +step_shift=2
 timing_chain_slip_ARGS := +test=slip +bits=4000 +runs=6
 timing_chain_hold_ARGS := +test=hold +bits=8000 +tail=1024
@@ -61,7 +61,8 @@ $(BUILD)/loops/strobe_study: dv/unit/timing_chain/strobe_study.cpp dv/model/timi
 STROBE_STUDY_RUNS := +ebn0_centi_db=620,+bits=52000 +ebn0_centi_db=1000,+bits=20000 +ebn0_centi_db=1200,+bits=20000 \
   +ebn0_centi_db=620,+bits=20000,+displace_every=700,+check_moves=0 \
   +ebn0_centi_db=1200,+bits=20000,+displace_every=700,+check_moves=0 \
-  +ebn0_centi_db=1200,+bits=8000,+steps=7 +ebn0_centi_db=1200,+bits=8000,+winding=1
+  +ebn0_centi_db=1200,+bits=8000,+steps=7 +ebn0_centi_db=1200,+bits=8000,+winding=1 \
+  +ebn0_centi_db=620,+bits=4000,+runs=8 +ebn0_centi_db=1200,+bits=4000,+runs=4,+winding=1
 timing-strobe-study: $(BUILD)/loops/strobe_study
 	@mkdir -p $(BUILD)/logs
 	@status=0; for run in $(STROBE_STUDY_RUNS); do \
