@@ -556,11 +556,13 @@ bit per bit period on ``bit_o``. Samples must be at least 18 cycles apart. A uni
 time is 1/16 of an IQ sample (2.5 ticks nominally), and 256 units make one bit.
 
 Every bit boundary of the air interface lies on a positive-going zero crossing of the carrier,
-and a bit lasts exactly eight carrier cycles. A crossing loop first steers the bit strobe from
-the reversals and zero crossings of the signal. Once the carrier loop is locked and the timing
-is locked with its tracking gains, the strobe is slaved to the recovered carrier: it advances by eight recovered carrier
-cycles per bit, and the timing only chooses which of the 16 candidates (one per IQ sample) opens
-the bit. The unit takes the carrier loop's ``lock`` on the input ``carrier_lock_i``.
+and a bit lasts exactly eight carrier cycles. The bit phase is first found from the reversals of
+the signal, and a crossing loop then steers its phase from the zero crossings, at the bit rate
+that the carrier loop measures. Once the carrier loop is locked and the timing is locked with its
+tracking gains, the strobe is slaved to the recovered carrier: it advances by eight recovered
+carrier cycles per bit, and the timing only chooses which of the 16 candidates (one per IQ
+sample) opens the bit. The unit takes the carrier loop's ``lock`` on the input
+``carrier_lock_i``.
 
 Configuration (``cfg.st``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -572,13 +574,12 @@ Configuration (``cfg.st``)
      - Meaning
      - Reset value
    * - ``kp_acq_shift``, ``kp_trk_shift``
-     - Proportional gain, the crossing error in units shifted right by this amount, applied
-       to the bit phase once per counted crossing while the strobe is not slaved (acquisition,
-       tracking)
+     - Gain of the crossing loop, the crossing error in units shifted right by this amount,
+       applied to the bit phase once per counted crossing while the strobe is not slaved
+       (acquisition, tracking)
      - 2, 4
    * - ``ki_acq_shift``, ``ki_trk_shift``
-     - Integral gain, the crossing error in units shifted right by this amount, added to the
-       frequency term, which is applied to the bit phase on every sample
+     - Not used. The crossing loop takes its bit rate from the carrier loop (see Crossing loop).
      - 11, 13
    * - ``step_shift``
      - A sign change counts as a crossing when the step between the two samples exceeds the
@@ -762,6 +763,25 @@ The estimate agrees with the loop when, at the last sample, ``L >= acquire_thres
 2^acquire_shift`` and P lies within one sample of the loop's boundary (P ≤ 16 or P ≥ 240).
 While it agrees, a single good quality window declares timing lock, whatever ``lock_hold``.
 
+Crossing loop
+~~~~~~~~~~~~~
+
+From the handover on, while the strobe is not slaved, every sample advances the bit phase by
+
+``16 + r - c`` units,
+
+where c is the crossing error e (in units) of a crossing counted at that sample, shifted right
+arithmetically by ``kp_acq_shift`` or ``kp_trk_shift``, and 0 at a sample without one. The term
+``c - r`` is limited to ±15 units. r is the mean reference step, the average of d / 2048 (d as in
+Slaved strobe) with a weight of 2^-8 per sample. It runs at every sample from reset, whatever
+the state of either loop.
+
+The loop therefore follows the carrier loop's measure of the bit rate, which a bit of exactly
+eight carrier cycles allows, and steers only the phase. The carrier loop holds the right
+frequency well before its lock detector declares lock at 6.2 dB, while an integrator of the
+crossing error random-walks off over the same time. The phase excursions of the carrier loop in
+that time enter r only through its average.
+
 Slaved strobe
 ~~~~~~~~~~~~~
 
@@ -777,7 +797,7 @@ where d is the change of ``ref_i.phase`` from the previous sample to this one, t
 recovered carrier cycles, and the carrier frequency offset measured by the carrier loop is the
 bit-rate offset (5 kHz is 1,250 ppm, d = 40.96 per sample). The bit phase keeps 24 fraction bits
 and d / 2048 needs 11, so the sum of the advances follows the reference phase exactly. The
-crossing loop, its gains and its frequency integrator do not act on a slaved strobe.
+crossing loop does not act on a slaved strobe.
 
 At the sample at which it is slaved, the strobe is moved onto the candidate nearest its present
 bit phase. The bit phase p (in units) that a sample reaches lies on a candidate when
@@ -790,20 +810,21 @@ units of 2^15 per 40 ticks). These are the candidates of the stamp, moved by the
 The move is less than half a sample, so the running bit is only lengthened or shortened by it.
 The strobe is not slaved at a sample at which the unit returns to acquisition.
 
-The candidate is then confirmed over a confirmation window of ``2^confirm_window_log2`` bits. The
-window sums the error e of every crossing counted by the crossing rule (within
-±``window_half``, see Acquisition) and counts them. At its end, with n crossings and the sum E:
+A confirmation window of ``2^confirm_window_log2`` bits then opens. It sums the error e of every
+crossing counted by the crossing rule (within ±``window_half``) and counts them. At its end, with
+n crossings and the sum E:
 
 * E ≥ 8n (the mean crossing lies half a sample or more later) moves the strobe one sample later,
 * E ≤ -8n moves it one sample earlier,
 * otherwise the strobe stays,
 
-and in each of these cases the candidate is confirmed. A window with no counted crossing
-confirms nothing, and another confirmation window follows. The mean crossing error measures the
-slaved strobe directly, whatever the average of the stamp held before slaving. It sees an offset
-of one sample, but not one of several samples, where no crossing reaches the counted window.
+and move windows follow. A window with no counted crossing is followed by another confirmation
+window. The confirmation window moves the strobe but does not confirm the candidate. At 10 and
+12 dB its mean sees an offset of one sample clearly, but at 6.2 dB the noise crossings of the
+counted window often dilute the mean of a strobe one sample off below the bound, and an offset of
+several samples is not seen at all, because no true crossing reaches the counted window.
 
-Once confirmed, the candidate is checked by an early-late gate at every bit boundary whose two
+Every move window checks the strobe with an early-late gate at every bit boundary whose two
 bits have soft values of opposite sign. With f the bit phase at the strobed sample divided by
 16, the real part is interpolated linearly between samples half a sample after the boundary
 (x_new, at ``0.5 - f`` samples from the strobed sample) and half a sample before it (x_old, at
@@ -821,43 +842,93 @@ of each window, with ``M = move_margin · A / 64``, the strobe moves by one cand
 * otherwise one sample earlier when ``G_early >= M``.
 
 The margin therefore scales with the number of reversals in the window. The first move window
-opens at the confirmation. Every window opens with its sums cleared, and the window lengths and
-the margin are taken when it opens, so a new value takes effect at the next window. A move is
+opens at the end of the confirmation window. Every window opens with its sums cleared, and the
+window lengths and the margin are taken when it opens, so a new value takes effect at the next
+window. A move is
 applied at the first sample of the next bit whose bit phase is 128 units or more, so that the
 bit in progress lasts 17 samples (later) or 15 (earlier). That bit's stamp was formed before the
 move, so it lies a candidate from the next one. No bit is dropped or repeated by a move.
 
-.. list-table:: Move rule with the reset values (``make timing-strobe-study``, double-precision model, three channels at each of +5 and -5 kHz)
+The candidate is confirmed at a counted reversal of a move window at which both gate sums of the
+window so far lie at or below ``-8·a``, where a is the running mean of \|``ref_i.i``\| at that
+reversal, while the reversal estimate P of Acquisition, as last formed before that reversal, lies
+within two samples of the bit phase (P < 32 or P > 224). The confirmation is withdrawn at once
+in each of these cases:
+
+* at a counted reversal at which either gate sum of the window so far reaches ``+8·a``,
+* at the end of a move window that moves the strobe,
+* when the departure of the reference, the sum of ``d / 2048 - r`` over the samples of the running
+  bit and the bit before it, reaches a quarter sample (4 units) either way, with r the mean
+  reference step of Crossing loop as it stood before each sample. A confirmation window then opens
+  at the next sample and any pending move is cleared, as after a change of the delays, but the
+  strobe is not snapped,
+* when the strobe is released (see below).
+
+On the right candidate both gate sums fall with every reversal, the larger by about 21/64 of a
+at 6.2 dB and 27/64 at 12 dB (see the table below), so a confirmation takes some 20 to 40
+reversals. On a candidate one sample off one of the sums rises by about as much, so it does not
+reach the confirming level. Near half a bit off both sums stay close to zero, and the reversal
+estimate rules such a strobe out. The departure follows the reference, and with it the slaved
+strobe, against the mean bit rate, so a walk of the reference by half a turn within about eight
+bits withdraws the confirmation before the strobe lies half a sample off, where the stamps would
+change candidate.
+
+.. list-table:: Slaved strobe with the reset values (``make timing-strobe-study``, double-precision model, three channels at each of +5 and -5 kHz)
    :header-rows: 1
 
    * - Case
-     - Move windows on the right candidate
-     - Larger gate sum per reversal, mean and sigma (1/64 amplitude)
-     - Moves
+     - Locked stamps
+     - Locked stamps a candidate or more off
+     - Withdrawals on the right candidate
+     - Larger gate sum per reversal on the right candidate, mean and sigma (1/64 amplitude)
+     - Moves on the right candidate
    * - 6.2 dB, 52,000 bits
-     - 2,387
-     - -21.5 and 4.4 (6.6 sigma below the margin)
+     - 306,585
+     - none
+     - 1
+     - -21.5 and 4.4 (6.7 sigma below the margin)
+     - none
+   * - 6.2 dB, eight passages of 4,000 bits
+     - 157,777
+     - none
+     - 2
+     - -21.4 and 4.3 (6.9 sigma)
      - none
    * - 10 dB, 20,000 bits
-     - 930
-     - -26.0 and 3.1 (10.6 sigma)
+     - 119,346
+     - none
+     - none
+     - -25.9 and 3.1 (10.9 sigma)
      - none
    * - 12 dB, 20,000 bits
-     - 930
-     - -27.2 and 2.6 (13.5 sigma)
+     - 119,358
+     - none
+     - none
+     - -27.2 and 2.6 (13.8 sigma)
      - none
    * - 12 dB through the Q = 4 winding, 8,000 bits
-     - 363
-     - -10.7 and 3.7 (4.9 sigma)
+     - 46,355
+     - none
+     - none
+     - -10.7 and 3.7 (5.0 sigma)
+     - none
+   * - 12 dB through the Q = 4 winding, four passages of 4,000 bits
+     - 90,405
+     - none
+     - 1
+     - -10.9 and 3.6 (5.2 sigma)
      - none
 
-The same target displaced a locked strobe on the right candidate by one sample every 700 bits.
-At 6.2 dB 164 of 165 displacements and at 12 dB 168 of 174 were moved back by the first move,
-with a median delay of 139 to 146 bits and at most 350 bits, and no first move went the wrong
-way. The mean crossing error of the confirmation windows had an rms of 2.5 to 4.6 units at
-6.2 dB, 2.4 to 2.7 at 10 dB and 1.4 to 1.8 at 12 dB against the bound of 8. Through the winding it
-was 5.0 and 5.2 units, and one of six confirmations (8.1 units) moved the strobe off the right
-candidate, which the gate moved back after 257 bits.
+No departure of the reference withdrew a confirmation in these runs. The first locked stamp came
+a median of 65 to 70 bits after slaving at 10 and 12 dB, 73 and 85 bits at 6.2 dB (24 slavings,
+at most 973 bits) and 114 and 129 bits through the winding (12 slavings, at most 278 bits).
+
+The same target displaced a locked strobe on the right candidate by one sample every 700 bits,
+without a move of the reference, as only a fault would do. All 158 displacements at 6.2 dB and
+162 at 12 dB were moved back by the first move, with a median delay of 141 to 149 bits and at most
+234 bits, and no first move went the wrong way. The gate withdrew each confirmation first, after
+about 67 locked stamps a candidate off. That is the delay of a withdrawal by the gate for an
+offset that the reference does not show.
 
 A window of 2^7 bits keeps a false move beyond six standard deviations at 6.2 dB (below 10^-9
 per window for a Gaussian sum) while a strobe one sample off is moved back within two windows.
@@ -867,17 +938,15 @@ within two bits of a step over three channels and no slipped bit.
 The strobe stays slaved while ``carrier_lock_i`` is asserted:
 
 * When the carrier loop loses lock (``carrier_lock_i`` 0 at a sample), the strobe is released
-  at that sample. The crossing loop takes it from where it stands, with its frequency integrator
-  loaded with the negated mean slaved advance less 16 units, averaged with a leak of 2^-8 per
-  sample from the crossing integrator's value at slaving, and with the gains in force. The
-  average of the stamp restarts. Timing lock is not dropped by this; the exit rule of Status
-  decides it. The strobe is slaved again, and confirmed again, at the next sample at which
-  carrier lock and tracking hold.
-* Every return to acquisition releases the strobe, with the integrator cleared, and the strobe
-  is slaved again only after the next handover, timing lock and tracking.
+  at that sample. The crossing loop takes it from where it stands, at the mean reference step
+  and with the gains in force. The average of the stamp restarts. Timing lock is not dropped by
+  this, because the exit rule of Status decides it. The strobe is slaved again at the next sample
+  at which carrier lock and tracking hold, and its candidate is confirmed again as above.
+* Every return to acquisition releases the strobe, and the strobe is slaved again only after the
+  next handover, timing lock and tracking.
 * A change of ``analog_delay``, ``phase_delay`` or ``crossing_offset`` while slaved moves the
   strobe at the next sample from its present bit phase onto the nearest candidate of the new
-  grid, clears any pending move and confirms the candidate again.
+  grid, clears any pending move, withdraws the confirmation and opens a confirmation window.
 * ``restart_i`` releases the strobe at once and clears both windows and any pending move.
 * A 180 degree step of the received carrier does not move the strobe, because the doubled phase,
   and with it ``ref_i.phase`` modulo a half turn, is continuous. The step costs one differential
@@ -885,14 +954,17 @@ The strobe stays slaved while ``carrier_lock_i`` is asserted:
   by x (at most 8 units).
 * A cycle slip of the carrier loop itself (a 180 degree walk of the reference against an
   unchanged carrier, from noise or a tracked phase ramp) adds a half turn to the sum of d, which
-  moves the strobe by one sample while the boundaries stay. This is a limitation: the strobe
-  stays a candidate off, with its stamps 40 ticks off and still marked locked, until the gate
-  moves it back at the end of the first or second whole move window.
-* At 6.2 dB the crossing loop can hold timing lock with its boundary several samples from the
-  true one, where no crossing of the signal reaches the counted window. The confirmation then
-  sees no offset, and the gate moves the strobe back by one candidate per move window. This is a
-  limitation: in the 52,000-bit runs of the table one channel at +5 kHz was slaved so, and 525
-  of its stamps marked locked lay a candidate or more off.
+  moves the strobe by one sample while the boundaries stay. A walk within about eight bits
+  withdraws the confirmation by the departure before the strobe lies half a sample off. The
+  confirmation window or the gate then moves the strobe back, and the candidate is confirmed
+  again. A slower walk is seen only by the gate sums, and the stamps between the point where the
+  strobe lies half a sample off and the withdrawal by the gate are marked locked a candidate off.
+  This is a limitation.
+* At 6.2 dB the strobe can be slaved with the crossing loop's boundary one or more samples from
+  the true one. Such a candidate is not confirmed, because one gate sum rises for an offset of
+  one to six samples and the reversal estimate lies more than two samples away near half a bit.
+  The confirmation window or the gate moves the strobe back by one candidate per window before
+  the candidate is confirmed.
 
 Status (``status.st[c]``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -935,7 +1007,7 @@ least ``exit_thresh`` far crossings is bad, and lock is dropped at the end of th
 With the reset values, noise alone puts about 231 far crossings into an exit window and a loop
 on track at 6.2 dB about 119 (``make timing-lock-study``), so lock is dropped at the end of the
 first whole exit window after the field ends, at most 512 bits later. Every lock loss returns
-the unit to acquisition, and every return clears the bit-rate integrator.
+the unit to acquisition.
 
 The input ``restart_i`` restarts acquisition at both ends of a self-test (see Self-test
 injector). It may be high for one cycle or for many. From the cycle after every cycle in which
@@ -943,8 +1015,8 @@ it is high, ``lock`` and ``tracking`` are 0, the count of good windows, the exit
 the count of bad exit windows are cleared and ``quality`` reads 0xFFFF. No ``ev_lock_loss`` is
 asserted and ``lock_loss_count`` does not change. From the cycle after every cycle in which it
 is high, the reversal sum is zero. At the next sample, and at every sample while ``restart_i``
-stays high, the unit returns to acquisition, the bit-rate integrator is cleared, and the quality
-window and the carrier-phase average of the stamp restart. A quality window whose mean is still
+stays high, the unit returns to acquisition, and the quality window and the carrier-phase
+average of the stamp restart. A quality window whose mean is still
 being formed in a cycle in which ``restart_i`` is high is discarded: ``quality`` keeps 0xFFFF and
 the window counts toward no lock decision. Acquisition then proceeds as after reset.
 
@@ -962,8 +1034,9 @@ of its real part.
 
 ``bit_o.locked`` is 1 when the bit's stamp was formed under timing lock on a confirmed
 candidate: at the ``ref_i.valid`` of the bit's first sample, ``lock`` was 1 and the strobe was
-slaved with its candidate confirmed (see Slaved strobe). It is 0 for every other bit, including
-the bits stamped while the strobe is released or its candidate is being confirmed. Such bits reach
+slaved with its candidate confirmed (see Slaved strobe), and the confirmation was not withdrawn
+at that sample. It is 0 for every other bit, including the bits stamped while the strobe is
+released or its candidate is being confirmed. Such bits reach
 the framer like any other, and their stamps may lie a candidate or more from the boundary. The
 framer passes the flag of the sync word's first bit on with its stamp, and the telegram record
 marks the copy (see the record layout under Host interface).
