@@ -538,4 +538,20 @@ module qf_st_strobe
   a_window_decide :
   assert property (@(posedge clk_i) disable iff (!rst_ni) window_decide_q |-> step_i == StepSnap);
 
+  // Only the gate confirms a candidate, and never in a confirmation window
+  a_confirm_gate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !confirmed_q ##1 confirmed_q |-> $past(
+      gate_confirm_q
+  ) && !confirm_window_q);
+
+  // A departure and a move withdraw the confirmation in the next cycle
+  a_departure_withdraws :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) departed_q |=> !confirmed_q);
+
+  a_move_withdraws :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_decide_q && move_next != '0 |=> !confirmed_q);
+
+  a_gate_check_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gate_check_q |-> step_i == StepGrid);
+
 endmodule
