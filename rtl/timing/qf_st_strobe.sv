@@ -184,8 +184,8 @@ module qf_st_strobe
 
   // Slave at carrier lock and timing lock in tracking, release at the loss of carrier lock
   // A change of the delays or the crossing offset while slaved snaps the strobe onto the new grid
-  // at the next sample and confirms the candidate again. A departure of the reference opens a
-  // confirmation window in the same way, without the snap.
+  // at the next sample and opens a confirmation window. A departure of the reference opens one in
+  // the same way, without the snap.
   assign slave_start = !slaved_q && carrier_lock_q && tracking_i && !acquire_mode_i && !reacquire_i;
   assign slave_release = slaved_q && !carrier_lock_q;
   assign window_open = slave_start || (slaved_q && !slave_release && (resnap_pending_q || departed_q));
