@@ -839,7 +839,11 @@ the running mean of \|``ref_i.i``\| (see the crossing rule) at each counted reve
 of each window, with ``M = move_margin · A / 64``, the strobe moves by one candidate:
 
 * one sample later when ``G_late >= M`` and ``G_late > G_early``,
-* otherwise one sample earlier when ``G_early >= M``.
+* otherwise one sample earlier when ``G_early >= M``,
+
+provided the window holds counted reversals at a quarter of its bits or more (32 of 128 at
+reset). A window with fewer does not move the strobe. A run of zeros sends no reversal, and with
+none both sums and M would be zero, so a window would move the strobe earlier every time.
 
 The margin therefore scales with the number of reversals in the window. The first move window
 opens at the end of the confirmation window. Every window opens with its sums cleared, and the
@@ -852,8 +856,9 @@ move, so it lies a candidate from the next one. No bit is dropped or repeated by
 The candidate is confirmed at a counted reversal of a move window at which both gate sums of the
 window so far lie at or below ``-8·a``, where a is the running mean of \|``ref_i.i``\| at that
 reversal, while the reversal estimate P of Acquisition, as last formed before that reversal, lies
-within two samples of the bit phase (P < 32 or P > 224). The confirmation is withdrawn at once
-in each of these cases:
+within two samples of the bit phase (P < 32 or P > 224), and while the window so far holds
+counted reversals at a quarter of its bits or more. The confirmation is withdrawn at once in
+each of these cases:
 
 * at a counted reversal at which either gate sum of the window so far reaches ``+8·a``,
 * at the end of a move window that moves the strobe,

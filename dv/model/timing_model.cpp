@@ -41,7 +41,8 @@ TimingStimulus::TimingStimulus(const TimingStimulusConfig& config, const ChainCo
   std::mt19937_64 data_rng(config.seed * 7919 + 17);
   int sign = 1;
   for (long bit = 0; bit < config.total_bits; ++bit) {
-    bits_[bit] = bit < config.preamble_bits ? 1 : static_cast<int>(data_rng() & 1);
+    int data = config.zero_data ? 0 : static_cast<int>(data_rng() & 1);
+    bits_[bit] = bit < config.preamble_bits ? 1 : data;
     if (bits_[bit]) sign = -sign;
     polarity_[bit] = sign;
   }
@@ -181,8 +182,9 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
       // Confirm the candidate once both sums of a move window are clearly below zero while the
       // reversal estimate lies within two samples, and withdraw it once either is clearly above
       double limit = kGateAmplitudes * amp_;
+      bool enough = move_.reversals >= (1 << window_log2_) / 4;
       if (!move_.confirm) {
-        if (!confirmed_ && move_.late_score <= -limit && move_.early_score <= -limit &&
+        if (!confirmed_ && enough && move_.late_score <= -limit && move_.early_score <= -limit &&
             std::fabs(reversal_position()) < 32.0) {
           confirmed_ = true;
           move_.positive = true;
@@ -414,7 +416,8 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
           move_.direction = -1;
         }
       }
-    } else {
+    } else if (move_.reversals >= (1 << window_log2_) / 4) {
+      // A window without enough reversals does not move, because with none the margin is zero
       double threshold = window_margin_ * move_.amplitude_sum / 64.0;
       if (move_.late_score >= threshold && move_.late_score > move_.early_score) {
         move_.direction = 1;

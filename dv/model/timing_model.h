@@ -28,6 +28,7 @@ struct TimingStimulusConfig {
   double envelope_delay = -1.0;  // delay of the envelope alone, below zero means the group delay
   double edge_sigma = 12.0;
   int preamble_bits = 56;
+  bool zero_data = false;  // every bit after the preamble a zero, which sends no reversal
   long total_bits = 2000;
   long fade_bit = -1;
   double pll_kp = 1.0 / 16.0;

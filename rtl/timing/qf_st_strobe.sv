@@ -137,6 +137,8 @@ module qf_st_strobe
   logic signed [GateSumWidth-1:0] late_sum_q;
   logic signed [GateSumWidth-1:0] early_sum_q;
   logic [AmpSumWidth-1:0] amp_sum_q;
+  logic [WindowCountWidth-1:0] reversal_count_q;
+  logic enough_reversals;
   logic signed [CrossSumWidth-1:0] cross_sum_q;
   logic [CrossCountWidth-1:0] cross_count_q;
   logic window_close_q;
@@ -420,6 +422,7 @@ module qf_st_strobe
       late_sum_q <= '0;
       early_sum_q <= '0;
       amp_sum_q <= '0;
+      reversal_count_q <= '0;
       cross_sum_q <= '0;
       cross_count_q <= '0;
       confirm_window_q <= 1'b1;
@@ -437,6 +440,7 @@ module qf_st_strobe
         late_sum_q <= '0;
         early_sum_q <= '0;
         amp_sum_q <= '0;
+        reversal_count_q <= '0;
         cross_sum_q <= '0;
         cross_count_q <= '0;
         confirm_window_q <= next_confirm;
@@ -450,6 +454,7 @@ module qf_st_strobe
             late_sum_q <= late_sum_q + (level_negative_i ? GateSumWidth'(gate_new_q) : -GateSumWidth'(gate_new_q));
             early_sum_q <= early_sum_q + (level_negative_i ? -GateSumWidth'(gate_old_q) : GateSumWidth'(gate_old_q));
             amp_sum_q <= amp_sum_q + AmpSumWidth'(amplitude_i);
+            reversal_count_q <= reversal_count_q + 1'b1;
           end
         end
         if (step_i == StepCrossing && counted_i && confirm_window_q && !(&cross_count_q)) begin
@@ -489,7 +494,7 @@ module qf_st_strobe
       gate_check_q <= step_i == StepDecide && strobe_i && slaved_q && !confirm_window_q && gate_ready_q
           && reversal && !window_open && !restart_i;
       gate_confirm_q <= gate_check_q && !confirmed_q && late_sum_q <= -gate_limit_q
-          && early_sum_q <= -gate_limit_q && reversal_near;
+          && early_sum_q <= -gate_limit_q && reversal_near && enough_reversals;
       gate_withdraw_q <= gate_check_q && confirmed_q
           && (late_sum_q >= gate_limit_q || early_sum_q >= gate_limit_q);
     end
@@ -501,6 +506,10 @@ module qf_st_strobe
     end
   end
 
+  // Move or confirm only once a quarter of the window's bits or more are counted reversals
+  // A window without reversals has both sums and the margin at zero, which would move it earlier.
+  assign enough_reversals = reversal_count_q >= ((WindowCountWidth'(1) << window_log2_q) >> 2);
+
   // Decide the move of the closing window
   // A confirmation window moves to the candidate nearest the mean crossing, and a later window
   // moves when a gate sum reaches its margin.
@@ -511,6 +520,7 @@ module qf_st_strobe
       if (cross_sum_q <= -cross_bound_q) return -2'sd1;
       return 2'sd0;
     end
+    if (!enough_reversals) return 2'sd0;
     if (CompareWidth'(late_sum_q) >= CompareWidth'(thresh_q) && late_sum_q > early_sum_q)
       return 2'sd1;
     if (CompareWidth'(early_sum_q) >= CompareWidth'(thresh_q)) return -2'sd1;

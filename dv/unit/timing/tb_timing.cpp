@@ -521,6 +521,26 @@ int main(int argc, char** argv) {
     checker.check(result.loss_events == 0, "carrier lock dropped: %d timing lock losses", result.loss_events);
   }
 
+  // All-zero data after the preamble sends no reversal, so no move window may move the slaved
+  // strobe. Eight moves would take it half a bit off and drop or repeat a bit.
+  {
+    auto config = clean_stimulus(3.6, -5000.0, 2400, seed + 47);
+    config.zero_data = true;
+    RunResult result = bench.run(config, plain);
+    long steps = 0;
+    long after_preamble = 0;
+    for (size_t index = 1; index < result.bits.size(); ++index) {
+      if (result.bits[index].boundary <= kSyncFirstBit) continue;
+      ++after_preamble;
+      steps += result.bits[index].boundary != result.bits[index - 1].boundary + 1;
+    }
+    checker.progress("all-zero data: slaved %d times, %ld bits after the preamble, %ld dropped or repeated bits",
+                     result.slavings, after_preamble, steps);
+    checker.check(result.slavings == 1, "all-zero data: slaved %d times", result.slavings);
+    checker.check(after_preamble > 2000, "all-zero data: only %ld bits after the preamble", after_preamble);
+    checker.check(steps == 0, "all-zero data: %ld dropped or repeated bits", steps);
+  }
+
   // Quality of a clean lock and of noise alone
   {
     auto config = clean_stimulus(1.7, 0.0, 300, seed + 40);
