@@ -874,9 +874,9 @@ at 6.2 dB and 27/64 at 12 dB (see the table below), so a confirmation takes some
 reversals. On a candidate one sample off one of the sums rises by about as much, so it does not
 reach the confirming level. Near half a bit off both sums stay close to zero, and the reversal
 estimate rules such a strobe out. The departure follows the reference, and with it the slaved
-strobe, against the mean bit rate, so a walk of the reference by half a turn within about eight
+strobe, against the mean bit rate, so a walk of the reference by half a turn within about six
 bits withdraws the confirmation before the strobe lies half a sample off, where the stamps would
-change candidate.
+change candidate. A slower walk is partly absorbed by r and can stay below the limit.
 
 .. list-table:: Slaved strobe with the reset values (``make timing-strobe-study``, double-precision model, three channels at each of +5 and -5 kHz)
    :header-rows: 1
@@ -959,12 +959,15 @@ The strobe stays slaved while ``carrier_lock_i`` is asserted:
   by x (at most 8 units).
 * A cycle slip of the carrier loop itself (a 180 degree walk of the reference against an
   unchanged carrier, from noise or a tracked phase ramp) adds a half turn to the sum of d, which
-  moves the strobe by one sample while the boundaries stay. A walk within about eight bits
+  moves the strobe by one sample while the boundaries stay. A walk within about six bits
   withdraws the confirmation by the departure before the strobe lies half a sample off. The
   confirmation window or the gate then moves the strobe back, and the candidate is confirmed
   again. A slower walk is seen only by the gate sums, and the stamps between the point where the
   strobe lies half a sample off and the withdrawal by the gate are marked locked a candidate off.
-  This is a limitation.
+  This is a limitation. With a walk over four bits every 700 bits at 12 dB and ±5 kHz, the
+  departure withdrew all 66 walks and no locked stamp was off. With walks over 16 bits the gate
+  withdrew all 66, after 66 locked stamps a candidate off per walk on average (4,333 in all,
+  ``make timing-strobe-study``).
 * At 6.2 dB the strobe can be slaved with the crossing loop's boundary one or more samples from
   the true one. Such a candidate is not confirmed, because one gate sum rises for an offset of
   one to six samples and the reversal estimate lies more than two samples away near half a bit.

@@ -37,6 +37,9 @@ struct Options {
   int move_window_log2 = 7;
   int move_margin = 8;
   long displace_every = 0;  // bits between forced one-sample displacements, 0 for none
+  long walk_every = 0;      // bits between walks of the reference by half a turn, 0 for none
+  double walk_bits = 4.0;   // length of each walk in bits
+  long walk_first = 600;    // bits before the first walk
   std::vector<double> step_bits;  // carrier 180 degree steps, in bits from the first boundary
   uint64_t seed = 1;
 };
@@ -83,6 +86,20 @@ class Channel {
     if (!frontend_.push(code, kDcShift, kGain, &sample)) return;
     CarrierOutput ref = carrier_.step(Complex(sample.i, sample.q));
     if (ref.lock_loss) ++tally->carrier_losses;
+
+    // Walk the reference by half a turn against the carrier, as a cycle slip of the carrier loop
+    // does, and turn the derotated sample with it
+    if (options.walk_every > 0) {
+      double bit_now = samples_ / 16.0 - options.walk_first;
+      if (bit_now > 0.0) {
+        long walks = static_cast<long>(bit_now / options.walk_every);
+        double part = std::min((bit_now - walks * options.walk_every) / options.walk_bits, 1.0);
+        double walk = 3.14159265358979323846 * (walks + part);
+        ref.derotated *= std::polar(1.0, -walk);
+        ref.reference_cycles += walk / (2.0 * 3.14159265358979323846);
+      }
+    }
+    ++samples_;
     double centre = static_cast<double>(tick) - kCentreLagTicks;
     ModelBit bit;
     bool was_locked = timing_.lock();
@@ -216,6 +233,7 @@ class Channel {
   long displaced_bit_ = 0;
   int displacements_ = 0;
   long slaved_bit_ = 0;
+  long samples_ = 0;
   bool awaiting_lock_ = false;
   bool displaced_at_last_bit_ = false;
 };
@@ -325,6 +343,8 @@ int main(int argc, char** argv) {
   options.move_window_log2 = static_cast<int>(plusarg(argc, argv, "move_window_log2", 7));
   options.move_margin = static_cast<int>(plusarg(argc, argv, "move_margin", 8));
   options.displace_every = plusarg(argc, argv, "displace_every", 0);
+  options.walk_every = plusarg(argc, argv, "walk_every", 0);
+  options.walk_bits = plusarg(argc, argv, "walk_centibits", 400) / 100.0;
   long steps = plusarg(argc, argv, "steps", 0);
   for (long step = 0; step < steps; ++step) options.step_bits.push_back(500.0 + step * 997.0);
   int runs = static_cast<int>(plusarg(argc, argv, "runs", 1));

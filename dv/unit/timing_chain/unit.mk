@@ -62,7 +62,9 @@ STROBE_STUDY_RUNS := +ebn0_centi_db=620,+bits=52000 +ebn0_centi_db=1000,+bits=20
   +ebn0_centi_db=620,+bits=20000,+displace_every=700,+check_moves=0 \
   +ebn0_centi_db=1200,+bits=20000,+displace_every=700,+check_moves=0 \
   +ebn0_centi_db=1200,+bits=8000,+steps=7 +ebn0_centi_db=1200,+bits=8000,+winding=1 \
-  +ebn0_centi_db=620,+bits=4000,+runs=8 +ebn0_centi_db=1200,+bits=4000,+runs=4,+winding=1
+  +ebn0_centi_db=620,+bits=4000,+runs=8 +ebn0_centi_db=1200,+bits=4000,+runs=4,+winding=1 \
+  +ebn0_centi_db=1200,+bits=8000,+walk_every=700,+walk_centibits=400,+check_moves=0 \
+  +ebn0_centi_db=1200,+bits=8000,+walk_every=700,+walk_centibits=1600,+check_moves=0
 timing-strobe-study: $(BUILD)/loops/strobe_study
 	@mkdir -p $(BUILD)/logs
 	@status=0; for run in $(STROBE_STUDY_RUNS); do \
