@@ -17,8 +17,12 @@ Failing tests
      - Reason
    * - ``unit-timing_chain_hold``
      - At 6.2 dB and -5 kHz the bit error rate is 1.85·10⁻² against 10⁻². Carrier lock came only at bit 997, so the first ~950 locked bits ran on the crossing loop, which walks off before the strobe is slaved. At +5 kHz the rate is 4.78·10⁻³. Timing lock is held through 8,000 bits at both offsets and drops 234 bits after the field ends, as required.
-   * - ``unit-timing_reset_slip``, ``unit-timing_reset_slip_offset``
-     - The reset testbench now counts the reference samples of each case from the case's start, so the reference walks inside the run. With the strobe free, a walk of the reference by half a period then leaves 2 stamps at 0 Hz and 1 stamp at +5 kHz up to 1.3 ticks off, at boundaries 250 and 251, just past the range that the case skips. The case runs as its own test, apart from the other cases of the reset testbench, which pass. This path belongs to the crossing loop and did not change with the slaved strobe, and the same output was seen on the design before that change.
+   * - ``top-stamp_truth_ramp.plus``, ``top-stamp_truth_ramp.minus``
+     - A carrier phase ramp of 135° over one bit makes each channel's carrier loop slip. The strobe stays one candidate off, so the next sync stamp lies about 40 ticks from the true boundary on all three channels with the prelock mask clear, and the fused stamp is 40 ticks off too.
+   * - ``top-stamp_truth_weak.plus1``, ``top-stamp_truth_weak.long0``
+     - At 6.2 dB the strobe of channel 0 was slaved several samples off in the second passage. The sync stamp of telegram 2 lies 120 ticks (three candidates) from the true boundary with its prelock bit clear. The median of three hides it in the fused stamp.
+   * - ``top-stamp_truth_weak.long1``
+     - At 6.2 dB the sync stamp of channel 1 in the sixth passage lies 40 ticks (one candidate) from the true boundary with its prelock bit clear. The median of three hides it.
 
 Targets
 -------
@@ -62,19 +66,11 @@ raw sums that every part prints and judges each total. The figures are never cha
 Planted test bugs
 -----------------
 
-One row of the planted test bugs survives every test that passes on the committed tree and is
-neither waived nor proved, so it stays open. A test that is itself a listed failure cannot show a
-kill, so the planted test bug run skips it. Row M36 left the table because its line went with
-the slip detector's quarter splits, and M42 was drawn in its place.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 15 85
-
-   * - Row
-     - State
-   * - ``M42``
-     - The fault sets the carrier recovery's registered restart to 1 in reset instead of 0, so the loop, lock and slip blocks see a restart in the first cycle after reset, when they already hold their reset state. The only difference at the ports would come from a sample in that first cycle, whose loop update the restart would drop, and no test of the row checks the loop after such a sample (``make mutants-ci``). It needs a test of the loop update from a sample in the first cycle after reset, or a proof of equivalence.
+Every row of the planted test bugs is killed, proved equivalent or waived (``make mutants-ci``).
+Row M36 left the table because its line went with the slip detector's quarter splits, and M42 was
+drawn in its place. M42 sets the carrier recovery's registered restart to 1 in reset, and it is
+proved equivalent, because everything that restart clears already holds its reset value in the
+first cycle after reset.
 
 Cover points
 ------------
@@ -126,7 +122,7 @@ Weaknesses
    * - Symbol timing
      - ``step_shift`` is one field for all three channels, and a pure-delay path with ``step_shift`` 2 was not measured at 12 dB. This is a gap in the measurements and not a known fault.
    * - Voter
-     - The top-level tests do not compare the ``prelock`` mask of a record header with the model, because their scenes give the model no timing-lock flags. They check that the mask lies within the member mask, that it is zero in passage records and that it agrees with the fused stamp in W2, and the framer, voter and record path unit tests compare it with their models. This is a limit of the top-level checks and not a known fault.
+     - The top-level flow tests do not compare the ``prelock`` mask of a record header or the pre-lock bits of W1 with the model, because their scenes give the model no timing-lock flags. They check that the W1 bits lie within the joined channels, that the header mask equals them restricted to the members, that the mask is zero in passage records and that it agrees with the fused stamp in W2. The ``top-stamp_truth`` tests check both against the true boundaries of the stimulus, and the framer, voter and record path unit tests and ``make tlm-check`` compare them with their models. This is a limit of the top-level flow checks and not a known fault.
    * - Carrier recovery
      - Through the Q = 4 winding at 12 dB the slip flag fired 0 to 243 times per channel per target part, measured with the earlier detector and not rerun. A restart also clears the slip detector, which only an assertion checks, because tracking falls at a restart and no testbench can see the detector then.
    * - Framer

@@ -22,26 +22,68 @@ Running the plan
    * - Command
      - What it runs
    * - ``make test``
-     - Every unit test and every top-level test, judged from the closing line of each log against
-       the known-issues list. The top-level tests count line, branch and cover-point coverage as
-       they run
+     - Every top-level and unit test once, ``JOBS`` at a time, with the longest top-level tests
+       first. The top-level tests run on a Verilator build with line, branch and cover-point
+       counters. Each unit test runs on its harness built by Verilator with the same counters, so
+       that one run gives both its verdict and its coverage. The suite is judged from the closing
+       line of each log against the failing tests of the known-issues list
+   * - ``make coverage-report``
+     - Merges the counters that ``make test`` left, one file for each unit and top-level run, and
+       reports lines and branches per RTL file and the hits of every cover point
+   * - ``make coverage``
+     - ``make test``, then ``make coverage-report``
+   * - ``make mutants``
+     - Every row of the planted test bug table, ``JOBS`` rows side by side (see Planted test bugs
+       below)
+   * - ``make mutants-ci``
+     - The rows of the units named in ``MUTANT_UNITS``, or every row when it is empty, as in
+       ``make ci``
+   * - ``make formal``
+     - Every task of every proof in ``formal/``, ``JOBS`` tasks side by side (see Proofs below)
    * - ``make targets``
      - The target measurements, split into parallel parts (see Targets below)
-   * - ``make coverage``
-     - ``make test`` with every unit test run a second time with Verilator line and user coverage
-       in the same call (``cov-unit-<name>``), then the per-file report and the cover-point list
-       over the unit and top-level runs (``make coverage-report``). ``make ci`` does the same
-   * - ``make formal``
-     - The proofs in ``formal/``
-   * - ``make mutants``
-     - The planted-fault table, each fault against the test that must catch it
    * - ``make gate``
      - Synthesis of ``qf_top``, then the netlist from X through reset and three short top-level
        tests on the netlist (a release step, not part of ``make ci``, see Gate-level checks)
 
-A single test runs as ``make unit-<name>`` or ``make top-<name>``. Give each run its own build
-folder with ``BUILD=build/<folder>``. The unit tests run in the default simulator, and
-``SIM=verilator`` must pass as well. The top-level tests run in Verilator.
+Each step ends with the line ``N passed, N failed`` and fails on any failed count.
+``make coverage-report`` also fails when a run left no counters, when lines or branches are below
+90 %, or when a cover point is missed without an exclusion.
+
+A single test runs as ``make unit-<name>`` or ``make top-<name>`` on a build without counters. A
+unit test then runs on the simulator's harness and a top-level test on the Verilator build. Add
+``UNIT_COVERAGE=1`` or ``TOP_COVERAGE=1`` to run it on the counted build of ``make test``. Give
+each run its own build folder with ``BUILD=build/<folder>``. ``SIM=verilator`` must pass the unit
+tests as well.
+
+Planted test bugs
+~~~~~~~~~~~~~~~~~
+
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs, each a one-line change of the RTL.
+A row with an equivalence proof in ``dv/mutants/equivalence`` is settled by that proof and runs no
+test. Every other row is planted in its own copy of the committed tree, and the tests of the row
+are tried in the table's order, the cheapest first, until one fails. Each test is built in the
+copy when it is reached, so a row that is killed early builds nothing else.
+
+A row passes when a test fails on the copy, a stop by the testbench's cycle watchdog included, or
+when its proof passes. A build error, a planted line that is no longer found, a failed proof, and
+a build, test or proof that runs past the wall-clock limit of 900 s fail the row. A test named
+among the failing tests of the known-issues list is skipped, because it cannot show a kill. A row
+that survives passes only when ``dv/mutants/waivers.tsv`` waives it (two waivers at most). A
+survivor that the known-issues list names is counted as open and does not fail the step. Any other
+survivor fails it.
+
+A passing proof removes its work folder in the temporary folder. A failed or unfinished proof
+keeps it, and the step prints its path under the row.
+
+Proofs
+~~~~~~
+
+``make formal`` runs each task in its own folder under ``build/formal`` and writes the prover's
+output to ``build/formal/<proof>_<task>.log``. A task passes when the prover ends with PASS. The
+``fault`` task of ``bank_hold`` plants a fault and passes when the proof ends FAIL or UNKNOWN with
+a trace. A task that cannot start, crashes, leaves no status or runs past ``FORMAL_TIMEOUT``
+(600 s) fails, and its solvers are stopped with it.
 
 Unit tests
 ----------
@@ -83,6 +125,11 @@ Unit tests
      - Reference phase across NCO wraps at ±5 kHz
    * - ``unit-carrier_reset``
      - Resets in mid-traffic at every pipeline depth, status in reset, lock after it
+   * - ``unit-carrier_reset_first``
+     - A reset of an idle block and twelve resets in mid-traffic, cut 1 to 39 cycles after a sample
+       and 1 to 3 cycles long, each with a sample in the first cycle after reset. From that sample
+       to the 1,024th, every output phase, derotated value, frequency, lock metric, flag and counter
+       against the model, the first loop update included
    * - ``unit-carrier_restart``
      - Restarts while tracking at ±5 kHz, between samples, with a sample in flight, held for 961
        cycles and just before a sample. State cleared with no loss or slip counted, NCO phase
@@ -113,7 +160,9 @@ Unit tests
        ``make timing-jitter-record``), at 1.8 times that, in steps of ±4,000 phase units, and
        through a 180° reference walk. The walk and a jitter of ±2,500 units are repeated with the
        strobe slaved, and a restart comes while a quality window is still being divided. The jitter
-       and walk cases require no dropped or repeated bit
+       and walk cases require no dropped or repeated bit. The 180° walk with the strobe free runs
+       as ``unit-timing_reset_slip`` and ``unit-timing_reset_slip_offset``, whose stamps must lie
+       within one tick before the walk and within the settling bound of the specification after it
    * - ``unit-framer``
      - Every completion, stored word and status field against the bit-true framer model, with
        sync errors, false syncs, missing syncs, CRC failures, long bank holds and resets, bit
@@ -122,8 +171,9 @@ Unit tests
    * - ``unit-voter``
      - Every record word, rejection and status field against the bit-true voter model, with
        skew, outliers, corrupted and CRC-invalid copies, self-test headers, backpressure and reset.
-       Pre-lock sync stamps are checked for the fused stamp of the locked agreeing members and
-       the ``prelock`` mask, with one, two, three and no pre-lock members
+       Pre-lock sync stamps are checked for the fused stamp of the locked agreeing members, the
+       ``prelock`` mask with one, two, three and no pre-lock members, and the pre-lock bits of W1,
+       which also flag a pre-lock outlier and stay clear for a channel that did not join
    * - ``unit-passage``
      - Channel events, centres and passage records against the passage model, with stopped
        trains, split exits, a silent channel, drops on a held stream and resets. The window is
@@ -139,8 +189,9 @@ Unit tests
        self-test through three coupler models, with and without the offset ramp
    * - ``unit-dsm_injector``
      - The injector alone: DAC element counts against the modulator model for ramp steps of 0,
-       1, 80 and 4,095 cycles, abort holds of 2 and 0, an abort in mid-ramp, and a request with no
-       channel enabled
+       1, 80 and 4,095 cycles, abort holds of 2 and 0, an abort in mid-ramp, a request with no
+       channel enabled, and requests in the cycle of an abort, in reset and in the first cycle
+       after it
    * - ``unit-monitor``, ``unit-monitor_restart``, ``_overdue_on``, ``_watchdog_on``,
        ``_leak_passages``, ``_selftest_masked``
      - The safety monitor alone against its cycle model in every cycle, with each rule's
@@ -197,6 +248,30 @@ invariants listed further below.
        CRC, every later copy is valid and agrees at a found sync, its stamp stays within one tick
        and on the candidate of the other channels, and each channel counts one slip flag and no
        lock loss
+   * - ``top-stamp_truth.plus``, ``.minus``
+     - 12 dB at ±5 kHz with carrier phase noise, three channels, three telegrams. Every member stamp
+       outside the header's prelock mask, and every fused stamp with a locked agreeing member, lies
+       within 21 ticks of the true sync boundary taken from the stimulus, the fused stamp is the
+       centre of the locked agreeing stamps, their RMS is within 25 ns, and every telegram from the
+       second on gives exactly one record
+   * - ``top-stamp_truth_masked``
+     - The same at -5 kHz with channel 1 disabled, so that the fused stamp is a mean of two
+   * - ``top-stamp_truth_weak.plus0``, ``.plus1``, ``.minus0``, ``.minus1``
+     - One channel at 6.2 dB (channel 0 at +5 kHz, channel 2 at -5 kHz), the others noise-free,
+       one passage each that starts at a random bit of a telegram, with the same stamp checks
+   * - ``top-stamp_truth_ramp.plus``, ``.minus``
+     - A carrier phase ramp of +135° or -135° over one bit, 48 bits before a sync word, which the
+       carrier loop follows by slipping. The bit boundaries follow the carrier, and the stamps must
+       too
+   * - ``top-stamp_truth_onset.0``, ``.1``
+     - Field onset 40 or 56 bits before a sync word in mid-stream. That sync word's stamps are all
+       in the prelock mask, and the next telegram's are checked as above
+   * - ``top-stamp_truth_word1``
+     - As the onset test at 48 bits, with W1 bits 10:8 compared with the header's prelock mask
+   * - ``top-stamp_truth_selftest``
+     - A noise-free transponder arrives half a copy into a self-test. The abort restarts the
+       channels, the first sync word after onset is in the prelock mask, and the later stamps are
+       checked against the transponder's own boundaries as above
    * - ``top-flow_entry_mid``
      - Field onset mid-telegram, so the first sync is cut off
    * - ``top-flow_false_sync``
@@ -484,7 +559,8 @@ The cases are those of the design review. A finding whose fix is not built is li
    * - TR-8
      - ``unit-framer`` (lock flag of the sync stamp), ``unit-voter`` (pre-lock members),
        ``unit-record_path`` (``prelock`` mask), ``make tlm-check``
-     - The top-level tests compare no ``prelock`` mask with the model (see the known-issues list)
+     - The top-level tests compare neither the ``prelock`` mask nor the W1 pre-lock bits with the
+       model, and check them against the true boundaries instead (``top-stamp_truth*``)
 
 Cover points
 ------------

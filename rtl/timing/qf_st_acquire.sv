@@ -39,6 +39,51 @@ module qf_st_acquire
   localparam logic [AngleWidth-1:0] QuarterTurn = 16'h4000;
   localparam logic [AngleWidth-1:0] AgreeLimit = 16'h1000;
 
+  // Quarter-wave table round(256 sin(2 pi m / 64)) for m = 0 to 16
+  // The tables are constant arrays, because line coverage counts nothing inside a case function
+  // that is folded into a lookup.
+  localparam int unsigned SineEntries = 17;
+  localparam logic signed [TableWidth-1:0] QuarterSine[SineEntries] = '{
+      10'sd0,
+      10'sd25,
+      10'sd50,
+      10'sd74,
+      10'sd98,
+      10'sd121,
+      10'sd142,
+      10'sd162,
+      10'sd181,
+      10'sd198,
+      10'sd213,
+      10'sd226,
+      10'sd237,
+      10'sd245,
+      10'sd251,
+      10'sd255,
+      10'sd256
+  };
+
+  // CORDIC angles atan(2^-n) for n = 0 to 11, the last repeated past the final iteration
+  localparam int unsigned AngleEntries = 16;
+  localparam logic [AngleWidth-1:0] CordicAngle[AngleEntries] = '{
+      16'd8192,
+      16'd4836,
+      16'd2555,
+      16'd1297,
+      16'd651,
+      16'd326,
+      16'd163,
+      16'd81,
+      16'd41,
+      16'd20,
+      16'd10,
+      16'd5,
+      16'd5,
+      16'd5,
+      16'd5,
+      16'd5
+  };
+
   // Steps after the sample arrives
   localparam logic [StepWidth-1:0] StepFirstProduct = 5'd1;
   localparam logic [StepWidth-1:0] StepSecondProduct = 5'd2;
@@ -81,6 +126,9 @@ module qf_st_acquire
   logic signed [SumWidth-1:0] sum_re_q;
   logic signed [SumWidth-1:0] sum_im_q;
 
+  logic signed [CordicWidth-1:0] seed_x_q;
+  logic signed [CordicWidth-1:0] seed_y_q;
+  logic seed_turn_q;
   logic signed [CordicWidth-1:0] x_q;
   logic signed [CordicWidth-1:0] y_q;
   logic [AngleWidth-1:0] z_q;
@@ -170,34 +218,12 @@ module qf_st_acquire
     end
   end
 
-  // Look up the bit phase on a quarter-wave table of round(256 sin(2 pi m / 64))
+  // Look up the bit phase on the quarter-wave table
   assign table_index = 6'((bit_phase_i + UnitWidth'(2)) >> (UnitWidth - 6));
   assign quadrant = table_index[5:4];
   assign offset = table_index[3:0];
-  assign rising = quarter_sine(5'(offset));
-  assign falling = quarter_sine(5'd16 - 5'(offset));
-
-  function automatic logic signed [TableWidth-1:0] quarter_sine(logic [4:0] index);
-    case (index)
-      5'd0: return 10'sd0;
-      5'd1: return 10'sd25;
-      5'd2: return 10'sd50;
-      5'd3: return 10'sd74;
-      5'd4: return 10'sd98;
-      5'd5: return 10'sd121;
-      5'd6: return 10'sd142;
-      5'd7: return 10'sd162;
-      5'd8: return 10'sd181;
-      5'd9: return 10'sd198;
-      5'd10: return 10'sd213;
-      5'd11: return 10'sd226;
-      5'd12: return 10'sd237;
-      5'd13: return 10'sd245;
-      5'd14: return 10'sd251;
-      5'd15: return 10'sd255;
-      default: return 10'sd256;
-    endcase
-  endfunction
+  assign rising = QuarterSine[5'(offset)];
+  assign falling = QuarterSine[5'd16-5'(offset)];
 
   always_comb begin
     unique case (quadrant)
@@ -255,27 +281,37 @@ module qf_st_acquire
     end
   end
 
+  // Keep the sum turned into the right half-plane for the next sample
+  // The sample valid comes late from the input, so only a plain select may sit behind it. A
+  // handover can fall in the cycle before a sample, so its value is loaded here directly.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_x_q <= '0;
+      seed_y_q <= '0;
+      seed_turn_q <= 1'b0;
+    end else if (restart_i) begin
+      seed_x_q <= '0;
+      seed_y_q <= '0;
+      seed_turn_q <= 1'b0;
+    end else if (handover_i) begin
+      seed_x_q <= '0;
+      seed_y_q <= CordicWidth'(magnitude_q);
+      seed_turn_q <= 1'b0;
+    end else if (sum_re_q < 0) begin
+      seed_x_q <= -CordicWidth'(sum_re_q);
+      seed_y_q <= -CordicWidth'(sum_im_q);
+      seed_turn_q <= 1'b1;
+    end else begin
+      seed_x_q <= CordicWidth'(sum_re_q);
+      seed_y_q <= CordicWidth'(sum_im_q);
+      seed_turn_q <= 1'b0;
+    end
+  end
+
   // Take the angle and length of the sum as it stood before this sample
   assign x_shifted  = x_q >>> iteration_q;
   assign y_shifted  = y_q >>> iteration_q;
-  assign arctangent = cordic_angle(iteration_q);
-
-  function automatic logic [AngleWidth-1:0] cordic_angle(logic [3:0] index);
-    case (index)
-      4'd0: return 16'd8192;
-      4'd1: return 16'd4836;
-      4'd2: return 16'd2555;
-      4'd3: return 16'd1297;
-      4'd4: return 16'd651;
-      4'd5: return 16'd326;
-      4'd6: return 16'd163;
-      4'd7: return 16'd81;
-      4'd8: return 16'd41;
-      4'd9: return 16'd20;
-      4'd10: return 16'd10;
-      default: return 16'd5;
-    endcase
-  endfunction
+  assign arctangent = CordicAngle[iteration_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -292,15 +328,9 @@ module qf_st_acquire
 
   always_ff @(posedge clk_i) begin
     if (sample_valid_i) begin
-      if (sum_re_q < 0) begin
-        x_q <= -CordicWidth'(sum_re_q);
-        y_q <= -CordicWidth'(sum_im_q);
-        z_q <= HalfTurn;
-      end else begin
-        x_q <= CordicWidth'(sum_re_q);
-        y_q <= CordicWidth'(sum_im_q);
-        z_q <= '0;
-      end
+      x_q <= seed_x_q;
+      y_q <= seed_y_q;
+      z_q <= seed_turn_q ? HalfTurn : '0;
     end else if (cordic_run_q) begin
       if (y_q < 0) begin
         x_q <= x_q - y_shifted;
@@ -386,6 +416,13 @@ module qf_st_acquire
 
   a_cordic_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_q == StepScale |-> !cordic_run_q);
+
+  // The vector loaded at a sample is the sum as it stands, turned into the right half-plane
+  a_seed_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sample_valid_i |-> seed_turn_q == (sum_re_q < 0)
+      && seed_x_q == (seed_turn_q ? -CordicWidth'(sum_re_q) : CordicWidth'(sum_re_q))
+      && seed_y_q == (seed_turn_q ? -CordicWidth'(sum_im_q) : CordicWidth'(sum_im_q)));
 
   a_agree_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) agree_o |-> ready_o);
