@@ -890,50 +890,50 @@ change candidate. A slower walk is partly absorbed by r and can stay below the l
      - Larger gate sum per reversal on the right candidate, mean and sigma (1/64 amplitude)
      - Moves on the right candidate
    * - 6.2 dB, 52,000 bits
-     - 306,585
+     - 306,431
      - none
      - 1
      - -21.5 and 4.4 (6.7 sigma below the margin)
      - none
    * - 6.2 dB, eight passages of 4,000 bits
-     - 157,777
+     - 156,697
      - none
      - 2
      - -21.4 and 4.3 (6.9 sigma)
      - none
    * - 10 dB, 20,000 bits
-     - 119,346
+     - 119,200
      - none
      - none
      - -25.9 and 3.1 (10.9 sigma)
      - none
    * - 12 dB, 20,000 bits
-     - 119,358
+     - 119,207
      - none
      - none
      - -27.2 and 2.6 (13.8 sigma)
      - none
    * - 12 dB through the Q = 4 winding, 8,000 bits
-     - 46,355
+     - 46,344
      - none
      - none
      - -10.7 and 3.7 (5.0 sigma)
      - none
    * - 12 dB through the Q = 4 winding, four passages of 4,000 bits
-     - 90,405
+     - 90,337
      - none
      - 1
      - -10.9 and 3.6 (5.2 sigma)
      - none
 
 No departure of the reference withdrew a confirmation in these runs. The first locked stamp came
-a median of 65 to 70 bits after slaving at 10 and 12 dB, 73 and 85 bits at 6.2 dB (24 slavings,
-at most 973 bits) and 114 and 129 bits through the winding (12 slavings, at most 278 bits).
+a median of 90 to 97 bits after slaving at 10 and 12 dB, 98 and 100 bits at 6.2 dB (24 slavings,
+at most 992 bits) and 114 and 129 bits through the winding (12 slavings, at most 278 bits).
 
 The same target displaced a locked strobe on the right candidate by one sample every 700 bits,
 without a move of the reference, as only a fault would do. All 158 displacements at 6.2 dB and
-162 at 12 dB were moved back by the first move, with a median delay of 141 to 149 bits and at most
-234 bits, and no first move went the wrong way. The gate withdrew each confirmation first, after
+162 at 12 dB were moved back by the first move, with a median delay of 141 to 146 bits and at most
+229 bits, and no first move went the wrong way. The gate withdrew each confirmation first, after
 about 67 locked stamps a candidate off. That is the delay of a withdrawal by the gate for an
 offset that the reference does not show.
 
