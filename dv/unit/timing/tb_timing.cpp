@@ -109,9 +109,11 @@ class Bench {
   void set_config(const qf::TimingModelConfig& config) {
     config_ = config;
     dut_->kp_acq_shift_i = config.kp_acq_shift;
-    dut_->ki_acq_shift_i = config.ki_acq_shift;
     dut_->kp_trk_shift_i = config.kp_trk_shift;
-    dut_->ki_trk_shift_i = config.ki_trk_shift;
+
+    // Drive the unused integral gains at their reset values
+    dut_->ki_acq_shift_i = 11;
+    dut_->ki_trk_shift_i = 13;
     dut_->step_shift_i = config.step_shift;
     dut_->window_half_i = config.window_half;
     dut_->hist_crossings_i = config.hist_crossings;
@@ -462,7 +464,7 @@ int main(int argc, char** argv) {
   // of the new grid and confirms it again, so the later stamps move by the shift the new offset
   // gives, and no locked stamp lies between the two grids.
   {
-    auto config = clean_stimulus(5.4, 2500.0, 400, seed + 38);
+    auto config = clean_stimulus(5.4, 2500.0, 500, seed + 38);
     config.group_delay = 102;
     config.phase_delay = 0;
     config.envelope_delay = 71;
@@ -517,6 +519,26 @@ int main(int argc, char** argv) {
     checker.check(after > 150, "carrier lock dropped: %ld locked stamps after bit 250", after);
     checker.check(steps == 0, "carrier lock dropped: %ld dropped or repeated bits", steps);
     checker.check(result.loss_events == 0, "carrier lock dropped: %d timing lock losses", result.loss_events);
+  }
+
+  // All-zero data after the preamble sends no reversal, so no move window may move the slaved
+  // strobe. Eight moves would take it half a bit off and drop or repeat a bit.
+  {
+    auto config = clean_stimulus(3.6, -5000.0, 2400, seed + 47);
+    config.zero_data = true;
+    RunResult result = bench.run(config, plain);
+    long steps = 0;
+    long after_preamble = 0;
+    for (size_t index = 1; index < result.bits.size(); ++index) {
+      if (result.bits[index].boundary <= kSyncFirstBit) continue;
+      ++after_preamble;
+      steps += result.bits[index].boundary != result.bits[index - 1].boundary + 1;
+    }
+    checker.progress("all-zero data: slaved %d times, %ld bits after the preamble, %ld dropped or repeated bits",
+                     result.slavings, after_preamble, steps);
+    checker.check(result.slavings == 1, "all-zero data: slaved %d times", result.slavings);
+    checker.check(after_preamble > 2000, "all-zero data: only %ld bits after the preamble", after_preamble);
+    checker.check(steps == 0, "all-zero data: %ld dropped or repeated bits", steps);
   }
 
   // Quality of a clean lock and of noise alone
