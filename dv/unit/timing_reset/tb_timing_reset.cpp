@@ -440,11 +440,11 @@ int main(int argc, char** argv) {
   }
 
   // Walk the reference with the strobe slaved
-  // The walk moves the strobe by one sample, and the early-late gate moves it back at the end of
-  // the first or second whole move window.
+  // The departure of the reference withdraws the confirmation before the strobe lies half a
+  // sample off, so every locked stamp must lie on its boundary.
   {
-    check_jitter(&checker, &bench, "reference slip of 180 degrees while slaved", offset_hz, seed + 31, slip, 195,
-                 200 + 3 * 128, true, 800);
+    check_jitter(&checker, &bench, "reference slip of 180 degrees while slaved", offset_hz, seed + 31, slip, -1,
+                 -1, true, 800);
   }
 
   // Jitter with the strobe slaved
