@@ -15,14 +15,12 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``unit-timing_chain_hold``
-     - At 6.2 dB and -5 kHz the bit error rate is 1.85·10⁻² against 10⁻². Carrier lock came only at bit 997, so the first ~950 locked bits ran on the crossing loop, which walks off before the strobe is slaved. At +5 kHz the rate is 4.78·10⁻³. Timing lock is held through 8,000 bits at both offsets and drops 234 bits after the field ends, as required.
    * - ``top-stamp_truth_ramp.plus``, ``top-stamp_truth_ramp.minus``
-     - A carrier phase ramp of 135° over one bit makes each channel's carrier loop slip. The strobe stays one candidate off, so the next sync stamp lies about 40 ticks from the true boundary on all three channels with the prelock mask clear, and the fused stamp is 40 ticks off too.
-   * - ``top-stamp_truth_weak.plus1``, ``top-stamp_truth_weak.long0``
-     - At 6.2 dB the strobe of channel 0 was slaved several samples off in the second passage. The sync stamp of telegram 2 lies 120 ticks (three candidates) from the true boundary with its prelock bit clear. The median of three hides it in the fused stamp.
+     - A carrier phase ramp of 135° over one bit, which the bit boundaries follow, makes each channel's carrier loop slip the other way, by -45°. That moves the reference by 4 units in one bit, just under the departure limit, so the confirmation stays until the gate withdraws it after the next sync word. That sync stamp lies about 40 ticks from the true boundary on all three channels with the prelock mask clear, and the fused stamp is 40 ticks off too. This is a wrong timestamp in a record.
+   * - ``top-stamp_truth_weak.long0``
+     - At 6.2 dB the strobe of channel 0 was slaved several samples off in one passage, and a sync stamp lay 120 ticks (three candidates) from the true boundary with its prelock bit clear. The median of three hid it in the fused stamp. This was seen before the gate confirmation of the slaved candidate, under which the shorter weak-channel parts of the suite pass, and the long part was not rerun since.
    * - ``top-stamp_truth_weak.long1``
-     - At 6.2 dB the sync stamp of channel 1 in the sixth passage lies 40 ticks (one candidate) from the true boundary with its prelock bit clear. The median of three hides it.
+     - At 6.2 dB the sync stamp of channel 1 in the sixth passage lay 40 ticks (one candidate) from the true boundary with its prelock bit clear. The median of three hid it. This was seen before the gate confirmation of the slaved candidate and was not rerun since.
 
 Targets
 -------
@@ -110,11 +108,15 @@ Weaknesses
    * - Symbol timing
      - Timing lock can be declared on noise alone between passages, although the double-precision model saw none in 6,045 noise windows and three handovers in 540,000 noise bits, and a false lock is then held for up to 512 bits by the exit window.
    * - Symbol timing
-     - Before the strobe is slaved, the crossing loop can hold timing lock at 6.2 dB with its boundary several samples off. The confirmation cannot see such an offset, because no crossing reaches its counted window, and the gate moves the strobe back by only one candidate per move window. In ``unit-timing_chain_hold`` at +5 kHz 128 locked stamps were a candidate or more off. A stamp one candidate (125 ns) off that is marked locked is a wrong timestamp in a record. The median of three hides one such channel, but a mean of two does not.
+     - At 6.2 dB the bits decided before carrier lock still carry about twice the error rate of the slaved bits (2·10⁻² against 5·10⁻³ to 7·10⁻³ in the loop model), because the carrier loop's reference makes phase excursions of 90° and more every few hundred bits before its lock detector declares lock. The crossing loop no longer walks off (30 boundaries beyond one sample against 579 before, in ``unit-timing_chain_hold`` at -5 kHz), and a passage whose carrier lock comes late still meets the bit error target there, with less margin (7.68·10⁻³). More errors can only cost copies that fail their CRC, so this is neither data corruption nor a hang.
    * - Symbol timing
-     - A cycle slip of the carrier loop from noise, or a tracked 180° phase ramp, adds half a carrier cycle to the summed reference phase and moves the slaved strobe by one sample, while the true boundaries stay. In the slaved reference walk of ``unit-timing_reset`` the stamps were 40 ticks off and still marked locked from boundary 198 to 309, until the gate moved the strobe back, and no bit was lost. Each of these stamps is a wrong timestamp in a record. As above, the median of three hides one such channel and a mean of two does not.
+     - A walk of the carrier loop's reference by half a turn that takes longer than about six bits (a slow cycle slip or a tracked phase ramp), or a carrier step of more than 135° that the loop follows the other way, does not reach the departure limit, so the slaved strobe can lie a candidate off while its candidate is still confirmed, until the gate withdraws the confirmation at the end of a move window. A walk over 16 bits left 4,333 locked stamps a candidate off over 66 walks in the loop model (``make timing-strobe-study``, which fails on that run), and ``top-stamp_truth_ramp.plus`` and ``.minus`` fail on it. Each such stamp is a wrong timestamp in a record. The median of three hides one such channel, but a slip that all three channels take, as in the ramp tests, or a mean of two does not. The slaved reference walk of ``unit-timing_reset`` (half a turn in four bits) is caught before its first stamp changes candidate.
    * - Symbol timing
-     - The strobe study of the loop model (``make timing-strobe-study``) exits non-zero on its own checks. It counts 525 locked stamps a candidate off at +5 kHz from a loop several samples off at slaving, 7 of 339 displacements that the first move did not correct, and 257 and 129 candidate errors through the winding, where ``unit-timing_chain_winding`` puts no locked stamp a candidate off at either offset. The study is not part of the suite, and its stamp errors are of the same kind as in the two rows above.
+     - A displacement of the slaved strobe that the reference does not show (only a fault can make one) leaves about 67 locked stamps a candidate off before the gate withdraws the confirmation (``make timing-strobe-study``, displacement runs).
+   * - Symbol timing
+     - The first locked stamp comes a median of 90 to 100 bits after slaving, and 114 to 129 bits through the Q = 4 winding (at most 278 bits, and 992 at 6.2 dB), because the gate must confirm the candidate (``make timing-strobe-study``). At 12 dB the first locked stamp of the chain came at bits 136 and 137 (``make unit-timing_chain_noise``). The first sync word after onset is stamped before the confirmation in any case, so this costs a record no locked stamp, but the stamps of a self-test telegram close to its restart may be unlocked. An unlocked stamp is marked in the record, so this is neither data corruption nor a hang.
+   * - Symbol timing
+     - The fields ``ki_acq_shift`` and ``ki_trk_shift`` of the symbol timing configuration are no longer used, because the crossing loop takes its bit rate from the carrier loop. They stay in the register map with their reset values, and writing them has no effect.
    * - Symbol timing
      - In a random top-level run at 12 dB one timing lock loss remains on one channel, most likely at the field exit. It costs no telegram, and its cause is not proven.
    * - Symbol timing
