@@ -229,7 +229,7 @@ Where that test does not yet pass, the known-issues list says so.
    * - TR-1
      - Slaving while timing lock was already up took the wrong candidate. At 10 dB in the model the stamps were 40 ticks off from bit 37 to bit 164, the first sync included.
      - high
-     - The strobe is slaved once carrier lock and tracking hold, onto the candidate nearest its bit phase, and the reversals do not override that choice. The candidate is confirmed on the mean crossing error over a confirmation window (32 bits at reset), the stamp average holds while the strobe is slaved, and a bit is marked locked only after the confirmation.
+     - The strobe is slaved once carrier lock and tracking hold, onto the candidate nearest its bit phase, and the reversals do not override that choice. The confirmation window moves the strobe on the mean crossing error, and the candidate is confirmed only when both gate sums of a move window lie eight running amplitudes below zero while the reversal estimate lies within two samples. The stamp average holds while the strobe is slaved, and a bit is marked locked only after the confirmation.
      - ``unit-timing_chain_lock``, ``unit-timing_chain_slip``, ``unit-timing_chain_winding``
    * - TR-2
      - A return of timing to acquisition while carrier lock held re-slaved the strobe at once, with an empty boundary average. Through the Q = 4 winding at -5 kHz one channel was re-slaved four times and bits 88 to 201 were 40 ticks off.
@@ -244,18 +244,18 @@ Where that test does not yet pass, the known-issues list says so.
    * - TR-4
      - A cycle slip of the carrier loop from noise, or a tracked 180° phase ramp, adds half a carrier cycle to the summed reference phase. That is one sample of strobe, while the true boundary has not moved.
      - medium
-     - The specification text was corrected and states this as a limitation. The early-late gate moves the strobe back at the end of the first or second whole move window, and the stamps in between are marked locked.
-     - ``unit-timing_reset``, ``unit-timing_reset_offset`` (slaved reference walk)
+     - A departure of the reference from its mean rate by a quarter sample within two bits withdraws the confirmation at once, and the gate confirms the candidate again. A slower walk is caught only by the gate and stays a stated limitation (TR-10).
+     - ``unit-timing_reset``, ``unit-timing_reset_offset`` (slaved reference walk, every locked stamp checked)
    * - TR-5
      - A move of one sample or more at slaving dropped the running bit, which is a bit slip in the framer while lock is up.
      - medium
      - The move at slaving is less than half a sample, and a later move is applied in mid-bit, so the bit in progress lasts 17 or 15 samples and no bit is dropped or repeated.
-     - ``unit-timing_chain_slip``, ``unit-timing_chain_hold`` (listed as failing in the known-issues list), ``unit-timing`` (carrier lock dropped from bit 200 to 250)
+     - ``unit-timing_chain_slip``, ``unit-timing_chain_hold``, ``unit-timing`` (carrier lock dropped from bit 200 to 250)
    * - TR-6
      - The move margin was a fixed number of amplitudes while the window length varies, and the new fields had no register.
      - medium
      - The margin is counted per reversal in the window, and the window lengths and the margin are taken when a window opens. Register ST_MOVE (0x178) holds the three fields.
-     - ``make timing-strobe-study`` (which fails its own checks, see the known-issues list), ``unit-apb_regs``, ``top-regs_shadow``
+     - ``make timing-strobe-study`` (which fails on its slow-walk run, see the known-issues list), ``unit-apb_regs``, ``top-regs_shadow``
    * - TR-7
      - A change of ``analog_delay``, ``phase_delay`` or ``crossing_offset`` while slaved left the strobe between candidates.
      - medium
@@ -269,5 +269,30 @@ Where that test does not yet pass, the known-issues list says so.
    * - TR-9
      - The model and the specification differed on the stamp average at release, and the initial value of the slaved rate was not stated.
      - low
-     - The rate average starts from the crossing integrator's value at slaving and is loaded into the integrator at release, and the stamp average restarts at release.
+     - The crossing loop takes the mean reference step as its bit rate at all times, so nothing is loaded at slaving or release, and the stamp average restarts at release.
      - ``unit-timing`` (carrier lock dropped from bit 200 to 250)
+   * - TR-10
+     - The departure check misses a walk of the reference by half a turn over seven bits or more. In the model at 12 dB and ±5 kHz a walk over 16 bits left about 125 locked stamps a candidate off per walk and channel, and a walk that ends late in a move window leaves that window confirming.
+     - high
+     - None yet. A departure summed from the confirming window against its mean rate, and a withdrawal on the carrier's slip flag, are being measured. The specification and the known-issues list state the limitation.
+     - ``make timing-strobe-study`` (slow-walk run, failing), ``top-stamp_truth_ramp.plus``, ``.minus`` (failing)
+   * - TR-11
+     - A move window with no counted reversal moved the strobe one sample earlier, because its margin is 0 and a gate sum of 0 meets it. All-zero data sends no reversal, and at 12 dB the strobe stepped every 128 bits and bits slipped.
+     - high
+     - A window moves or confirms only when its counted reversals reach a quarter of its bits. A window with fewer withdraws the confirmation.
+     - ``unit-timing`` (2,400 zero bits, no dropped or repeated bit)
+   * - TR-12
+     - The crossing loop no longer has a frequency integrator, so ``ki_acq_shift`` and ``ki_trk_shift`` do nothing, while the specification still described them.
+     - low
+     - The specification states that the fields are unused and kept in the register map with their reset values.
+     - Review of the specification against the model
+   * - TR-13
+     - The crossing loop's integrator random-walked at 6.2 dB before carrier lock. At -5 kHz, with carrier lock at bit 997, 579 boundaries lay beyond one sample and the bit error rate was 1.85·10⁻².
+     - high
+     - The crossing loop keeps its proportional path only and advances at the mean reference step of the carrier loop.
+     - ``unit-timing_chain_hold``
+   * - TR-14
+     - The mean crossing confirmed a slaved candidate one or more samples off at 6.2 dB, because noise crossings dilute the mean and an offset of several samples is not seen at all. 525 locked stamps were a candidate off in the strobe study.
+     - high
+     - Confirmation by the gate sums guarded by the reversal estimate, and withdrawal by the gate, a move or a departure of the reference.
+     - ``make timing-strobe-study``, ``unit-timing_chain_hold``, ``unit-timing_chain_winding``, ``top-stamp_truth_weak``
