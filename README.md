@@ -59,12 +59,14 @@ clock.
   derotated signal between neighbouring pair sums of one bit, and a restart at the ends of a
   self-test.
 - Symbol timing with the bit phase acquired from carrier reversals in parallel with the carrier
-  loop, a transition counter with interpolated crossings and a second-order loop until carrier
-  lock, and then a bit strobe slaved to the recovered carrier (exactly eight carrier cycles a
-  bit), whose candidate is confirmed on the mean crossing and moved only by an early-late gate
-  over long windows. Bit-boundary stamps are refined by the recovered carrier phase, with a
-  configured carrier phase delay and crossing offset per channel, and each bit carries whether
-  its stamp was formed under timing lock on a confirmed candidate.
+  loop, a crossing loop with interpolated crossings that steers the phase at the carrier loop's
+  bit rate until carrier lock, and then a bit strobe slaved to the recovered carrier (exactly
+  eight carrier cycles a bit), moved by the mean crossing and by an early-late gate over long
+  windows. Its candidate is confirmed by the gate sums and the reversal estimate, and withdrawn
+  by the gate, a move or a departure of the reference. Bit-boundary stamps are refined by the
+  recovered carrier phase, with a configured carrier phase delay and crossing offset per
+  channel, and each bit carries whether its stamp was formed under timing lock on a confirmed
+  candidate.
 - Framing with a two-error sync correlator, a 1,024-bit flywheel, confirmed and unconfirmed
   frame phases, CRC-32, a repeat check, and a capture time-out on a bit gap, a fade or a
   restart.
@@ -153,13 +155,13 @@ and are not repeated by `make ci`.
 | Slips of 150° to 170° at least four samples from a boundary | 90% | 91.6% of 1,200 (reference 92.3%) | `make carrier-slip-target` |
 | Slip flags on steps up to 45°, and on steps of 50° to 60° | none, and no more than the reference | 0 of 240, and 0 of 240 (reference 2) | `make carrier-slip-target` |
 | Per-landing slip check, over 411 slips | within 8 points, 85% (the stated figures widened by twice the sampling spread) | −6.3 points, 90.8% | `make unit-carrier_slip` |
-| Noise-free boundary stamps through front end, carrier recovery and symbol timing | within one tick | worst 0.61 tick over 3,870 locked stamps at 0 and ±5 kHz | `make unit-timing_chain_clean` |
-| Noise-free stamps through the Q = 4 winding, 40 positions at 0 Hz and 5 at ±5 kHz | within one tick | worst 0.66 tick over 7,150 stamps | `make unit-timing_chain_winding_exact` |
-| Boundary stamps at 12 dB, ±5 kHz, through the same chain | 25 ns RMS | 3.74 and 3.86 ns RMS | `make unit-timing_chain_noise` |
-| Stamp candidate errors at 12 dB, ±5 kHz | none over 20,000 locked stamps | none over 23,552 locked stamps | `make unit-timing_chain_slip` |
-| Stamp candidate errors through the Q = 4 winding at 12 dB, ±5 kHz | none | none over 699 locked stamps at each offset (4.15 and 3.70 ns RMS) | `make unit-timing_chain_winding` |
+| Noise-free boundary stamps through front end, carrier recovery and symbol timing | within one tick | worst 0.61 tick over 5,496 locked stamps at 0 and ±5 kHz | `make unit-timing_chain_clean` |
+| Noise-free stamps through the Q = 4 winding, 40 positions at 0 Hz and 5 at ±5 kHz | within one tick | worst 0.66 tick over 13,150 stamps | `make unit-timing_chain_winding_exact` |
+| Boundary stamps at 12 dB, ±5 kHz, through the same chain | 25 ns RMS | 3.74 and 3.88 ns RMS, no locked stamp a candidate off | `make unit-timing_chain_noise` |
+| Stamp candidate errors at 12 dB, ±5 kHz | none over 20,000 locked stamps | none over 23,122 locked stamps | `make unit-timing_chain_slip` |
+| Stamp candidate errors through the Q = 4 winding at 12 dB, ±5 kHz | none | none over 831 and 853 locked stamps (4.03 and 3.61 ns RMS) | `make unit-timing_chain_winding` |
 | Carrier lock, timing lock and sync at 10 dB from onset, through the same chain | 95% within 96 bits | 160 of 160 passages, 95th percentile 88.8 bits | `make unit-timing_chain_lock` |
-| Timing lock and bit errors at 6.2 dB, ±5 kHz, 8,000 bits | no lock loss, Pb at most 10⁻² | lock held; Pb 4.78·10⁻³ at +5 kHz and 1.85·10⁻² at -5 kHz, where carrier lock came only at bit 997, missed | `make unit-timing_chain_hold` |
+| Timing lock and bit errors at 6.2 dB, ±5 kHz, 8,000 bits | no lock loss, Pb at most 10⁻², no locked stamp a candidate off | lock held, Pb 4.90·10⁻³ at +5 kHz and 7.68·10⁻³ at -5 kHz (carrier lock at bit 997), none of 7,642 and 6,911 locked stamps a candidate off | `make unit-timing_chain_hold` |
 | Sync stamp at 12 dB, ±5 kHz, carrier phase noise on, at the top level | 25 ns RMS over 200 telegrams | 2.59 ns RMS (five parts of 40: 3.15, 2.78, 2.18, 2.42, 2.27 ns), before the slaved strobe, not rerun | `make top-targets_stamp.0` to `.4`, `make targets-total` |
 | Noise-free sync stamp at the top level | within one tick | worst 0.50 tick, before the slaved strobe, not rerun | `make top-targets_stamp_exact.0`, `.1` |
 | Sync stamp through the tuned Q = 4 winding | 25 ns RMS | 2.82 ns RMS over 200 telegrams on the slaved strobe, before its handover fix (noise-free parts not rerun, 0.61 tick before) | `make top-targets_stamp_winding.0` to `.4`, `make targets-total` |
