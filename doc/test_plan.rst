@@ -140,7 +140,8 @@ Unit tests
        tuned path, acquisition at 10 dB, stamp error at 12 dB, restarts in mid-traffic and the
        lock drop within 512 bits after a fade. With the strobe slaved, the crossing offset is
        changed from 31 to 0 at bit 200, and carrier lock is dropped from bit 200 to 250 and
-       regained, with no bit dropped or repeated
+       regained, with no bit dropped or repeated. The crossing-offset case runs 500 bits. A run of
+       2,400 zero bits, which send no reversal, must drop or repeat no bit
    * - ``unit-timing_chain_clean``, ``_noise``, ``_lock``, ``_winding``, ``_winding_exact``,
        ``_slip``, ``_hold``
      - Front end, carrier recovery, symbol timing and compensation in a chain from ADC stimulus,
@@ -151,9 +152,12 @@ Unit tests
        ±5 kHz. ``_winding_exact`` sweeps 40 positions one tick apart at 0 Hz and 5 at ±5 kHz
        through the low-pass and Q = 4 winding and scores every stamp from the first sync bit,
        locked or not. ``_hold`` runs 8,000 bits at 6.2 dB and ±5 kHz, then noise: no lock loss
-       under signal, bit error rate at most 10⁻² over the bits decided under timing lock, and
-       lock dropped within 512 bits of the field end (a 50,000-bit run is made by hand with
-       ``+bits=50000``)
+       under signal, bit error rate at most 10⁻² over the bits decided under timing lock, lock
+       dropped within 512 bits of the field end, and no locked stamp a candidate or more off (a
+       50,000-bit run is made by hand with ``+bits=50000``). ``_noise``, ``_slip`` and
+       ``_winding`` also require no locked stamp a candidate off. The noise-free passages of
+       ``_clean`` and ``_winding_exact`` are 320 bits long, because the first locked stamp comes
+       only after the gate confirms the candidate, and ``_winding`` runs 1,000 bits
    * - ``unit-timing_reset``, ``unit-timing_reset_offset``
      - Resets in mid-traffic, and stamps under a carrier reference that jitters as the carrier
        loop records it at 12 dB (``dv/tests/cases/timing_reference_jitter.txt``, written by
