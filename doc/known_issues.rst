@@ -17,10 +17,6 @@ Failing tests
      - Reason
    * - ``top-stamp_truth_ramp.plus``, ``top-stamp_truth_ramp.minus``
      - A carrier phase ramp of 135° over one bit, which the bit boundaries follow, makes each channel's carrier loop slip the other way, by -45°. That moves the reference by 4 units in one bit, just under the departure limit, so the confirmation stays until the gate withdraws it after the next sync word. That sync stamp lies about 40 ticks from the true boundary on all three channels with the prelock mask clear, and the fused stamp is 40 ticks off too. This is a wrong timestamp in a record.
-   * - ``top-stamp_truth_weak.long0``
-     - At 6.2 dB the strobe of channel 0 was slaved several samples off in one passage, and a sync stamp lay 120 ticks (three candidates) from the true boundary with its prelock bit clear. The median of three hid it in the fused stamp. This was seen before the gate confirmation of the slaved candidate, under which the shorter weak-channel parts of the suite pass, and the long part was not rerun since.
-   * - ``top-stamp_truth_weak.long1``
-     - At 6.2 dB the sync stamp of channel 1 in the sixth passage lay 40 ticks (one candidate) from the true boundary with its prelock bit clear. The median of three hid it. This was seen before the gate confirmation of the slaved candidate and was not rerun since.
 
 Targets
 -------
