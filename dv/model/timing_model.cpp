@@ -14,7 +14,6 @@ namespace {
 constexpr double kPi = 3.14159265358979323846;
 constexpr double kTicksPerSample = 40.0;
 constexpr double kNominalCarrierHz = 4.0e6;
-constexpr double kDepartureLimit = 4.0;
 constexpr double kGateAmplitudes = 8.0;
 
 double normal_cdf(double x) { return 0.5 * std::erfc(-x / std::sqrt(2.0)); }
@@ -188,6 +187,8 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
             std::fabs(reversal_position()) < 32.0) {
           confirmed_ = true;
           move_.positive = true;
+          drift_ = 0.0;
+          held_rate_ = rate_;
         } else if (confirmed_ && (move_.late_score >= limit || move_.early_score >= limit)) {
           confirmed_ = false;
           ++gate_withdrawals_;
@@ -333,6 +334,7 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
       if (!slaved_) {
         ++slavings_;
         departure_ = departure_before_ = 0.0;
+        slow_departure_ = 0.0;
       }
       slaved_ = true;
       confirmed_ = false;
@@ -343,11 +345,18 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
     }
     resnap_ = false;
 
-    // Withdraw the confirmation when the reference departs from its mean rate by a quarter sample
-    // within two bits, and confirm again from a new confirmation window
+    // Withdraw the confirmation when the reference departs from its mean rate, and confirm again
+    // from a new confirmation window. The longer sums act only on a confirmed candidate, so that
+    // they do not hold the confirmation window open while they decay.
     if (slaved_) {
       departure_ += reference_step - rate_before;
-      if (std::fabs(departure_ + departure_before_) >= kDepartureLimit) {
+      drift_ += reference_step - held_rate_;
+      slow_departure_ += reference_step - rate_before - std::ldexp(slow_departure_, -config_.slow_shift);
+      bool departed = config_.departure_limit > 0.0 &&
+                      std::fabs(departure_ + departure_before_) >= config_.departure_limit;
+      bool drifted = confirmed_ && config_.drift_limit > 0.0 && std::fabs(drift_) >= config_.drift_limit;
+      bool slow = confirmed_ && config_.slow_limit > 0.0 && std::fabs(slow_departure_) >= config_.slow_limit;
+      if (departed || drifted || slow) {
         departure_withdrawals_ += confirmed_;
         confirmed_ = false;
         move_pending_ = 0;

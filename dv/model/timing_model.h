@@ -106,6 +106,13 @@ struct TimingModelConfig {
   int move_window_log2 = 7;
   int move_margin = 8;  // 1/64 running amplitude per counted reversal
 
+  // Departure limits in units, 0 for none. Only the two-bit limit is built, the others are study
+  // options that the hardware does not have.
+  double departure_limit = 4.0;  // over the running bit and the bit before it
+  double drift_limit = 0.0;      // since confirmation, against the rate held at confirmation
+  double slow_limit = 0.0;       // leaked by 2^-slow_shift per sample
+  int slow_shift = 10;
+
   // Exit on far crossings per exit window instead of two bad quality windows
   bool far_exit = false;
   int exit_window_log2 = 8;
@@ -216,6 +223,9 @@ class TimingModel {
   bool resnap_ = false;
   double departure_ = 0.0;         // reference departure from its mean rate over the running bit
   double departure_before_ = 0.0;  // and over the bit before it
+  double drift_ = 0.0;             // reference drift since confirmation against the held rate
+  double held_rate_ = 0.0;
+  double slow_departure_ = 0.0;    // departure from the mean rate with a leak
   int gate_withdrawals_ = 0;
   int move_withdrawals_ = 0;
   int departure_withdrawals_ = 0;

@@ -36,10 +36,16 @@ struct Options {
   bool slave = true;
   int move_window_log2 = 7;
   int move_margin = 8;
+  double departure_limit = 4.0;
+  double drift_limit = 0.0;
+  double slow_limit = 0.0;
+  int slow_shift = 10;
   long displace_every = 0;  // bits between forced one-sample displacements, 0 for none
   long walk_every = 0;      // bits between walks of the reference by half a turn, 0 for none
   double walk_bits = 4.0;   // length of each walk in bits
   long walk_first = 600;    // bits before the first walk
+  long ramp_every = 0;      // bits between carrier phase ramps over one bit, 0 for none
+  double ramp_degrees = 135.0;
   std::vector<double> step_bits;  // carrier 180 degree steps, in bits from the first boundary
   uint64_t seed = 1;
 };
@@ -268,6 +274,14 @@ Tally run(const Options& options) {
       setup.channel[c].phase_steps_ns.push_back(probe.boundary_ns(0) + step * probe.bit_period_ns() +
                                                 (0.2 + 0.15 * c) * probe.bit_period_ns());
 
+  // Ramp the carrier phase over one bit from time to time, with alternating signs
+  if (options.ramp_every > 0) {
+    double period = probe.bit_period_ns();
+    for (long bit = options.walk_first, count = 0; bit + 64 < options.bits; bit += options.ramp_every, ++count)
+      setup.phase_ramps.push_back(
+          {probe.boundary_ns(0) + bit * period, period, (count % 2 == 0 ? 1.0 : -1.0) * options.ramp_degrees});
+  }
+
   stim::Generator generator(setup);
   std::vector<Channel> channels;
   for (int c = 0; c < kChannels; ++c) {
@@ -280,6 +294,10 @@ Tally run(const Options& options) {
     config.far_exit = true;
     config.move_window_log2 = options.move_window_log2;
     config.move_margin = options.move_margin;
+    config.departure_limit = options.departure_limit;
+    config.drift_limit = options.drift_limit;
+    config.slow_limit = options.slow_limit;
+    config.slow_shift = options.slow_shift;
     config.analog_delay = std::round(group_ns / stim::kTickNs);
     config.phase_delay = std::round(phase_ns / stim::kTickNs);
     if (options.winding) {
@@ -342,8 +360,14 @@ int main(int argc, char** argv) {
   options.slave = plusarg(argc, argv, "slave", 1) != 0;
   options.move_window_log2 = static_cast<int>(plusarg(argc, argv, "move_window_log2", 7));
   options.move_margin = static_cast<int>(plusarg(argc, argv, "move_margin", 8));
+  options.departure_limit = plusarg(argc, argv, "departure_centiunits", 400) / 100.0;
+  options.drift_limit = plusarg(argc, argv, "drift_centiunits", 0) / 100.0;
+  options.slow_limit = plusarg(argc, argv, "slow_centiunits", 0) / 100.0;
+  options.slow_shift = static_cast<int>(plusarg(argc, argv, "slow_shift", 10));
   options.displace_every = plusarg(argc, argv, "displace_every", 0);
   options.walk_every = plusarg(argc, argv, "walk_every", 0);
+  options.ramp_every = plusarg(argc, argv, "ramp_every", 0);
+  options.ramp_degrees = plusarg(argc, argv, "ramp_degrees", 135);
   options.walk_bits = plusarg(argc, argv, "walk_centibits", 400) / 100.0;
   long steps = plusarg(argc, argv, "steps", 0);
   for (long step = 0; step < steps; ++step) options.step_bits.push_back(500.0 + step * 997.0);
