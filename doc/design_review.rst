@@ -274,7 +274,7 @@ Where that test does not yet pass, the known-issues list says so.
    * - TR-10
      - The departure check misses a walk of the reference by half a turn over seven bits or more. In the model at 12 dB and ±5 kHz a walk over 16 bits left about 125 locked stamps a candidate off per walk and channel, and a walk that ends late in a move window leaves that window confirming.
      - high
-     - None yet. A departure summed from the confirming window against its mean rate, and a withdrawal on the carrier's slip flag, are being measured. The specification and the known-issues list state the limitation.
+     - None built. In the strobe study a two-bit limit of 3 units with a second departure sum that leaks 2^-10 a sample withdrew every walk over 4 and 16 bits with no false withdrawal, but it withdrew falsely on the stamp test of ``unit-timing`` and still missed the 135° ramps, where the boundaries move about 12 units within one bit before the reference departs at all. The sum since confirmation against the held rate withdrew 400 times in 52,000 bits at 6.2 dB. A rule that sees the ramp at once must watch the carrier residual within the bit or the carrier's slip flag, and neither was measured. The specification and the known-issues list state the limitation.
      - ``make timing-strobe-study`` (slow-walk run, failing), ``top-stamp_truth_ramp.plus``, ``.minus`` (failing)
    * - TR-11
      - A move window with no counted reversal moved the strobe one sample earlier, because its margin is 0 and a gate sum of 0 meets it. All-zero data sends no reversal, and at 12 dB the strobe stepped every 128 bits and bits slipped.
