@@ -106,7 +106,7 @@ Weaknesses
    * - Symbol timing
      - At 6.2 dB the bits decided before carrier lock still carry about twice the error rate of the slaved bits (2·10⁻² against 5·10⁻³ to 7·10⁻³ in the loop model), because the carrier loop's reference makes phase excursions of 90° and more every few hundred bits before its lock detector declares lock. The crossing loop no longer walks off (30 boundaries beyond one sample against 579 before, in ``unit-timing_chain_hold`` at -5 kHz), and a passage whose carrier lock comes late still meets the bit error target there, with less margin (7.68·10⁻³). More errors can only cost copies that fail their CRC, so this is neither data corruption nor a hang.
    * - Symbol timing
-     - A walk of the carrier loop's reference by half a turn that takes longer than about six bits (a slow cycle slip or a tracked phase ramp), or a carrier step of more than 135° that the loop follows the other way, does not reach the departure limit, so the slaved strobe can lie a candidate off while its candidate is still confirmed, until the gate withdraws the confirmation at the end of a move window. A walk over 16 bits left 4,333 locked stamps a candidate off over 66 walks in the loop model (``make timing-strobe-study``, which fails on that run), and ``top-stamp_truth_ramp.plus`` and ``.minus`` fail on it. Each such stamp is a wrong timestamp in a record. The median of three hides one such channel, but a slip that all three channels take, as in the ramp tests, or a mean of two does not. The slaved reference walk of ``unit-timing_reset`` (half a turn in four bits) is caught before its first stamp changes candidate.
+     - A walk of the carrier loop's reference by half a turn that takes longer than about six bits (a slow cycle slip or a tracked phase ramp), or a carrier step of more than 135° that the loop follows the other way, does not reach the departure limit, so the slaved strobe can lie a candidate off while its candidate is still confirmed, until the gate withdraws the confirmation at the end of a move window. A walk over 16 bits left 4,333 locked stamps a candidate off over 66 walks in the loop model (``make timing-strobe-study``, which fails on that run), a 135° carrier ramp over one bit every 700 bits left 2,085 and 2,173 at +5 and -5 kHz (the same study with ``+ramp_every=700``), and ``top-stamp_truth_ramp.plus`` and ``.minus`` fail on it. The departure rules measured for it are listed under TR-10 in the design review, and none was built. Each such stamp is a wrong timestamp in a record. The median of three hides one such channel, but a slip that all three channels take, as in the ramp tests, or a mean of two does not. The slaved reference walk of ``unit-timing_reset`` (half a turn in four bits) is caught before its first stamp changes candidate.
    * - Symbol timing
      - A displacement of the slaved strobe that the reference does not show (only a fault can make one) leaves about 67 locked stamps a candidate off before the gate withdraws the confirmation (``make timing-strobe-study``, displacement runs).
    * - Symbol timing
