@@ -8,7 +8,8 @@ AXI4-Stream.
 Each record carries timestamps that refer to the antenna plane.
 The whole block runs on one 320 MHz clock and one active-low asynchronous reset.
 
-This document states what you can see at the ports and registers.
+This document states what you can see at the ports and registers of version 1.0 of the block,
+whose VERSION register reads major 1 and minor 0.
 It is the reference for the testbench and the transaction-level model.
 
 Ports
