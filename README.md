@@ -91,7 +91,10 @@ clock.
   records, passage and overdue checks, health masking of the vote, and a safe-state output.
 
 The known-issues list in `doc/known_issues.rst` names every failing test, missed target and
-feature not yet built.
+feature not yet built. The RTL carries version 1.0 in its VERSION register, but it is not yet
+released as 1.0, because that list still holds a way to put a wrong timestamp into a record: a
+slip of the carrier loop that the slaved bit strobe follows before its confirmation is withdrawn
+(`top-stamp_truth_ramp.plus` and `.minus` fail on it).
 
 ## Layout
 
