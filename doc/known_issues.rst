@@ -60,11 +60,20 @@ raw sums that every part prints and judges each total. The figures are never cha
 Planted test bugs
 -----------------
 
-Every row of the planted test bugs is killed, proved equivalent or waived (``make mutants-ci``).
-Row M36 left the table because its line went with the slip detector's quarter splits, and M42 was
-drawn in its place. M42 sets the carrier recovery's registered restart to 1 in reset, and it is
-proved equivalent, because everything that restart clears already holds its reset value in the
-first cycle after reset.
+Every row of the planted test bugs but one is killed, proved equivalent or waived (``make
+mutants-ci``). Row M36 left the table because its line went with the slip detector's quarter
+splits, and M42 was drawn in its place. M42 sets the carrier recovery's registered restart to 1 in
+reset, and it is proved equivalent, because everything that restart clears already holds its
+reset value in the first cycle after reset. One row survives every test of its row and stays open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Row
+     - State
+   * - ``M15``
+     - The fault skips the symbol timing's crossing window at its own step, so the counted flag that the crossing loop reads one step later is formed from the previous sample's crossing error. Since the crossing loop takes its bit rate from the carrier loop and the slaved strobe no longer uses it, the loop only steers the phase before slaving, and no test of the row compares that phase with the model, while every stamp they check is formed on a slaved, confirmed candidate. It survived ``unit-timing`` and ``unit-timing_chain_clean`` (``make mutants-ci``). It needs a test of the crossing loop's correction before slaving against the model.
 
 Cover points
 ------------
