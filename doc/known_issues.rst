@@ -33,29 +33,32 @@ raw sums that every part prints and judges each total. The figures are never cha
      - Figure
      - State
    * - Sync stamp, 25 ns RMS over 200 telegrams at 12 dB, ±5 kHz
-     - 2.59 ns RMS
-     - Met over all five parts (``make top-targets_stamp.0`` to ``.4``: 3.15, 2.78, 2.18, 2.42 and 2.27 ns), with carrier phase noise on. Not rerun on the slaved strobe.
+     - 2.56 ns RMS
+     - Met over all five parts on the current RTL (``make top-targets_stamp.0`` to ``.4``, ``make targets-total``: 3.02, 2.75, 2.28, 2.45 and 2.25 ns), with carrier phase noise on.
    * - Noise-free sync stamp within one tick
      - 0.50 tick worst
-     - Met on both parts (``make top-targets_stamp_exact.0`` and ``.1``). Not rerun on the slaved strobe.
+     - Met on both parts on the current RTL (``make top-targets_stamp_exact.0`` and ``.1``).
    * - Sync stamp through the tuned Q = 4 winding, 25 ns RMS
-     - 2.82 ns RMS
-     - Met over all five parts (``make top-targets_stamp_winding.0`` to ``.4``, ``make targets-total``: 3.07, 2.92, 2.49, 2.87 and 2.71 ns) on the slaved strobe, before the handover fix and the two-step margin product. The noise-free parts (``_exact.0`` and ``.1``, 0.61 tick worst) were not rerun on the slaved strobe.
+     - 2.79 ns RMS
+     - Met over all five parts on the current RTL (``make top-targets_stamp_winding.0`` to ``.4``: 3.07, 2.92, 2.49, 2.71 and 2.71 ns). The noise-free parts (``_exact.0`` and ``.1``) give 0.61 tick worst.
    * - The winding stamp with one channel disabled, so that the fused stamp is a mean of two
-     - 5.62 ns RMS
-     - Met over all five parts (``make top-targets_stamp_winding_masked.0`` to ``.4``, ``make targets-total``: 3.53, 2.91, 10.76, 3.11 and 3.38 ns), on the same commit as the winding row. In part 2 the first telegram has one channel stamp a candidate off (+40 ticks), which puts that fused stamp 21 ticks off.
+     - 7.30 ns RMS
+     - Met over all five parts on the current RTL (``make top-targets_stamp_winding_masked.0`` to ``.4``: 3.53, 2.91, 11.24, 3.11 and 10.48 ns). In parts 2 and 4 a fused stamp of the first telegram after onset is formed from stamps made before the candidate was confirmed, which the record marks in its prelock mask.
    * - A carrier slip costs one differential error and no bit, 100 steps at 12 dB
-     - not measured on the final design
-     - ``make top-targets_slip.0`` to ``.4`` passed on the design before the slaved strobe (100 of 100 steps with one error and a valid next copy, 3.75 ns RMS). Its run on the slaved strobe was stopped unfinished. The per-landing ``top-flow_phase_step_bits.plus`` and ``.minus`` pass on the final design.
+     - 100 of 100
+     - Met on the current RTL (``make top-targets_slip.0`` to ``.4``): every step cost one differential error and was followed by a valid copy, and the 555 stamps after a step lie 3.78 ns RMS from truth with none off its candidate.
    * - Implementation loss within 1.0 dB at Pb = 10⁻²
-     - Pb 5.18·10⁻³, 5.16·10⁻³ and 5.14·10⁻³
-     - Met on channels 0, 1 and 2 over 50,592 bits each (``make top-targets_loss.0`` to ``.8``, ``make targets-total``), with 0, 1 and 0 copies lost and no copy with a bit slip, but over two commits. Parts 0, 1, 3, 4, 6 and 7 ran on the slaved strobe before the handover fix. Parts 2, 5 and 8 (channel 2) were run again after that fix, because on the earlier commit part 8 held one copy with a bit slip (480 errors), which a handover during telegram 1 had caused by dropping a running bit. The first run gave 1.46·10⁻² on channel 2. A full run of the nine parts on the final design was started and not finished.
+     - Pb 5.18·10⁻³, 5.04·10⁻³ and 5.14·10⁻³
+     - Met on channels 0, 1 and 2 over 50,592 bits each on the current RTL (``make top-targets_loss.0`` to ``.8``, ``make targets-total``), with no copy lost and no copy with a bit slip.
    * - Carrier lock, timing lock and sync within 96 bits in 95% of 200 passages at 10 dB
-     - 100% of 200 passages
-     - Met on all eight parts (``make top-targets_acquisition.0`` to ``.7``: 25 of 25 each) before the slaved strobe. Not rerun on it. The chain testbench gives 160 of 160 passages, 95th percentile 88.8 bits, on the final design (``make unit-timing_chain_lock``).
+     - 99.5% of 200 passages
+     - Met on the current RTL (``make top-targets_acquisition.0`` to ``.7``: 199 of 200).
    * - Passage centre within 0.5% of contact duration RMS
-     - 0.150% RMS
-     - Met over all 25 parts, 100 passages from 40 to 400 km/h (``make top-targets_centre.0`` to ``.24``: 0.047% to 0.263% per part), with thresholds set for the test's field and noise. The double-precision model predicts 0.173% (``make passage-model``). These parts were not rerun after the passage estimator's divider moved to a shared module of the same logic, nor on the slaved strobe, which the passage estimator does not use.
+     - 0.152% RMS over 96 passages
+     - Met over 24 of the 25 parts (``make top-targets_centre.0`` to ``.23``: 0.047% to 0.263% per part), with thresholds set for the test's field and noise. These ran on the RTL before the last symbol timing and voter changes, which the passage records do not use. Part 24 had not finished when this list was written. The double-precision model predicts 0.173% (``make passage-model``).
+   * - Locked sync stamps on their candidate, one channel at 6.2 dB and at 12 dB (not a stated target)
+     - none off
+     - ``make top-stamp_truth_weak.long0`` to ``.long5``, ``top-stamp_truth.long_plus``, ``.long_minus`` and ``top-stamp_truth_masked.long`` pass on the current RTL. The carrier ramp case fails (see the failing tests).
 
 Planted test bugs
 -----------------
