@@ -43,7 +43,7 @@ raw sums that every part prints and judges each total. The figures are never cha
      - Met over all five parts on the current RTL (``make top-targets_stamp_winding.0`` to ``.4``: 3.07, 2.92, 2.49, 2.71 and 2.71 ns). The noise-free parts (``_exact.0`` and ``.1``) give 0.61 tick worst.
    * - The winding stamp with one channel disabled, so that the fused stamp is a mean of two
      - 7.30 ns RMS
-     - Met over all five parts on the current RTL (``make top-targets_stamp_winding_masked.0`` to ``.4``: 3.53, 2.91, 11.24, 3.11 and 10.48 ns). In parts 2 and 4 a fused stamp of the first telegram after onset is formed from stamps made before the candidate was confirmed, which the record marks in its prelock mask.
+     - Met over all five parts on the current RTL (``make top-targets_stamp_winding_masked.0`` to ``.4``: 3.53, 2.91, 11.24, 3.11 and 10.48 ns). In parts 2 and 4 the first telegram after onset has one channel stamp a candidate off (+41.1 and -41.1 ticks), which puts that fused stamp about 21 ticks off. That sync word starts 56 bits after onset, before a channel can hold timing lock on a confirmed candidate, so by the specification the record marks both members in its prelock mask (``top-stamp_truth_onset.0`` and ``.1`` check this rule).
    * - A carrier slip costs one differential error and no bit, 100 steps at 12 dB
      - 100 of 100
      - Met on the current RTL (``make top-targets_slip.0`` to ``.4``): every step cost one differential error and was followed by a valid copy, and the 555 stamps after a step lie 3.78 ns RMS from truth with none off its candidate.
