@@ -165,21 +165,23 @@ and are not repeated by `make ci`.
 | Stamp candidate errors through the Q = 4 winding at 12 dB, ±5 kHz | none | none over 831 and 853 locked stamps (4.03 and 3.61 ns RMS) | `make unit-timing_chain_winding` |
 | Carrier lock, timing lock and sync at 10 dB from onset, through the same chain | 95% within 96 bits | 160 of 160 passages, 95th percentile 88.8 bits | `make unit-timing_chain_lock` |
 | Timing lock and bit errors at 6.2 dB, ±5 kHz, 8,000 bits | no lock loss, Pb at most 10⁻², no locked stamp a candidate off | lock held, Pb 4.90·10⁻³ at +5 kHz and 7.68·10⁻³ at -5 kHz (carrier lock at bit 997), none of 7,642 and 6,911 locked stamps a candidate off | `make unit-timing_chain_hold` |
-| Sync stamp at 12 dB, ±5 kHz, carrier phase noise on, at the top level | 25 ns RMS over 200 telegrams | 2.59 ns RMS (five parts of 40: 3.15, 2.78, 2.18, 2.42, 2.27 ns), before the slaved strobe, not rerun | `make top-targets_stamp.0` to `.4`, `make targets-total` |
-| Noise-free sync stamp at the top level | within one tick | worst 0.50 tick, before the slaved strobe, not rerun | `make top-targets_stamp_exact.0`, `.1` |
-| Sync stamp through the tuned Q = 4 winding | 25 ns RMS | 2.82 ns RMS over 200 telegrams on the slaved strobe, before its handover fix (noise-free parts not rerun, 0.61 tick before) | `make top-targets_stamp_winding.0` to `.4`, `make targets-total` |
-| The same with one channel disabled, fused stamp a mean of two | 25 ns RMS | 5.62 ns RMS over 200 telegrams, same commit | `make top-targets_stamp_winding_masked.0` to `.4`, `make targets-total` |
+| Sync stamp at 12 dB, ±5 kHz, carrier phase noise on, at the top level | 25 ns RMS over 200 telegrams | 2.56 ns RMS (five parts of 40: 3.02, 2.75, 2.28, 2.45, 2.25 ns) | `make top-targets_stamp.0` to `.4`, `make targets-total` |
+| Noise-free sync stamp at the top level | within one tick | worst 0.50 tick over 40 telegrams | `make top-targets_stamp_exact.0`, `.1` |
+| Sync stamp through the tuned Q = 4 winding | 25 ns RMS, and one tick noise-free | 2.79 ns RMS over 200 telegrams, worst 0.61 tick noise-free | `make top-targets_stamp_winding.0` to `.4`, `_exact.0`, `.1`, `make targets-total` |
+| The same with one channel disabled, fused stamp a mean of two | 25 ns RMS | 7.30 ns RMS over 200 telegrams (see the known-issues list for parts 2 and 4) | `make top-targets_stamp_winding_masked.0` to `.4`, `make targets-total` |
 | Noise-free 180° carrier steps 4, 8 and 12 samples into a bit, ±5 kHz | one differential error, no lost bit | one disagreeing bit per stepped copy, every later copy valid, stamps on their candidate | `make top-flow_phase_step_bits.plus`, `.minus` |
-| Acquisition at 10 dB at the top level | 95% of 200 passages within 96 bits | 100% of 200 passages before the slaved strobe, not rerun (chain testbench on the final design: 160 of 160, 95th percentile 88.8 bits) | `make top-targets_acquisition.0` to `.7` |
-| Implementation loss at Pb = 10⁻², 50,592 bits per channel | Pb at most 10⁻² at 6.2 dB, no copy with a bit slip | 5.18·10⁻³, 5.16·10⁻³ and 5.14·10⁻³ on channels 0, 1 and 2, no slipped copy, over two commits (channel 2 rerun after the handover fix; see the known-issues list) | `make top-targets_loss.0` to `.8`, `make targets-total` |
-| Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | 0.150% RMS over 100 passages (25 parts), not rerun after the divider moved to a shared module of the same logic | `make top-targets_centre.0` to `.24` |
+| Carrier steps of 180° at 12 dB at the top level | one differential error and no lost bit | 100 of 100 steps, each followed by a valid copy, later stamps 3.78 ns RMS with none off its candidate | `make top-targets_slip.0` to `.4`, `make targets-total` |
+| Locked sync stamps against the true boundary, one channel at 6.2 dB, and 12 dB over 20 telegrams | none a candidate off | none off (`top-stamp_truth_ramp`, a 135° carrier ramp over one bit, fails; see the known-issues list) | `make top-stamp_truth_weak.long0` to `.long5`, `top-stamp_truth.long_plus`, `.long_minus`, `top-stamp_truth_masked.long` |
+| Acquisition at 10 dB at the top level | 95% of 200 passages within 96 bits | 199 of 200 passages (99.5%) | `make top-targets_acquisition.0` to `.7`, `make targets-total` |
+| Implementation loss at Pb = 10⁻², 50,592 bits per channel | Pb at most 10⁻² at 6.2 dB, no copy with a bit slip | 5.18·10⁻³, 5.04·10⁻³ and 5.14·10⁻³ on channels 0, 1 and 2, no copy lost, no slipped copy | `make top-targets_loss.0` to `.8`, `make targets-total` |
+| Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | 0.152% RMS over 96 passages (24 of 25 parts, on the RTL before the last symbol timing and voter changes, which passage records do not use) | `make top-targets_centre.0` to `.24` |
 | Self-test modulator in-band SNR, 3 to 5 MHz | order-2 shaping | 70.6 dB at amplitude 4,096 and 86.0 dB at 24,575, within 0.1 dB of the prediction | `make unit-dsm` |
 | First and last envelope samples of a self-test with the offset ramp (80 cycles a step) | no rise above the steady envelope (design review SR-7) | within 0.23 dB of the steady envelope on three coupler models, against up to 3.2 dB without the ramp | `make unit-dsm` |
 | Formal proofs | | bank hold proved by induction; record order, record stream and vote agreement hold to bounded depths 16, 24 and 40 | `make formal` |
 | Planted test bugs | 30, at most two waived | 38 rows: 30 killed, 6 proved equivalent, 1 waived, 1 open (listed) | `make mutants-ci` |
 | Full-design synthesis, slow corner | 320 MHz | 283,048 cells, +45 ps estimated slack after layout, +37.4 ps on ideal clocks | `make synth` |
 | Synthesized netlist from X through reset, and top-level tests on it | every control output known after reset, one top-level test passes | 60 of 60 checks, every control output known from the first cycle after reset; `regs_reset`, `regs_access` and `flow_first_cycle` pass on the netlist of the current RTL | `make gate` |
-| Line and branch coverage | 90% | 97.8% and 97.4%, 40 of 40 cover points hit | `make coverage` |
+| Line and branch coverage | 90% | 98.1% and 97.3%, 40 of 40 cover points hit | `make coverage` |
 | Layout unit by unit, WC and BC corners, and equivalence of each routed netlist | no violation, no negative slack, equal to the RTL | all eleven unit tops routed with no DRC, slew or capacitance violation and positive setup and hold at both corners (worst setup +260.3 ps WC in the voter, worst hold +5.1 ps BC in the front end; carrier, timing and voter rerun on the current RTL), each proved equal to its RTL from reset; per-unit table in `syn/README.rst` | `make pnr-unit UNIT=<unit>` |
 
 The layout runs unit by unit from one configuration and one constraint file, because the full
