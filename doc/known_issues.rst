@@ -54,8 +54,8 @@ raw sums that every part prints and judges each total. The figures are never cha
      - 99.5% of 200 passages
      - Met on the current RTL (``make top-targets_acquisition.0`` to ``.7``: 199 of 200).
    * - Passage centre within 0.5% of contact duration RMS
-     - 0.152% RMS over 96 passages
-     - Met over 24 of the 25 parts (``make top-targets_centre.0`` to ``.23``: 0.047% to 0.263% per part), with thresholds set for the test's field and noise. These ran on the RTL before the last symbol timing and voter changes, which the passage records do not use. Part 24 had not finished when this list was written. The double-precision model predicts 0.173% (``make passage-model``).
+     - 0.150% RMS over 100 passages
+     - Met over all 25 parts (``make top-targets_centre.0`` to ``.24``, ``make targets-total``: 0.047% to 0.263% per part), with thresholds set for the test's field and noise. These ran on the RTL before the last symbol timing and voter changes, which the passage records do not use. The double-precision model predicts 0.173% (``make passage-model``).
    * - Locked sync stamps on their candidate, one channel at 6.2 dB and at 12 dB (not a stated target)
      - none off
      - ``make top-stamp_truth_weak.long0`` to ``.long5``, ``top-stamp_truth.long_plus``, ``.long_minus`` and ``top-stamp_truth_masked.long`` pass on the current RTL. The carrier ramp case fails (see the failing tests).

@@ -174,7 +174,7 @@ and are not repeated by `make ci`.
 | Locked sync stamps against the true boundary, one channel at 6.2 dB, and 12 dB over 20 telegrams | none a candidate off | none off (`top-stamp_truth_ramp`, a 135° carrier ramp over one bit, fails; see the known-issues list) | `make top-stamp_truth_weak.long0` to `.long5`, `top-stamp_truth.long_plus`, `.long_minus`, `top-stamp_truth_masked.long` |
 | Acquisition at 10 dB at the top level | 95% of 200 passages within 96 bits | 199 of 200 passages (99.5%) | `make top-targets_acquisition.0` to `.7`, `make targets-total` |
 | Implementation loss at Pb = 10⁻², 50,592 bits per channel | Pb at most 10⁻² at 6.2 dB, no copy with a bit slip | 5.18·10⁻³, 5.04·10⁻³ and 5.14·10⁻³ on channels 0, 1 and 2, no copy lost, no slipped copy | `make top-targets_loss.0` to `.8`, `make targets-total` |
-| Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | 0.152% RMS over 96 passages (24 of 25 parts, on the RTL before the last symbol timing and voter changes, which passage records do not use) | `make top-targets_centre.0` to `.24` |
+| Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | 0.150% RMS over 100 passages (25 parts, on the RTL before the last symbol timing and voter changes, which passage records do not use) | `make top-targets_centre.0` to `.24` |
 | Self-test modulator in-band SNR, 3 to 5 MHz | order-2 shaping | 70.6 dB at amplitude 4,096 and 86.0 dB at 24,575, within 0.1 dB of the prediction | `make unit-dsm` |
 | First and last envelope samples of a self-test with the offset ramp (80 cycles a step) | no rise above the steady envelope (design review SR-7) | within 0.23 dB of the steady envelope on three coupler models, against up to 3.2 dB without the ramp | `make unit-dsm` |
 | Formal proofs | | bank hold proved by induction; record order, record stream and vote agreement hold to bounded depths 16, 24 and 40 | `make formal` |
