@@ -131,11 +131,15 @@ in `formal/`, side by side, each with a time limit of 600 s). Each step ends wit
 is not part of `make ci` (see the known-issues list). `make synth`, `make pnr` and `make gate`
 run the release sign-off steps.
 
-A clean-clone run of `.ci/run` with an empty HOME on 8 cores took 41.6 minutes up to the end of
-the planted test bugs, while other jobs also loaded the machine. The proofs of that run did not
-start, because its planted test bug step stopped on a row whose test the known-issues list then
-named by mistake, and both steps were run again after the list was mended. The run on 2 cores has
-not been measured. The processor time of all steps, about 2.4 hours, puts it near 75 minutes.
+A clean-clone run of `.ci/run` with an empty HOME on 8 cores took 36 minutes up to the end of
+the planted test bugs, while target runs kept six of the cores busy. It stopped there on one
+planted test bug that the last symbol timing change had let survive, which the known-issues list
+now names, and the planted test bugs and the proofs were then run again on their own on the same
+commit and passed. A clean-clone run pinned to 2 cores (`taskset -c 6,7`, so that the job count
+came from those 2 cores) passed in 97 minutes, while the other six cores ran other jobs. It ran on
+the commit before this release's gate confirmation, W1 pre-lock bits and stamp truth tests, which
+add about 760 processor-seconds of tests, and before the faster simulation builds, which take
+about a fifth off the processor time of the top-level tests.
 The tools and their versions are listed in
 `tools/README.rst`.
 
@@ -178,7 +182,7 @@ and are not repeated by `make ci`.
 | Self-test modulator in-band SNR, 3 to 5 MHz | order-2 shaping | 70.6 dB at amplitude 4,096 and 86.0 dB at 24,575, within 0.1 dB of the prediction | `make unit-dsm` |
 | First and last envelope samples of a self-test with the offset ramp (80 cycles a step) | no rise above the steady envelope (design review SR-7) | within 0.23 dB of the steady envelope on three coupler models, against up to 3.2 dB without the ramp | `make unit-dsm` |
 | Formal proofs | | bank hold proved by induction; record order, record stream and vote agreement hold to bounded depths 16, 24 and 40 | `make formal` |
-| Planted test bugs | 30, at most two waived | 38 rows: 30 killed, 6 proved equivalent, 1 waived, 1 open (listed) | `make mutants-ci` |
+| Planted test bugs | 30, at most two waived | 38 rows: 29 killed, 7 proved equivalent, 1 waived, 1 open (M15, listed) | `make mutants-ci` |
 | Full-design synthesis, slow corner | 320 MHz | 283,048 cells, +45 ps estimated slack after layout, +37.4 ps on ideal clocks | `make synth` |
 | Synthesized netlist from X through reset, and top-level tests on it | every control output known after reset, one top-level test passes | 60 of 60 checks, every control output known from the first cycle after reset; `regs_reset`, `regs_access` and `flow_first_cycle` pass on the netlist of the current RTL | `make gate` |
 | Line and branch coverage | 90% | 98.1% and 97.3%, 40 of 40 cover points hit | `make coverage` |
