@@ -433,6 +433,13 @@ results belong in the README, and a missed target goes into the known-issues lis
    * - Passage centre within 0.5 % of contact duration RMS
      - 100 passages from 40 to 400 km/h at 12 dB
      - ``top-targets_centre.0`` to ``.24``
+   * - Locked sync stamps on their candidate at 6.2 dB
+     - One channel at 6.2 dB, the others noise-free, eight passages for each channel at each
+       offset of ±5 kHz
+     - ``top-stamp_truth_weak.long0`` to ``.long5``
+   * - Locked sync stamps on their candidate at 12 dB
+     - 20 telegrams at ±5 kHz with phase noise, and at -5 kHz with channel 1 disabled
+     - ``top-stamp_truth.long_plus``, ``.long_minus``, ``top-stamp_truth_masked.long``
    * - 90 % of RTL lines and branches, and every cover point below
      - Every unit and top-level test
      - ``make coverage``
