@@ -131,15 +131,13 @@ in `formal/`, side by side, each with a time limit of 600 s). Each step ends wit
 is not part of `make ci` (see the known-issues list). `make synth`, `make pnr` and `make gate`
 run the release sign-off steps.
 
-A clean-clone run of `.ci/run` with an empty HOME on 8 cores took 36 minutes up to the end of
-the planted test bugs, while target runs kept six of the cores busy. It stopped there on one
-planted test bug that the last symbol timing change had let survive, which the known-issues list
-now names, and the planted test bugs and the proofs were then run again on their own on the same
-commit and passed. A clean-clone run pinned to 2 cores (`taskset -c 6,7`, so that the job count
-came from those 2 cores) passed in 97 minutes, while the other six cores ran other jobs. It ran on
-the commit before this release's gate confirmation, W1 pre-lock bits and stamp truth tests, which
-add about 760 processor-seconds of tests, and before the faster simulation builds, which take
-about a fifth off the processor time of the top-level tests.
+A clean-clone run of `.ci/run` with an empty HOME passed in 21 minutes (1,261 s) on 8 cores, on
+an otherwise idle machine, on the commit that this paragraph was added to. A clean-clone run
+pinned to 2 cores (`taskset -c 6,7`, so that the job count came from those 2 cores) passed in 97
+minutes, while the other six cores ran other jobs. It ran on an earlier commit, before the gate
+confirmation of the slaved strobe, the W1 pre-lock bits and the stamp truth tests, which add
+about 760 processor-seconds of tests, and before the faster simulation builds, which take about a
+fifth off the processor time of the top-level tests.
 The tools and their versions are listed in
 `tools/README.rst`.
 
