@@ -132,7 +132,7 @@ is not part of `make ci` (see the known-issues list). `make synth`, `make pnr` a
 run the release sign-off steps.
 
 A clean-clone run of `.ci/run` with an empty HOME passed in 21 minutes (1,261 s) on 8 cores, on
-an otherwise idle machine, on the commit that this paragraph was added to. A clean-clone run
+an otherwise idle machine, on the tree as it stands apart from this paragraph. A clean-clone run
 pinned to 2 cores (`taskset -c 6,7`, so that the job count came from those 2 cores) passed in 97
 minutes, while the other six cores ran other jobs. It ran on an earlier commit, before the gate
 confirmation of the slaved strobe, the W1 pre-lock bits and the stamp truth tests, which add
