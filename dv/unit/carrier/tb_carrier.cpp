@@ -130,6 +130,18 @@ class Bench {
     return events;
   }
 
+  // Send one sample and stop after a number of cycles, to cut its pipeline there
+  void push_cut(qf::Complex sample, int cycles) {
+    dut_->iq_valid_i = 1;
+    dut_->iq_i_i = static_cast<uint16_t>(quantize(sample.real()));
+    dut_->iq_q_i = static_cast<uint16_t>(quantize(sample.imag()));
+    dut_->eval();
+    tick();
+    dut_->iq_valid_i = 0;
+    dut_->eval();
+    for (int n = 1; n < cycles; ++n) tick();
+  }
+
   // Send one sample and run one sample period, checking the output timing and values. A sample
   // that starts a bit gets the bit strobe two cycles after its output, as the symbol timing
   // gives it. Every slip flag must come exactly kSlipDelay cycles after a strobe.
@@ -819,15 +831,7 @@ void test_reset(Bench& bench, qf::Checker& checker, int rounds) {
     // Cut the pipeline at a different depth each round
     int depth = 1 + (round * 7) % (kCyclesPerSample - 2);
     Vtb_carrier_top& dut = bench.dut();
-    qf::Complex sample = source.next();
-    dut.iq_valid_i = 1;
-    dut.iq_i_i = static_cast<uint16_t>(quantize(sample.real()));
-    dut.iq_q_i = static_cast<uint16_t>(quantize(sample.imag()));
-    dut.eval();
-    bench.tick();
-    dut.iq_valid_i = 0;
-    dut.eval();
-    for (int n = 1; n < depth; ++n) bench.tick();
+    bench.push_cut(source.next(), depth);
     dut.rst_ni = 0;
     dut.eval();
     bool quiet = !dut.ref_valid_o && !dut.lock_o && !dut.tracking_o && dut.freq_estimate_o == 0 &&
@@ -949,15 +953,7 @@ void test_reset_first(Bench& bench, qf::Checker& checker, int rounds) {
     } else {
       acquire(bench, checker, source, "reset first");
       for (int n = 0; n < 5 * qf::kSamplesPerBit + round; ++n) bench.push(source.next());
-      const qf::Complex sample = source.next();
-      dut.iq_valid_i = 1;
-      dut.iq_i_i = static_cast<uint16_t>(quantize(sample.real()));
-      dut.iq_q_i = static_cast<uint16_t>(quantize(sample.imag()));
-      dut.eval();
-      bench.tick();
-      dut.iq_valid_i = 0;
-      dut.eval();
-      for (int n = 1; n < depth; ++n) bench.tick();
+      bench.push_cut(source.next(), depth);
       clear_half_turn();
       dut.rst_ni = 0;
       dut.eval();
