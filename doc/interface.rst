@@ -639,6 +639,13 @@ Configuration (``cfg.st``)
      - Margin of a gate sum, in 1/64 of the running mean of \|``ref_i.i``\| per counted
        reversal
      - 8
+   * - ``watch_log2`` (4 bits)
+     - Watch block length, 2^n counted reversals of a confirmed strobe
+     - 4
+   * - ``watch_margin`` (8 bits)
+     - Margin of a watch block's gate sums, in 1/64 of the running mean of \|``ref_i.i``\| per
+       counted reversal
+     - 0
 
 Three channel fields are used (``cfg.chan[c]``), all in ticks and all with reset value 0:
 
@@ -865,6 +872,7 @@ each of these cases:
 
 * at a counted reversal at which either gate sum of the window so far reaches ``+8·a``,
 * at the end of a move window that moves the strobe,
+* at the end of a watch block whose gate sums show a displaced strobe (see Watch below),
 * when the departure of the reference, the sum of ``d / 2048 - r`` over the samples of the running
   bit and the bit before it, reaches a quarter sample (4 units) either way, with r the mean
   reference step of Crossing loop as it stood before each sample. A confirmation window then opens
@@ -977,6 +985,31 @@ The strobe stays slaved while ``carrier_lock_i`` is asserted:
   The confirmation window or the gate moves the strobe back by one candidate per window before
   the candidate is confirmed.
 
+Watch of a confirmed candidate
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The move window's gate sums start from zero at its open and fall over up to 128 bits, so a strobe
+displaced late in a window needs many bits to raise them to the withdrawal level. While the
+candidate is confirmed, the strobe therefore also sums the two gate terms of every counted reversal
+(``-x_new · s`` and ``x_old · s``, as in the move window) over watch blocks of
+2^``watch_log2`` counted reversals, with ``A_w`` the sum of the running means a at those
+reversals. The first block opens at the counted reversal after the one that confirms the
+candidate, and each later block at the end of the one before. At the end of a block, with
+``W_late`` and ``W_early`` its sums, the confirmation is withdrawn when
+
+``max(W_late, W_early) >= -watch_margin · A_w / 64``,
+
+and ``watch_count`` adds one. A confirmation window then opens at the next sample and any pending
+move is cleared, as after a departure of the reference. A withdrawal by any other rule, a
+release or a restart ends the open block without a decision.
+
+On the right candidate both sums fall by about 21/64 of a per reversal at 6.2 dB and 27/64 at
+12 dB, and on a strobe displaced by one candidate one of them rises by about as much. The watch
+therefore clears the locked mark of the bits within a stated bound after a displacement of the
+slaved strobe, whatever moved it (a cycle slip of the carrier loop, a carrier phase ramp that the
+loop tracks, a wrong move). The mark returns only when the candidate is confirmed again on the
+corrected strobe.
+
 Status (``status.st[c]``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -999,6 +1032,9 @@ Status (``status.st[c]``)
      - 0xFFFF
    * - ``lock_loss_count``
      - Lock losses since reset, saturating
+     - 0
+   * - ``watch_count``
+     - Confirmations withdrawn by the watch since reset, saturating
      - 0
    * - ``ev_lock_loss``
      - One-cycle pulse in the cycle ``lock`` falls
@@ -1324,6 +1360,10 @@ Configuration
      - 2,880
      - Largest distance in ticks of a member's stamp from the group centre
        (4.5 bit periods)
+   * - ``vote.stamp_tolerance``
+     - 16
+     - Largest distance in ticks between two locked members' stamps that agree (see Stamp
+       comparison). Keep it below 20 ticks, half a candidate.
 
 Groups
 ~~~~~~
@@ -1390,13 +1430,64 @@ no record and pulses ``ev_reject``.
 
 ``odo_i`` is latched in the first cycle of the vote.
 
+Stamp comparison
+~~~~~~~~~~~~~~~~
+
+The locked members of an accepted telegram are its agreeing members that have ``stamp_locked``
+set. Their stamps are compared in pairs. Two locked stamps agree when their distance (the signed
+64-bit difference) is at most ``stamp_tolerance`` ticks. A stamp a candidate (40 ticks) off then
+never agrees with one on its candidate, because stamps on their candidate lie within a few ticks
+of each other at the stamp target, while the tolerance stays below half a candidate.
+
+A locked member is apart when the comparison leaves its stamp out of the fused stamp or cannot
+decide between it and another one. The table gives the apart members and whether the fused stamp
+is trusted:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Locked members
+     - Agreeing pairs among them
+     - Apart
+     - Fused stamp trusted
+   * - 3
+     - 3 or 2
+     - none
+     - yes
+   * - 3
+     - 1
+     - the member outside the agreeing pair
+     - yes
+   * - 3
+     - 0
+     - all three
+     - no
+   * - 2
+     - 1
+     - none
+     - yes
+   * - 2
+     - 0
+     - both
+     - no
+   * - 1 or 0
+     - (no comparison)
+     - none
+     - yes
+
+A member apart from an agreeing pair is decided by the majority of the locked members. Where no
+pair agrees, nothing decides which stamp is right, and the record says that its fused stamp is
+not trusted (``flags[FlagStampUntrusted]`` of the header). The apart members are in the header's
+``stamp_apart`` mask and in ``stamp_apart`` of the vote result, from which the safety monitor
+counts a stamp disagreement against each of them.
+
 Fused stamp
 ~~~~~~~~~~~
 
-The fused stamp of an accepted telegram (record word W2) is the centre of the
-stamps of the agreeing members that have ``stamp_locked`` set. When no
-agreeing member has it set, it is the centre of all the agreeing members'
-stamps.
+The fused stamp of an accepted telegram (record word W2) is the centre of the stamps of the locked
+members that are not apart, when there is one. With every locked member apart, it is the centre of
+the locked members' stamps. When no agreeing member has ``stamp_locked`` set, it is the centre of
+all the agreeing members' stamps.
 
 .. list-table::
    :header-rows: 1
@@ -1405,28 +1496,34 @@ stamps.
      - Of them locked
      - Fused stamp
    * - 3
-     - 3
+     - 3, at least two pairs agreeing
      - Median of the three
    * - 3
-     - 2
+     - 3, one pair agreeing
+     - Mean of the agreeing pair
+   * - 3
+     - 3, no pair agreeing
+     - Median of the three (not trusted)
+   * - 3
+     - 2, agreeing
      - Mean of the two locked stamps
+   * - 3 or 2
+     - 2, not agreeing
+     - Mean of the two locked stamps (not trusted)
    * - 3 or 2
      - 1
      - The locked member's own stamp
-   * - 2
-     - 2
-     - Mean of the two
    * - 3 or 2
      - 0
      - Median of three or mean of two, over all of them
 
 Pre-lock stamps are left out because a mean of two moves by half of any error.
-One stamp a candidate off puts a two-member fused stamp 20 ticks (62.5 ns) off,
-which the 25 ns RMS stamp target tolerates in at most 16 % of records. The
-header's ``prelock`` mask holds the members whose completion had
+One stamp a candidate off puts a two-member fused stamp 20 ticks (62.5 ns) off.
+The header's ``prelock`` mask holds the members whose completion had
 ``stamp_locked`` clear, and W3 to W5 still carry every joined channel's own
 stamp, pre-lock ones included, so you can form another estimate from the record
-if you need one.
+if you need one. A record whose fused stamp is not trusted should not be used for
+odometry without that check.
 
 Result and expected words
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1456,6 +1553,10 @@ values in that cycle only.
      - The agree mask of an accepted telegram, 0 for a rejected group
    * - ``expect_match``
      - Members with ``crc_ok`` whose 16 words all equal the expected words
+   * - ``stamp_apart``
+     - The apart members of an accepted telegram (see Stamp comparison), 0 for a rejected group
+   * - ``stamp_untrusted``
+     - The accepted telegram's fused stamp is not trusted, 0 for a rejected group
 
 In every cycle of the first pass in which the members' words are read, ``expect_read_o.enable``
 is high and ``expect_read_o.word`` carries the same word number as the members' reads, 0 to 15.
@@ -1497,6 +1598,10 @@ Status
        agree mask
    * - ``lost_count``
      - Completions of eligible channels that were lost (see Groups)
+   * - ``stamp_apart_count``
+     - Apart members of accepted telegrams, one per channel
+   * - ``stamp_untrusted_count``
+     - Accepted telegrams whose fused stamp is not trusted
    * - ``ev_reject``
      - One-cycle pulse per rejected group
    * - ``ev_selftest_outside``
@@ -1861,7 +1966,7 @@ Every record starts with a header word.
      - record sequence number, counting every record built, dropped ones included
    * - 37:32
      - flags
-     - telegram: bit 0 set for a self-test telegram outside a self-test. Passage: bit 0 set when the centre is valid.
+     - telegram: bit 0 set for a self-test telegram outside a self-test, bit 1 set when the fused stamp is not trusted (voter section, Stamp comparison). Passage: bit 0 set when the centre is valid.
    * - 31:29
      - member
      - channels in the vote, or channels that entered the passage
@@ -1880,7 +1985,10 @@ Every record starts with a header word.
    * - 16:14
      - prelock
      - telegram: members whose sync stamp was formed before timing lock (``stamp_locked`` clear). Passage: zero.
-   * - 13:0
+   * - 13:11
+     - stamp_apart
+     - telegram: locked members whose stamp was left out of the fused stamp or disagrees with the other locked stamp (voter section, Stamp comparison). Passage: zero.
+   * - 10:0
      - reserved
      - zero
 
@@ -1896,7 +2004,7 @@ Channel ``c`` is bit ``c`` of each three-bit mask.
    * - W1
      - bits 63:32 the received CRC of the accepted copy, bits 10:8 the channels whose sync stamp was formed before timing lock (channel c in bit 8 + c, zero for a channel that did not join), bits 5:0 the sync errors of channels 2, 1, 0 (two bits each, channel 0 in bits 1:0)
    * - W2
-     - fused timestamp of the sync word's first bit boundary, from the locked agreeing members when there is one (voter section, Fused stamp)
+     - fused timestamp of the sync word's first bit boundary, from the locked agreeing members that are not apart when there is one (voter section, Fused stamp)
    * - W3 to W5
      - timestamps of channels 0, 1 and 2 (zero for a channel that did not join)
    * - W6
@@ -2276,7 +2384,7 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - 7:0
      - W1C
      - 0x0
-     - Latched fault causes of channel 0: bit 0 ADC, 1 lock loss, 2 CRC, 3 missing copy, 4 content, 5 self-test, 6 passage (status.mon.fault). Acts at once
+     - Latched fault causes of channel 0: bit 0 ADC, 1 lock loss, 2 CRC, 3 missing copy, 4 content, 5 self-test, 6 passage, 7 stamp (status.mon.fault). Acts at once
    * -
      -
      - CHAN1
@@ -2592,6 +2700,13 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - Confirmation window of the slaved strobe, log2 of bits (cfg.st.confirm_window_log2)
    * -
      -
+     - WATCH_LOG2
+     - 7:4
+     - RW
+     - 0x4
+     - Watch block of a confirmed strobe, log2 of counted reversals (cfg.st.watch_log2)
+   * -
+     -
      - MOVE_WINDOW_LOG2
      - 11:8
      - RW
@@ -2604,6 +2719,13 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - RW
      - 0x8
      - Gate sum margin in 1/64 of the running mean magnitude per counted reversal (cfg.st.move_margin)
+   * -
+     -
+     - WATCH_MARGIN
+     - 31:24
+     - RW
+     - 0x0
+     - Watch margin in 1/64 of the running mean magnitude per counted reversal (cfg.st.watch_margin)
    * - 0x17C
      - VOTE_CFG
      - WINDOW_CYCLES
@@ -2618,6 +2740,13 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - RW
      - 0xB40
      - Join tolerance in ticks (cfg.vote.join_tolerance)
+   * - 0x198
+     - VOTE_STAMP
+     - TOLERANCE
+     - 7:0
+     - RW
+     - 0x10
+     - Largest distance in ticks between two locked member stamps that agree (cfg.vote.stamp_tolerance)
    * - 0x180
      - PASS_ENTRY_THRESH
      - VALUE
@@ -2814,6 +2943,13 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - RW
      - 0x9000000
      - Latched faults that assert the safe state, bit positions as FAULT (cfg.mon.safe_mask)
+   * - 0x1D8
+     - MON_STAMP
+     - LIMIT
+     - 7:0
+     - RW
+     - 0x4
+     - Stamp disagreement level that latches a fault, 0 off (cfg.mon.stamp_limit)
 
 .. list-table:: Channel status registers (c = 0 to 2)
    :header-rows: 1
@@ -2966,6 +3102,13 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - RO
      - live
      - Lock losses (status.st[c].lock_loss_count)
+   * -
+     -
+     - WATCH
+     - 31:16
+     - RO
+     - live
+     - Confirmations withdrawn by the watch (status.st[c].watch_count)
    * - 0x420 + 0x40 c
      - FR_STATUS
      - STATE
@@ -3083,6 +3226,20 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - RO
      - live
      - Disagreeing bits of channel c (status.vote.disagree_count[c])
+   * - 0x51C
+     - VOTE_STAMP_COUNT
+     - APART
+     - 15:0
+     - RO
+     - live
+     - Locked member stamps marked apart, one per channel (status.vote.stamp_apart_count)
+   * -
+     -
+     - UNTRUSTED
+     - 31:16
+     - RO
+     - live
+     - Records whose fused stamp is not trusted (status.vote.stamp_untrusted_count)
    * - 0x520
      - PASS_STATUS
      - ACTIVE
@@ -3307,6 +3464,28 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - RO
      - live
      - Missing-copy level of channel c (status.mon.level[c].missing)
+   * - 0x59C
+     - MON_STAMP_LEVEL
+     - CHAN0
+     - 7:0
+     - RO
+     - live
+     - Stamp disagreement level of channel 0 (status.mon.level[0].stamp)
+   * -
+     -
+     - CHAN1
+     - 15:8
+     - RO
+     - live
+     - Stamp disagreement level of channel 1 (status.mon.level[1].stamp)
+   * -
+     -
+     - CHAN2
+     - 23:16
+     - RO
+     - live
+     - Stamp disagreement level of channel 2 (status.mon.level[2].stamp)
+
 
 Requests that meet
 ------------------
@@ -4022,6 +4201,10 @@ Times are counted in bit periods of 640 cycles.
      - 8
      - 4
      - Level of the missing-copy count that latches FaultMissing (0 off)
+   * - ``stamp_limit``
+     - 8
+     - 4
+     - Level of the stamp count that latches FaultStamp (0 off)
    * - ``leak_telegrams``
      - 8
      - 1
@@ -4085,6 +4268,9 @@ that the table does not name always read 0.
    * - 8c + 6
      - FaultPassage
      - Channel c disagreeing with the others on a passage
+   * - 8c + 7
+     - FaultStamp
+     - Stamp count of channel c reaching ``stamp_limit``
    * - 24
      - FaultWatchdog
      - No telegram record on the stream in time during a passage
@@ -4106,7 +4292,7 @@ A bit latches when its rule fires and stays set until you write 1 to it in the F
 cycle. If a rule fires for a bit in the same cycle in which that bit is cleared, the bit stays
 set. FaultAdc and FaultStrobe also stay set through a clear while their cause persists (see
 Clears while a cause persists). ``healthy_o[c]`` is low exactly while any of bits ``8c`` to
-``8c + 6`` is set.
+``8c + 7`` is set.
 
 Timing of the rules
 ~~~~~~~~~~~~~~~~~~~
@@ -4123,7 +4309,7 @@ cycle u. For the rules that follow a single input event this is cycle t + 1 afte
 Counted events
 ~~~~~~~~~~~~~~
 
-Four counts per channel hold an 8-bit level each, shown in ``status_o.level[c]``. In its update
+Five counts per channel hold an 8-bit level each, shown in ``status_o.level[c]``. In its update
 cycle an event adds 1 to the level, which saturates at 255. An event is counted at most once per
 cycle and channel for each count.
 
@@ -4148,8 +4334,16 @@ cycle and channel for each count.
    * - missing
      - ``result_i.valid`` and ``accepted``, with ``eligible[c]`` set, ``chan_open_i[c]`` high in
        the same cycle, and no CRC-valid copy from c (``joined[c]`` and ``crc_ok[c]`` not both set)
+   * - stamp
+     - ``result_i.valid`` and ``accepted``, with ``stamp_apart[c]`` set, whatever
+       ``chan_open_i[c]``
 
-A joined channel with a failed CRC in an accepted group adds to both crc and missing. Lock loss
+A joined channel with a failed CRC in an accepted group adds to both crc and missing. The stamp
+count follows the voter's apart mask (voter section, Stamp comparison), so a locked stamp left out
+by the majority counts against its own channel only, while two or three locked stamps with no
+agreeing pair count against every one of them, because nothing decides which is wrong. The stamp
+count does not wait for the channel's open state, because a locked stamp comes only from a channel
+that decodes. Lock loss
 and CRC events outside the channel's own open state are never counted, because a channel that
 couples more weakly than the others loses lock at every field edge (design review DR-9). A
 self-test holds no channel open, so self-test telegrams never add to crc or missing.
@@ -4332,8 +4526,8 @@ reset, because the monitor cannot see any further dropped strobe.
 Every other rule fires on events, and a clear of its bit always takes. A cause that persists goes
 on producing events, and they set the bit again:
 
-- FaultLock, FaultCrc and FaultMissing count from the emptied level, so the bit returns after
-  ``lock_limit``, ``crc_limit`` or ``missing_limit`` more events. A channel that stays unlocked
+- FaultLock, FaultCrc, FaultMissing and FaultStamp count from the emptied level, so the bit
+  returns after ``lock_limit``, ``crc_limit``, ``missing_limit`` or ``stamp_limit`` more events. A channel that stays unlocked
   gives no new lock loss, but it adds to missing on every accepted telegram while it is open.
 - FaultContent fires on the next differing copy, FaultSelfTest after two more failed self-tests
   and FaultPassage at the evaluation of the next passage.
@@ -4396,7 +4590,7 @@ Status (``status.mon``)
    * - ``safe_state``
      - Equal to ``safe_state_o``
    * - ``level[c]``
-     - The four counts of channel c (``adc``, ``lock``, ``crc``, ``missing``)
+     - The five counts of channel c (``adc``, ``lock``, ``crc``, ``missing``, ``stamp``)
    * - ``ev_fault``
      - One-cycle pulse when a rule sets a bit that was clear or was being cleared, for the
        interrupt cause FAULT

@@ -59,7 +59,7 @@ REGISTERS = [
         ("VALUE", 31, 0, RO, 0, "Time bits 63 to 32 latched by the last TIME_LO read"),
     ]),
     ("FAULT", 0x040, 0, [
-        ("CHAN0", 7, 0, W1C, 0, "Latched fault causes of channel 0: bit 0 ADC, 1 lock loss, 2 CRC, 3 missing copy, 4 content, 5 self-test, 6 passage (status.mon.fault). Acts at once"),
+        ("CHAN0", 7, 0, W1C, 0, "Latched fault causes of channel 0: bit 0 ADC, 1 lock loss, 2 CRC, 3 missing copy, 4 content, 5 self-test, 6 passage, 7 stamp (status.mon.fault). Acts at once"),
         ("CHAN1", 15, 8, W1C, 0, "Latched fault causes of channel 1, bit positions as CHAN0"),
         ("CHAN2", 23, 16, W1C, 0, "Latched fault causes of channel 2, bit positions as CHAN0"),
         ("BLOCK", 31, 24, W1C, 0, "Latched block faults: bit 24 watchdog, 25 overflow, 26 self-test overdue, 27 self-test telegram outside a self-test, 28 early ADC strobe"),
@@ -138,12 +138,17 @@ REGISTERS = [
     ]),
     ("ST_MOVE", 0x178, 0, [
         ("CONFIRM_WINDOW_LOG2", 3, 0, RW, "st.confirm_window_log2", "Confirmation window of the slaved strobe, log2 of bits (cfg.st.confirm_window_log2)"),
+        ("WATCH_LOG2", 7, 4, RW, "st.watch_log2", "Watch block of a confirmed strobe, log2 of counted reversals (cfg.st.watch_log2)"),
         ("MOVE_WINDOW_LOG2", 11, 8, RW, "st.move_window_log2", "Move window of the slaved strobe, log2 of bits (cfg.st.move_window_log2)"),
         ("MOVE_MARGIN", 23, 16, RW, "st.move_margin", "Gate sum margin in 1/64 of the running mean magnitude per counted reversal (cfg.st.move_margin)"),
+        ("WATCH_MARGIN", 31, 24, RW, "st.watch_margin", "Watch margin in 1/64 of the running mean magnitude per counted reversal (cfg.st.watch_margin)"),
     ]),
     ("VOTE_CFG", 0x17C, 0, [
         ("WINDOW_CYCLES", 15, 0, RW, "vote.window_cycles", "Group window in cycles (cfg.vote.window_cycles)"),
         ("JOIN_TOLERANCE", 31, 16, RW, "vote.join_tolerance", "Join tolerance in ticks (cfg.vote.join_tolerance)"),
+    ]),
+    ("VOTE_STAMP", 0x198, 0, [
+        ("TOLERANCE", 7, 0, RW, "vote.stamp_tolerance", "Largest distance in ticks between two locked member stamps that agree (cfg.vote.stamp_tolerance)"),
     ]),
     ("PASS_ENTRY_THRESH", 0x180, 0, [
         ("VALUE", 31, 0, RW, "pass.entry_thresh", "Envelope entry threshold (cfg.pass.entry_thresh)"),
@@ -209,6 +214,9 @@ REGISTERS = [
     ("MON_SAFE_MASK", 0x1D4, 0, [
         ("MASK", 31, 0, RW, "mon.safe_mask", "Latched faults that assert the safe state, bit positions as FAULT (cfg.mon.safe_mask)"),
     ]),
+    ("MON_STAMP", 0x1D8, 0, [
+        ("LIMIT", 7, 0, RW, "mon.stamp_limit", "Stamp disagreement level that latches a fault, 0 off (cfg.mon.stamp_limit)"),
+    ]),
     # Channel status
     ("FE_STATUS", 0x400, 0x40, [
         ("STUCK_MASK", 11, 0, RO, None, "ADC bits found stuck (status.fe[c].stuck_mask)"),
@@ -245,6 +253,7 @@ REGISTERS = [
     ]),
     ("ST_COUNT", 0x41C, 0x40, [
         ("LOCK_LOSS", 15, 0, RO, None, "Lock losses (status.st[c].lock_loss_count)"),
+        ("WATCH", 31, 16, RO, None, "Confirmations withdrawn by the watch (status.st[c].watch_count)"),
     ]),
     ("FR_STATUS", 0x420, 0x40, [
         ("STATE", 1, 0, RO, None, "Framer state: 0 hunt, 1 unconfirmed, 2 confirmed (status.fr[c].state)"),
@@ -277,6 +286,10 @@ REGISTERS = [
     ]),
     ("VOTE_DISAGREE", 0x510, 0x4, [
         ("COUNT", 15, 0, RO, None, "Disagreeing bits of channel c (status.vote.disagree_count[c])"),
+    ]),
+    ("VOTE_STAMP_COUNT", 0x51C, 0, [
+        ("APART", 15, 0, RO, None, "Locked member stamps marked apart, one per channel (status.vote.stamp_apart_count)"),
+        ("UNTRUSTED", 31, 16, RO, None, "Records whose fused stamp is not trusted (status.vote.stamp_untrusted_count)"),
     ]),
     ("PASS_STATUS", 0x520, 0, [
         ("ACTIVE", 0, 0, RO, None, "Passage active (status.pass.active)"),
@@ -332,7 +345,29 @@ REGISTERS = [
         ("CRC", 23, 16, RO, None, "CRC-failure level of channel c (status.mon.level[c].crc)"),
         ("MISSING", 31, 24, RO, None, "Missing-copy level of channel c (status.mon.level[c].missing)"),
     ]),
+    ("MON_STAMP_LEVEL", 0x59C, 0, [
+        ("CHAN0", 7, 0, RO, None, "Stamp disagreement level of channel 0 (status.mon.level[0].stamp)"),
+        ("CHAN1", 15, 8, RO, None, "Stamp disagreement level of channel 1 (status.mon.level[1].stamp)"),
+        ("CHAN2", 23, 16, RO, None, "Stamp disagreement level of channel 2 (status.mon.level[2].stamp)"),
+    ]),
 ]
+
+# Record header word W0 and its flags: field, msb, lsb
+RECORD_HEADER = [
+    ("TYPE", 63, 60),
+    ("LENGTH", 59, 54),
+    ("SEQUENCE", 53, 38),
+    ("FLAGS", 37, 32),
+    ("MEMBER", 31, 29),
+    ("CRC_OK", 28, 26),
+    ("AGREE", 25, 23),
+    ("REPEAT", 22, 20),
+    ("OUTLIER", 19, 17),
+    ("PRELOCK", 16, 14),
+    ("STAMP_APART", 13, 11),
+]
+RECORD_TYPES = [("TELEGRAM", 1), ("SELFTEST", 2), ("PASS_ENTRY", 3), ("PASS_EXIT", 4), ("PASS_STOPPED", 5)]
+RECORD_FLAGS = [("SELFTEST_OUTSIDE", 0), ("STAMP_UNTRUSTED", 1), ("CENTRE_VALID", 0)]
 
 
 PACKAGE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "rtl", "pkg", "qf_pkg.sv")
@@ -458,6 +493,15 @@ def header():
             lines.append("#define %s_ACCESS QF_ACCESS_%s" % (prefix, access))
             if reset is not None:
                 lines.append("#define %s_RESET 0x%Xu" % (prefix, reset))
+    lines += ["", "/* Record header word W0 */"]
+    for field, msb, lsb in RECORD_HEADER:
+        lines.append("#define QF_REC_HDR_%s_LSB %du" % (field, lsb))
+        lines.append("#define QF_REC_HDR_%s_WIDTH %du" % (field, msb - lsb + 1))
+    for name, value in RECORD_TYPES:
+        lines.append("#define QF_REC_TYPE_%s %du" % (name, value))
+    lines.append("/* Bits of the FLAGS field: telegram records, then passage records */")
+    for name, bit in RECORD_FLAGS:
+        lines.append("#define QF_REC_FLAG_%s %du" % (name, bit))
     lines += ["", "#endif /* QF_REGS_H */", ""]
     return "\n".join(lines)
 

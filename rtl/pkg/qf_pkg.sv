@@ -63,6 +63,7 @@ package qf_pkg;
   localparam int unsigned FaultContent = 4;
   localparam int unsigned FaultSelfTest = 5;
   localparam int unsigned FaultPassage = 6;
+  localparam int unsigned FaultStamp = 7;
   localparam int unsigned FaultBlockLsb = NumChannels * FaultChanBits;
   localparam int unsigned FaultWatchdog = FaultBlockLsb + 0;
   localparam int unsigned FaultOverflow = FaultBlockLsb + 1;
@@ -141,11 +142,14 @@ package qf_pkg;
     logic [3:0]  confirm_window_log2;
     logic [3:0]  move_window_log2;
     logic [7:0]  move_margin;
+    logic [3:0]  watch_log2;
+    logic [7:0]  watch_margin;
   } qf_st_cfg_t;
 
   typedef struct packed {
     logic [15:0] window_cycles;
     logic [15:0] join_tolerance;
+    logic [7:0]  stamp_tolerance;
   } qf_vote_cfg_t;
 
   typedef struct packed {
@@ -186,6 +190,7 @@ package qf_pkg;
     logic [31:0]           overdue_time;
     logic [FaultWidth-1:0] safe_mask;
     logic [7:0]            leak_telegrams;
+    logic [7:0]            stamp_limit;
   } qf_mon_cfg_t;
 
   typedef struct packed {
@@ -249,9 +254,11 @@ package qf_pkg;
           reacquire_thresh: 16'h0100,
           confirm_window_log2: 4'd5,
           move_window_log2: 4'd7,
-          move_margin: 8'd8
+          move_margin: 8'd8,
+          watch_log2: 4'd4,
+          watch_margin: 8'd0
       },
-      vote: '{window_cycles: 16'd3840, join_tolerance: 16'd2880},
+      vote: '{window_cycles: 16'd3840, join_tolerance: 16'd2880, stamp_tolerance: 8'd16},
       pass: '{
           entry_thresh: 32'h0010_0000,
           exit_thresh: 32'h0008_0000,
@@ -286,7 +293,8 @@ package qf_pkg;
           spread_limit: 32'd3_200_000,
           overdue_time: 32'd0,
           safe_mask: 32'h0900_0000,
-          leak_telegrams: 8'd1
+          leak_telegrams: 8'd1,
+          stamp_limit: 8'd4
       }
   };
 
@@ -373,6 +381,8 @@ package qf_pkg;
     qf_chan_mask_t crc_ok;
     qf_chan_mask_t agree;
     qf_chan_mask_t expect_match;
+    qf_chan_mask_t stamp_apart;
+    logic          stamp_untrusted;
   } qf_vote_result_t;
 
   // Host requests that act at once, one-cycle pulses
@@ -410,13 +420,15 @@ package qf_pkg;
     qf_chan_mask_t repeat_match;
     qf_chan_mask_t outlier;
     qf_chan_mask_t prelock;
-    logic [13:0]   reserved;
+    qf_chan_mask_t stamp_apart;
+    logic [10:0]   reserved;
   } qf_rec_header_t;
 
   localparam int unsigned RecSequenceLsb = 38;
 
   // Telegram record flags
   localparam int unsigned FlagSelfTestOutside = 0;
+  localparam int unsigned FlagStampUntrusted = 1;
 
   // Passage record flags
   localparam int unsigned FlagCentreValid = 0;
@@ -449,6 +461,7 @@ package qf_pkg;
     logic        tracking;
     logic [15:0] quality;
     logic [15:0] lock_loss_count;
+    logic [15:0] watch_count;
     logic        ev_lock_loss;
   } qf_st_status_t;
 
@@ -475,6 +488,8 @@ package qf_pkg;
     logic [15:0]                  outlier_count;
     logic [NumChannels-1:0][15:0] disagree_count;
     logic [15:0]                  lost_count;
+    logic [15:0]                  stamp_apart_count;
+    logic [15:0]                  stamp_untrusted_count;
     logic                         ev_reject;
     logic                         ev_selftest_outside;
   } qf_vote_status_t;
@@ -526,6 +541,7 @@ package qf_pkg;
     logic [7:0] lock;
     logic [7:0] crc;
     logic [7:0] missing;
+    logic [7:0] stamp;
   } qf_mon_level_t;
 
   typedef struct packed {

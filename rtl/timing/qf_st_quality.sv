@@ -270,6 +270,7 @@ module qf_st_quality
           tracking: tracking_q,
           quality: quality_q,
           lock_loss_count: lock_loss_count_q,
+          watch_count: '0,
           ev_lock_loss: ev_lock_loss_q
       };
 
