@@ -1300,6 +1300,23 @@ are valid in that cycle.
      - Raw stamp of bit s-31, the first bit of the sync word
    * - ``stamp_locked``
      - ``bit_i.locked`` of bit s-31, so 1 when ``stamp`` was formed under timing lock
+   * - ``stamp_held``
+     - 1 when ``bit_i.locked`` was 1 on every bit from s-31 up to and including the bit that
+       carries the H-th hard 1 counted from bit s-31 (h(s-31) included), with H = 3 ·
+       2^``watch_log2_i``, limited to 1,023. It is 0 when the capture completes or ends before
+       that bit. See Hold of the locked mark below.
+
+Hold of the locked mark
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A stamp that is marked locked can still lie a candidate off, because the symbol timing clears the
+mark of a displaced strobe only within a bound counted in reversals (see Watch of a confirmed
+candidate). The framer therefore holds the sync stamp's mark over the reversals that follow it
+and reports the result as ``stamp_held``. A displacement of the strobe before or during the sync
+word is seen by the watch within the bound, so its sync stamp is never held. The hold ends long
+before the completion, so it adds no latency. H counts hard 1s, which are the reversals on air,
+because the watch counts reversals, and a telegram whose data has too few reversals after its sync
+word is not held. ``watch_log2_i`` is ``cfg.st.watch_log2``, used as it arrives.
 
 Status
 ~~~~~~
@@ -1433,15 +1450,15 @@ no record and pulses ``ev_reject``.
 Stamp comparison
 ~~~~~~~~~~~~~~~~
 
-The locked members of an accepted telegram are its agreeing members that have ``stamp_locked``
-set. Their stamps are compared in pairs. Two locked stamps agree when their distance (the signed
-64-bit difference) is at most ``stamp_tolerance`` ticks. A stamp a candidate (40 ticks) off then
-never agrees with one on its candidate, because stamps on their candidate lie within a few ticks
-of each other at the stamp target, while the tolerance stays below half a candidate.
+The locked members of an accepted telegram are its agreeing members whose completion has
+``stamp_locked`` set. A locked member is also held when its completion has ``stamp_held`` set
+(framer section, Hold of the locked mark). The locked members' stamps are compared in pairs. Two
+locked stamps agree when their distance (the signed 64-bit difference) is at most
+``stamp_tolerance`` ticks. Stamps on their candidate lie within a few ticks of each other, and the
+tolerance stays below half a candidate, so a stamp a candidate (40 ticks) off never agrees with
+one on its candidate.
 
-A locked member is apart when the comparison leaves its stamp out of the fused stamp or cannot
-decide between it and another one. The table gives the apart members and whether the fused stamp
-is trusted:
+A locked member is apart when the comparison leaves its stamp out:
 
 .. list-table::
    :header-rows: 1
@@ -1449,81 +1466,68 @@ is trusted:
    * - Locked members
      - Agreeing pairs among them
      - Apart
-     - Fused stamp trusted
    * - 3
      - 3 or 2
      - none
-     - yes
    * - 3
      - 1
      - the member outside the agreeing pair
-     - yes
    * - 3
      - 0
      - all three
-     - no
    * - 2
      - 1
      - none
-     - yes
    * - 2
      - 0
-     - both
-     - no
+     - the member that is not held when exactly one of the two is held, otherwise both
    * - 1 or 0
      - (no comparison)
      - none
-     - yes
 
-A member apart from an agreeing pair is decided by the majority of the locked members. Where no
-pair agrees, nothing decides which stamp is right, and the record says that its fused stamp is
-not trusted (``flags[FlagStampUntrusted]`` of the header). The apart members are in the header's
-``stamp_apart`` mask and in ``stamp_apart`` of the vote result, from which the safety monitor
-counts a stamp disagreement against each of them.
+A member apart from an agreeing pair is decided by the majority of the locked members. Between two
+locked members that disagree, the held one decides, because the other one's mark was cleared
+shortly after its sync word. Where nothing decides, both are apart. The apart members are in the
+header's ``stamp_apart`` mask and in ``stamp_apart`` of the vote result, from which the safety
+monitor counts a stamp disagreement against each of them.
 
 Fused stamp
 ~~~~~~~~~~~
 
-The fused stamp of an accepted telegram (record word W2) is the centre of the stamps of the locked
-members that are not apart, when there is one. With every locked member apart, it is the centre of
-the locked members' stamps. When no agreeing member has ``stamp_locked`` set, it is the centre of
-all the agreeing members' stamps.
+The fused stamp of an accepted telegram (record word W2) is the centre of the stamps of the held
+locked members that are not apart, when there is one. The record then says that the fused stamp
+is trusted. When there is none, the fused stamp is the centre of all the agreeing members'
+stamps, and the record says that it is not trusted (``flags[FlagStampUntrusted]`` of the header
+and ``stamp_untrusted`` of the vote result). This covers a telegram whose members were all
+stamped before timing lock, as the first telegram after field onset is, a telegram whose locked
+stamps were not held, as after a carrier phase ramp common to all channels, and a comparison that
+nothing decides.
 
 .. list-table::
    :header-rows: 1
 
-   * - Agreeing members
-     - Of them locked
+   * - Held locked members that are not apart
      - Fused stamp
+     - Trusted
    * - 3
-     - 3, at least two pairs agreeing
      - Median of the three
-   * - 3
-     - 3, one pair agreeing
-     - Mean of the agreeing pair
-   * - 3
-     - 3, no pair agreeing
-     - Median of the three (not trusted)
-   * - 3
-     - 2, agreeing
-     - Mean of the two locked stamps
-   * - 3 or 2
-     - 2, not agreeing
-     - Mean of the two locked stamps (not trusted)
-   * - 3 or 2
-     - 1
-     - The locked member's own stamp
-   * - 3 or 2
-     - 0
-     - Median of three or mean of two, over all of them
+     - yes
+   * - 2
+     - Mean of the two
+     - yes
+   * - 1
+     - Its own stamp
+     - yes
+   * - 0
+     - Median of three or mean of two over every agreeing member, or the single one
+     - no
 
-Pre-lock stamps are left out because a mean of two moves by half of any error.
-One stamp a candidate off puts a two-member fused stamp 20 ticks (62.5 ns) off.
-The header's ``prelock`` mask holds the members whose completion had
-``stamp_locked`` clear, and W3 to W5 still carry every joined channel's own
-stamp, pre-lock ones included, so you can form another estimate from the record
-if you need one. A record whose fused stamp is not trusted should not be used for
-odometry without that check.
+A stamp formed before timing lock, or not held, can lie a candidate off, and a mean of two moves
+by half of any error, so such stamps are left out while a held one is at hand. Use W2 for
+odometry only when the untrusted flag is clear. The header's ``prelock`` mask holds the members
+that are not held locked (``stamp_locked`` or ``stamp_held`` clear), and W3 to W5 still carry
+every joined channel's own stamp, so you can form another estimate from the record if you need
+one.
 
 Result and expected words
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1556,7 +1560,8 @@ values in that cycle only.
    * - ``stamp_apart``
      - The apart members of an accepted telegram (see Stamp comparison), 0 for a rejected group
    * - ``stamp_untrusted``
-     - The accepted telegram's fused stamp is not trusted, 0 for a rejected group
+     - The accepted telegram's fused stamp is not trusted (see Fused stamp), 0 for a rejected
+       group
 
 In every cycle of the first pass in which the members' words are read, ``expect_read_o.enable``
 is high and ``expect_read_o.word`` carries the same word number as the members' reads, 0 to 15.
@@ -1966,7 +1971,7 @@ Every record starts with a header word.
      - record sequence number, counting every record built, dropped ones included
    * - 37:32
      - flags
-     - telegram: bit 0 set for a self-test telegram outside a self-test, bit 1 set when the fused stamp is not trusted (voter section, Stamp comparison). Passage: bit 0 set when the centre is valid.
+     - telegram: bit 0 set for a self-test telegram outside a self-test, bit 1 set when the fused stamp is not trusted (voter section, Fused stamp). Passage: bit 0 set when the centre is valid.
    * - 31:29
      - member
      - channels in the vote, or channels that entered the passage
@@ -1984,10 +1989,10 @@ Every record starts with a header word.
      - channels that joined but lay outside the join tolerance
    * - 16:14
      - prelock
-     - telegram: members whose sync stamp was formed before timing lock (``stamp_locked`` clear). Passage: zero.
+     - telegram: members whose sync stamp is not held locked (``stamp_locked`` or ``stamp_held`` clear, voter section, Fused stamp). Passage: zero.
    * - 13:11
      - stamp_apart
-     - telegram: locked members whose stamp was left out of the fused stamp or disagrees with the other locked stamp (voter section, Stamp comparison). Passage: zero.
+     - telegram: locked members whose stamp the comparison left out (voter section, Stamp comparison). Passage: zero.
    * - 10:0
      - reserved
      - zero
@@ -2002,9 +2007,9 @@ Channel ``c`` is bit ``c`` of each three-bit mask.
    * - W0
      - header
    * - W1
-     - bits 63:32 the received CRC of the accepted copy, bits 10:8 the channels whose sync stamp was formed before timing lock (channel c in bit 8 + c, zero for a channel that did not join), bits 5:0 the sync errors of channels 2, 1, 0 (two bits each, channel 0 in bits 1:0)
+     - bits 63:32 the received CRC of the accepted copy, bits 10:8 the channels whose sync stamp is not held locked (channel c in bit 8 + c, zero for a channel that did not join), bits 5:0 the sync errors of channels 2, 1, 0 (two bits each, channel 0 in bits 1:0)
    * - W2
-     - fused timestamp of the sync word's first bit boundary, from the locked agreeing members that are not apart when there is one (voter section, Fused stamp)
+     - fused timestamp of the sync word's first bit boundary, from the held locked members that are not apart when there is one (voter section, Fused stamp)
    * - W3 to W5
      - timestamps of channels 0, 1 and 2 (zero for a channel that did not join)
    * - W6
@@ -4340,8 +4345,8 @@ cycle and channel for each count.
 
 A joined channel with a failed CRC in an accepted group adds to both crc and missing. The stamp
 count follows the voter's apart mask (voter section, Stamp comparison), so a locked stamp left out
-by the majority counts against its own channel only, while two or three locked stamps with no
-agreeing pair count against every one of them, because nothing decides which is wrong. The stamp
+by the majority or by the other member's hold counts against its own channel only, while locked
+stamps that nothing decides between count against every one of them. The stamp
 count does not wait for the channel's open state, because a locked stamp comes only from a channel
 that decodes. Lock loss
 and CRC events outside the channel's own open state are never counted, because a channel that

@@ -328,6 +328,7 @@ package qf_pkg;
     logic [1:0]  sync_errors;
     logic [15:0] quality;
     logic        stamp_locked;
+    logic        stamp_held;
     qf_time_t    stamp;
   } qf_frame_done_t;
 
