@@ -25,15 +25,16 @@ module qf_fv_bank_hold
   logic          [WordWidth-1:0]  bank_now    [RamWords];
 
   qf_framer u_dut (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .restart_i  (1'b0),
-      .bit_i      (bit_i),
-      .hold_i     (hold_i),
-      .read_i     (read_i),
-      .read_data_o(read_data_o),
-      .done_o     (done_o),
-      .status_o   (status)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .restart_i   (1'b0),
+      .watch_log2_i(4'd4),
+      .bit_i       (bit_i),
+      .hold_i      (hold_i),
+      .read_i      (read_i),
+      .read_data_o (read_data_o),
+      .done_o      (done_o),
+      .status_o    (status)
   );
 
   // Look at the stored telegram words directly

@@ -9,6 +9,7 @@ module qf_framer #(
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            restart_i,
+    input  logic    [                  3:0] watch_log2_i,
     input  bit_t                            bit_i,
     input  logic    [ qf_pkg::NumBanks-1:0] hold_i,
     input  read_t                           read_i,
@@ -29,6 +30,10 @@ module qf_framer #(
   localparam logic [1:0] CoastErrors = 2'd3;
   localparam int unsigned IdleWidth = $clog2(FramerIdleCycles + 1);
   localparam int unsigned QuietCycles = 9;
+  localparam int unsigned ReversalWidth = 10;
+  localparam logic [ReversalWidth-1:0] HoldBaseReversals = ReversalWidth'(3);
+  localparam logic [ReversalWidth-1:0] HoldMaxReversals = ReversalWidth'(1023);
+  localparam logic [3:0] HoldMaxShift = 4'd8;
 
   logic                                    det_valid;
   logic                                    det_hard;
@@ -38,6 +43,9 @@ module qf_framer #(
   logic            [                 20:0] det_sum;
   qf_time_t                                det_first_stamp;
   logic                                    det_first_locked;
+  logic                                    det_locked;
+  logic            [                  5:0] det_run_ones;
+  logic                                    det_run_whole;
 
   qf_frame_state_e                         state_q;
   logic                                    capture_q;
@@ -74,6 +82,12 @@ module qf_framer #(
   logic            [        IdleWidth-1:0] idle_cycles_q;
   logic            [       CountWidth-1:0] timeout_count_q;
   logic            [                 20:0] fade_floor_q;
+  logic            [    ReversalWidth-1:0] bit_limit_q;
+  logic            [    ReversalWidth-1:0] hold_limit_q;
+  logic            [    ReversalWidth-1:0] hold_count_q;
+  logic                                    hold_start_q;
+  logic                                    hold_open_q;
+  logic                                    hold_held_q;
 
   logic            [    PositionWidth-1:0] position_next;
   logic                                    sync_found;
@@ -97,6 +111,8 @@ module qf_framer #(
   logic                                    restart_take;
   logic                                    signal_fade;
   logic                                    capture_drop;
+  logic            [    ReversalWidth-1:0] watch_limit;
+  logic                                    hold_reached;
 
   // Detector and correlator
   qf_framer_detect #(
@@ -113,7 +129,10 @@ module qf_framer #(
       .window_full_o (det_full),
       .window_sum_o  (det_sum),
       .first_stamp_o (det_first_stamp),
-      .first_locked_o(det_first_locked)
+      .first_locked_o(det_first_locked),
+      .locked_o      (det_locked),
+      .run_ones_o    (det_run_ones),
+      .run_whole_o   (det_run_whole)
   );
 
   // Time the gap since the last bit
@@ -328,6 +347,64 @@ module qf_framer #(
     end
   end
 
+  // Take the reversal count of the hold with each bit
+  assign watch_limit = (watch_log2_i > HoldMaxShift) ? HoldMaxReversals :
+      ReversalWidth'(HoldBaseReversals << watch_log2_i);
+
+  always_ff @(posedge clk_i) begin
+    if (bit_i.valid) begin
+      bit_limit_q <= watch_limit;
+    end
+  end
+
+  // Hold the locked mark of the sync stamp over the next H reversals
+  assign hold_reached = det_hard && (hold_count_q + 1'b1 == hold_limit_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_start_q <= 1'b0;
+      hold_open_q  <= 1'b0;
+      hold_held_q  <= 1'b0;
+      hold_limit_q <= HoldMaxReversals;
+      hold_count_q <= '0;
+    end else begin
+      hold_start_q <= 1'b0;
+
+      // Start with the sync window, which the detector has counted up to its first unlocked bit
+      if (capture_start) begin
+        hold_start_q <= 1'b1;
+        hold_open_q  <= 1'b0;
+        hold_held_q  <= 1'b0;
+        hold_limit_q <= bit_limit_q;
+        hold_count_q <= '0;
+      end else if (hold_start_q) begin
+        if (ReversalWidth'(det_run_ones) >= hold_limit_q) begin
+          hold_held_q  <= 1'b1;
+          hold_count_q <= hold_limit_q;
+        end else begin
+          hold_open_q  <= det_run_whole;
+          hold_count_q <= ReversalWidth'(det_run_ones);
+        end
+      end else if (det_valid && !signal_fade && capture_q && hold_open_q) begin
+        // Count the reversals of the captured bits until H or an unlocked bit
+        if (!det_locked) begin
+          hold_open_q <= 1'b0;
+        end else if (det_hard) begin
+          hold_count_q <= hold_count_q + 1'b1;
+          if (hold_reached) begin
+            hold_open_q <= 1'b0;
+            hold_held_q <= 1'b1;
+          end
+        end
+      end
+
+      // End an open hold with its capture
+      if (capture_drop || finish_q) begin
+        hold_open_q <= 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (write_q && last_q) begin
       crc_ok_q <= ((crc_q ^ CrcFinalXor) == word_q[CrcBits-1:0]);
@@ -379,6 +456,7 @@ module qf_framer #(
         done_q.sync_errors <= sync_errors_q;
         done_q.quality <= quality_sum_q[QualityWidth-1-:16];
         done_q.stamp_locked <= sync_locked_q;
+        done_q.stamp_held <= hold_held_q;
         done_q.stamp <= sync_stamp_q;
       end
     end
@@ -418,6 +496,20 @@ module qf_framer #(
   a_reference_fetched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_q && equal_q |-> !ref_pending_q && !ref_inflight_q);
+
+  // A held stamp is a locked one
+  a_held_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_o.valid && done_o.stamp_held |-> done_o.stamp_locked);
+
+  // The hold counts no reversal past H
+  a_hold_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_count_q <= hold_limit_q);
+
+  // An open hold has not reached H
+  a_hold_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      hold_open_q |-> !hold_held_q && hold_count_q < hold_limit_q);
 
   // Bits arrive after the previous telegram has closed
   a_bit_after_close :

@@ -14,7 +14,10 @@ module qf_framer_detect #(
     output logic                    window_full_o,
     output logic             [20:0] window_sum_o,
     output qf_pkg::qf_time_t        first_stamp_o,
-    output logic                    first_locked_o
+    output logic                    first_locked_o,
+    output logic                    locked_o,
+    output logic             [ 5:0] run_ones_o,
+    output logic                    run_whole_o
 );
 
   import qf_pkg::*;
@@ -48,12 +51,19 @@ module qf_framer_detect #(
   logic                                    oldest_locked_q;
   logic        [          Groups-1:0][3:0] partial_q;
   logic        [                 5:0]      errors_q;
+  logic        [        SyncBits-1:0]      locked_window_q;
+  logic        [        SyncBits-1:0]      run_hard_q;
+  logic                                    run_whole_q;
+  logic        [          Groups-1:0][3:0] run_partial_q;
+  logic        [                 5:0]      run_ones_q;
   logic                                    window_full_q;
   logic                                    window_full_d;
+  logic                                    out_valid_q;
 
   logic        [       RingWidth-1:0]      ring_read_data;
   logic        [        SyncBits-1:0]      mismatch;
   logic        [  MagnitudeWidth-1:0]      level_magnitude;
+  logic        [        SyncBits-1:0]      run_mask;
 
   // Stage valids
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -128,6 +138,7 @@ module qf_framer_detect #(
       ring_index_q <= '0;
       bits_seen_q <= '0;
       window_q <= '0;
+      locked_window_q <= '0;
       window_full_q <= 1'b0;
     end else if (restart_i) begin
       bits_seen_q   <= '0;
@@ -138,6 +149,7 @@ module qf_framer_detect #(
         bits_seen_q <= bits_seen_q + 1'b1;
       end
       window_q <= {window_q[SyncBits-2:0], hard_q};
+      locked_window_q <= {locked_window_q[SyncBits-2:0], current_locked_q};
       window_full_q <= window_full_d;
     end
   end
@@ -185,9 +197,40 @@ module qf_framer_detect #(
     end
   end
 
-  // Outputs follow the last stage by one cycle
-  logic out_valid_q;
+  // Mark the window bits before its first unlocked bit, oldest first
+  always_comb begin
+    run_mask[SyncBits-1] = locked_window_q[SyncBits-1];
+    for (int b = SyncBits - 2; b >= 0; b--) begin
+      run_mask[b] = run_mask[b+1] && locked_window_q[b];
+    end
+  end
 
+  // Count the hard 1s of that locked run in three steps
+  always_ff @(posedge clk_i) begin
+    if (stage_q[4]) begin
+      run_hard_q  <= window_q & run_mask;
+      run_whole_q <= run_mask[0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_q[5]) begin
+      for (int g = 0; g < Groups; g++) begin
+        run_partial_q[g] <= 4'($countones(run_hard_q[g*8+:8]));
+      end
+    end
+  end
+
+  // Add the groups in the cycle of the bit output, so the sum is ready one cycle after it. The
+  // framer reads it only in the cycle after a capture starts.
+  always_ff @(posedge clk_i) begin
+    if (out_valid_q) begin
+      run_ones_q <= 6'(run_partial_q[0]) + 6'(run_partial_q[1]) + 6'(run_partial_q[2]) +
+          6'(run_partial_q[3]);
+    end
+  end
+
+  // Outputs follow the last stage by one cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
@@ -204,6 +247,9 @@ module qf_framer_detect #(
   assign window_sum_o = window_sum_q;
   assign first_stamp_o = oldest_stamp_q;
   assign first_locked_o = oldest_locked_q;
+  assign locked_o = current_locked_q;
+  assign run_ones_o = run_ones_q;
+  assign run_whole_o = run_whole_q;
 
   // Bits must leave the pipeline before the next one enters
   a_restart_idle :

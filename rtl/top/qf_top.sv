@@ -134,15 +134,16 @@ module qf_top
     );
 
     qf_framer u_framer (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_n),
-        .restart_i  (framer_restart),
-        .bit_i      (st_bit[c]),
-        .hold_i     (bank_hold[c]),
-        .read_i     (bank_read[c]),
-        .read_data_o(bank_read_data[c]),
-        .done_o     (fr_done_raw[c]),
-        .status_o   (status.fr[c])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_n),
+        .restart_i   (framer_restart),
+        .watch_log2_i(cfg.st.watch_log2),
+        .bit_i       (st_bit[c]),
+        .hold_i      (bank_hold[c]),
+        .read_i      (bank_read[c]),
+        .read_data_o (bank_read_data[c]),
+        .done_o      (fr_done_raw[c]),
+        .status_o    (status.fr[c])
     );
 
     // Refer the sync stamp to the antenna plane
