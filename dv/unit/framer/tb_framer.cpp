@@ -19,10 +19,21 @@ constexpr int kDoneLatency = 9;
 constexpr int kMinSpacing = 10;
 constexpr int kPreambleBits = 56;
 constexpr int kPortFreePeriod = 300;
+constexpr std::array<int, 4> kTrafficWatchLog2 = {1, 0, 9, 4};
 
 struct Telegram {
   std::vector<uint8_t> bits;  // sync, payload and CRC in air order
 };
+
+// Frame a payload behind the sync word and append its CRC
+Telegram frame_payload(const std::vector<uint8_t>& payload) {
+  uint32_t crc = qf::crc32_bits(payload.data(), qf::kPayloadBits);
+  Telegram t;
+  for (int i = 0; i < qf::kSyncBits; ++i) t.bits.push_back((qf::kSyncWord >> (31 - i)) & 1);
+  t.bits.insert(t.bits.end(), payload.begin(), payload.end());
+  for (int i = 0; i < qf::kCrcBits; ++i) t.bits.push_back((crc >> (31 - i)) & 1);
+  return t;
+}
 
 // Build a telegram with a valid CRC, optionally planting a sync-like pattern in the data
 Telegram make_telegram(std::mt19937_64& rng, int plant_offset = -1, int plant_errors = 0,
@@ -35,17 +46,18 @@ Telegram make_telegram(std::mt19937_64& rng, int plant_offset = -1, int plant_er
     for (int e = 0; e < plant_errors; ++e) pattern ^= 1u << (3 + 7 * e);
     for (int i = 0; i < qf::kSyncBits; ++i) payload[plant_offset + i] = (pattern >> (31 - i)) & 1;
   }
-  uint32_t crc = qf::crc32_bits(payload.data(), qf::kPayloadBits);
-  Telegram t;
-  for (int i = 0; i < qf::kSyncBits; ++i) t.bits.push_back((qf::kSyncWord >> (31 - i)) & 1);
-  t.bits.insert(t.bits.end(), payload.begin(), payload.end());
-  for (int i = 0; i < qf::kCrcBits; ++i) t.bits.push_back((crc >> (31 - i)) & 1);
-  return t;
+  return frame_payload(payload);
 }
 
 struct Expected {
   uint64_t due;
   qf::FrameDone done;
+};
+
+// Stamp marks of one completion as the framer gave them
+struct Seen {
+  bool stamp_locked;
+  bool stamp_held;
 };
 
 class Bench {
@@ -70,6 +82,7 @@ class Bench {
     idle_inputs();
     for (int i = 0; i < cycles; ++i) tick();
     dut_->rst_ni = 1;
+    dut_->watch_log2_i = watch_log2_;
     model_.reset();
     expected_.clear();
     previous_sign_ = 1;
@@ -104,6 +117,13 @@ class Bench {
 
   void send_preamble() { send_bits(std::vector<uint8_t>(kPreambleBits, 1)); }
 
+  // Send bits with one timing-lock flag each, in place of the running flag
+  void send_marked(const std::vector<uint8_t>& bits, const std::vector<uint8_t>& marks) {
+    marks_.assign(marks.begin(), marks.end());
+    send_bits(bits);
+    marks_.clear();
+  }
+
   // Bits with soft levels scaled down by a power of two, or noise of at most the given magnitude
   void send_scaled(const std::vector<uint8_t>& bits, int shift) {
     for (uint8_t b : bits) {
@@ -131,6 +151,12 @@ class Bench {
   void set_locked(bool locked) { locked_ = locked; }
   void set_lock_flips(int rate) { lock_flip_rate_ = rate; }
 
+  // Watch block length of the symbol timing, which sets the reversals of the hold
+  void set_watch_log2(int value) {
+    watch_log2_ = value;
+    dut_->watch_log2_i = value;
+  }
+
   // Keep the read port busy in every cycle but one in `period`, 0 to read only in bursts
   void set_busy_port(int period) { busy_period_ = period; }
 
@@ -155,8 +181,12 @@ class Bench {
   }
 
   const std::vector<qf::FrameDone>& log() const { return log_; }
+  const std::vector<Seen>& seen() const { return seen_; }
   const qf::FramerModel& model() const { return model_; }
-  void clear_log() { log_.clear(); }
+  void clear_log() {
+    log_.clear();
+    seen_.clear();
+  }
   uint64_t stamp_of_next_bit() const { return stamp_ + stamp_step_; }
   int state() const { return dut_->state_o; }
   int timeouts() const { return dut_->timeout_count_o; }
@@ -165,6 +195,7 @@ class Bench {
   int crc_failures() const { return dut_->crc_fail_count_o; }
   uint64_t locked_completions() const { return locked_completions_; }
   uint64_t prelock_completions() const { return prelock_completions_; }
+  uint64_t held_completions() const { return held_completions_; }
 
  private:
   void idle_inputs() {
@@ -197,14 +228,19 @@ class Bench {
 
     stamp_ += stamp_step_ + (rng_() % 5);
     if (lock_flip_rate_ > 0 && lock_rng_() % lock_flip_rate_ == 0) locked_ = !locked_;
+    bool locked = locked_;
+    if (!marks_.empty()) {
+      locked = marks_.front() != 0;
+      marks_.pop_front();
+    }
     dut_->bit_valid_i = 1;
     dut_->bit_level_i = static_cast<uint16_t>(level);
     dut_->bit_stamp_i = stamp_;
-    dut_->bit_locked_i = locked_;
+    dut_->bit_locked_i = locked;
     dut_->hold_i = hold_;
     if (busy_period_ > 0) drive_busy();
     qf::FrameDone done;
-    if (model_.step(level, stamp_, locked_, hold_, &done)) {
+    if (model_.step(level, stamp_, locked, hold_, &done)) {
       expected_.push_back({cycle_ + kDoneLatency, done});
     }
     tick();
@@ -290,6 +326,10 @@ class Bench {
         checker_.check(dut_->done_stamp_locked_o == e.stamp_locked, "cycle %llu stamp_locked %d expected %d",
                        ull(cycle_), dut_->done_stamp_locked_o, e.stamp_locked);
         ++(e.stamp_locked ? locked_completions_ : prelock_completions_);
+        if (dut_->done_stamp_held_o) ++held_completions_;
+        checker_.check(!dut_->done_stamp_held_o || dut_->done_stamp_locked_o,
+                       "cycle %llu stamp_held without stamp_locked", ull(cycle_));
+        seen_.push_back({dut_->done_stamp_locked_o != 0, dut_->done_stamp_held_o != 0});
         pending_hold_.push_back(e);
       }
       log_.push_back(e);
@@ -341,6 +381,10 @@ class Bench {
   uint64_t read_expect_ = 0;
   uint64_t read_due_ = ~0ull;
   bool locked_ = true;
+  std::deque<uint8_t> marks_;
+  int watch_log2_ = 4;
+  std::vector<Seen> seen_;
+  uint64_t held_completions_ = 0;
   int lock_flip_rate_ = 0;
   uint64_t locked_completions_ = 0;
   uint64_t prelock_completions_ = 0;
@@ -357,6 +401,24 @@ std::vector<uint8_t> with_payload_error(const Telegram& t, int position) {
   bits[qf::kSyncBits + position] ^= 1;
   return bits;
 }
+
+// Index of the n-th hard 1 counted from the first bit, or -1 when there are fewer
+int reversal_index(const std::vector<uint8_t>& bits, int n) {
+  int ones = 0;
+  for (size_t i = 0; i < bits.size(); ++i) {
+    if (bits[i] && ++ones == n) return static_cast<int>(i);
+  }
+  return -1;
+}
+
+// Timing-lock flags of one telegram, all set except from `first` to `last`
+std::vector<uint8_t> unlocked_span(int first, int last) {
+  std::vector<uint8_t> marks(qf::kTelegramBits, 1);
+  for (int i = first; i >= 0 && i <= last && i < qf::kTelegramBits; ++i) marks[i] = 0;
+  return marks;
+}
+
+std::vector<uint8_t> unlocked_at(int index) { return unlocked_span(index, index); }
 
 }  // namespace
 
@@ -663,6 +725,190 @@ int main(int argc, char** argv) {
   }
   bench.set_locked(true);
 
+  // Hold of the sync stamp's locked mark: expected values from the bit index of the H-th hard 1,
+  // counted from the first sync bit. The sync word holds its 3rd, 6th and 12th hard 1 at bits 4, 7
+  // and 20, and 17 hard 1s in all.
+  checker.progress("hold of the locked mark");
+  auto hold_case = [&](const char* name, int watch_log2, const std::vector<uint8_t>& bits,
+                       const std::vector<uint8_t>& marks, bool held) {
+    bench.reset(3);
+    bench.clear_log();
+    bench.set_watch_log2(watch_log2);
+    bench.send_noise(60);
+    bench.send_preamble();
+    bench.send_marked(bits, marks);
+    bench.flush();
+    const auto& seen = bench.seen();
+    bool locked = marks[0] != 0;
+    checker.check(seen.size() == 1 && seen[0].stamp_locked == locked && seen[0].stamp_held == held,
+                  "%s: stamp_locked %d stamp_held %d, expected %d and %d (%zu dones)", name,
+                  seen.size() == 1 && seen[0].stamp_locked, seen.size() == 1 && seen[0].stamp_held, locked, held,
+                  seen.size());
+  };
+  {
+    Telegram t = make_telegram(rng);
+    checker.check(reversal_index(t.bits, 3) == 4 && reversal_index(t.bits, 6) == 7 &&
+                      reversal_index(t.bits, 12) == 20 && reversal_index(t.bits, 18) >= qf::kSyncBits,
+                  "hard 1s of the sync word at the expected bits");
+
+    // Hold decided inside the sync word
+    hold_case("H 3, unlocked at bit 2", 0, t.bits, unlocked_at(2), false);
+    hold_case("H 3, unlocked at its bit 4", 0, t.bits, unlocked_at(4), false);
+    hold_case("H 3, unlocked at bit 5", 0, t.bits, unlocked_at(5), true);
+    hold_case("H 3, unlocked from bit 5 on", 0, t.bits, unlocked_span(5, qf::kTelegramBits - 1), true);
+    hold_case("H 6, unlocked at its bit 7", 1, t.bits, unlocked_at(7), false);
+    hold_case("H 6, unlocked at bit 8", 1, t.bits, unlocked_at(8), true);
+    hold_case("H 12, unlocked at bit 19", 2, t.bits, unlocked_at(19), false);
+    hold_case("H 12, unlocked at its bit 20", 2, t.bits, unlocked_at(20), false);
+    hold_case("H 12, unlocked at bit 21", 2, t.bits, unlocked_at(21), true);
+    hold_case("H 12, unlocked at bit 31", 2, t.bits, unlocked_at(31), true);
+    hold_case("first sync bit unlocked", 0, t.bits, unlocked_at(0), false);
+
+    // Hold running on into the data, the sync word's 17 hard 1s counted
+    int h24 = reversal_index(t.bits, 24);
+    int data24 = reversal_index(t.bits, 24 + 17);
+    checker.check(h24 > qf::kSyncBits && data24 > h24 + 1, "24th hard 1 at bit %d after the sync word", h24);
+    hold_case("H 24, unlocked at its bit", 3, t.bits, unlocked_at(h24), false);
+    hold_case("H 24, unlocked at the bit after it", 3, t.bits, unlocked_at(h24 + 1), true);
+    int h48 = reversal_index(t.bits, 48);
+    checker.check(h48 > 40, "48th hard 1 at bit %d", h48);
+    checker.progress("hold: 24th hard 1 at bit %d, 48th at bit %d", h24, h48);
+    hold_case("H 48, locked throughout", 4, t.bits, unlocked_at(-1), true);
+    hold_case("H 48, unlocked at bit 40", 4, t.bits, unlocked_at(40), false);
+    hold_case("H 48, unlocked at its bit", 4, t.bits, unlocked_at(h48), false);
+    hold_case("H 48, unlocked at the bit after it", 4, t.bits, unlocked_at(h48 + 1), true);
+    hold_case("H 48, unlocked from the bit after it on", 4, t.bits, unlocked_span(h48 + 1, qf::kTelegramBits - 1),
+              true);
+    hold_case("H 48, last CRC bit unlocked", 4, t.bits, unlocked_at(qf::kTelegramBits - 1), true);
+  }
+
+  checker.progress("hold: data of ones, data of zeros, sync errors, coasting");
+
+  // A data field of ones reaches H 768 at bit 32 + 768 - 17 - 1 = 782, and never reaches 1,023
+  {
+    Telegram ones = frame_payload(std::vector<uint8_t>(qf::kPayloadBits, 1));
+    checker.check(reversal_index(ones.bits, 768) == 782 && reversal_index(ones.bits, 1023) < 0,
+                  "telegram of ones: 768th hard 1 at bit %d", reversal_index(ones.bits, 768));
+    hold_case("H 768, unlocked at its bit 782", 8, ones.bits, unlocked_at(782), false);
+    hold_case("H 768, unlocked at bit 783", 8, ones.bits, unlocked_at(783), true);
+    hold_case("H limited to 1,023 at watch_log2 9", 9, ones.bits, unlocked_at(-1), false);
+    hold_case("H limited to 1,023 at watch_log2 12", 12, ones.bits, unlocked_at(-1), false);
+    hold_case("H limited to 1,023 at watch_log2 15", 15, ones.bits, unlocked_at(-1), false);
+  }
+
+  // Too few reversals in the data: the capture completes before the H-th hard 1, which the next
+  // telegram would bring
+  {
+    Telegram zeros = frame_payload(std::vector<uint8_t>(qf::kPayloadBits, 0));
+    checker.check(reversal_index(zeros.bits, 48) < 0, "telegram of zeros holds fewer than 48 hard 1s");
+    hold_case("H 48, too few reversals", 4, zeros.bits, unlocked_at(-1), false);
+    bench.reset(3);
+    bench.clear_log();
+    bench.set_watch_log2(4);
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.send_bits(zeros.bits);
+    bench.send_bits(t.bits);
+    bench.flush();
+    const auto& seen = bench.seen();
+    checker.check(seen.size() == 2 && !seen[0].stamp_held && seen[0].stamp_locked && seen[1].stamp_held,
+                  "too few reversals, then a full telegram: held %d then %d (%zu dones)",
+                  !seen.empty() && seen[0].stamp_held, seen.size() > 1 && seen[1].stamp_held, seen.size());
+  }
+
+  // Sync errors: the window's own hard bits are counted, here the 6th at bit 9
+  {
+    Telegram t = make_telegram(rng);
+    std::vector<uint8_t> bits = with_sync_errors(t, 2);
+    checker.check(reversal_index(bits, 6) == 9, "two sync errors move the 6th hard 1 to bit 9");
+    hold_case("two sync errors, H 6, unlocked at bit 8", 1, bits, unlocked_at(8), false);
+    hold_case("two sync errors, H 6, unlocked at bit 10", 1, bits, unlocked_at(10), true);
+  }
+
+  // Coasted captures count the hard bits at the expected sync position, the 12th at bit 25
+  {
+    bench.reset(3);
+    bench.clear_log();
+    bench.set_watch_log2(2);
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    std::vector<uint8_t> coasted = with_sync_errors(t, 4);
+    checker.check(reversal_index(coasted, 12) == 25, "four sync errors move the 12th hard 1 to bit 25");
+    bench.send_marked(t.bits, unlocked_at(22));
+    bench.send_marked(coasted, unlocked_at(25));
+    bench.send_marked(coasted, unlocked_at(26));
+    bench.flush();
+    const auto& seen = bench.seen();
+    const auto& log = bench.log();
+    bool ok = seen.size() == 3 && log.size() == 3 && seen[0].stamp_held && !seen[1].stamp_held &&
+              seen[1].stamp_locked && seen[2].stamp_held && log[1].sync_errors == 3 && log[2].sync_errors == 3;
+    checker.check(ok, "coasted captures: held %d %d %d (%zu dones)", seen.size() > 0 && seen[0].stamp_held,
+                  seen.size() > 1 && seen[1].stamp_held, seen.size() > 2 && seen[2].stamp_held, seen.size());
+  }
+
+  // A new watch length applies from the next capture, and H is taken at the sync position
+  checker.progress("hold: watch_log2 changes, restart and bit gap after the H-th reversal");
+  {
+    bench.reset(3);
+    bench.clear_log();
+    bench.set_watch_log2(0);
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    int h48 = reversal_index(t.bits, 48);
+    checker.check(h48 > 40, "48th hard 1 at bit %d", h48);
+    auto send_split = [&](int sync_watch, int data_watch, int unlocked) {
+      std::vector<uint8_t> marks = unlocked_at(unlocked);
+      bench.set_watch_log2(sync_watch);
+      bench.send_marked(std::vector<uint8_t>(t.bits.begin(), t.bits.begin() + qf::kSyncBits),
+                        std::vector<uint8_t>(marks.begin(), marks.begin() + qf::kSyncBits));
+      bench.set_watch_log2(data_watch);
+      bench.send_marked(std::vector<uint8_t>(t.bits.begin() + qf::kSyncBits, t.bits.end()),
+                        std::vector<uint8_t>(marks.begin() + qf::kSyncBits, marks.end()));
+    };
+    send_split(0, 0, 5);
+    send_split(4, 4, 5);
+    send_split(0, 4, 40);
+    send_split(4, 0, 40);
+    bench.flush();
+    const auto& seen = bench.seen();
+    bool ok = seen.size() == 4 && seen[0].stamp_held && !seen[1].stamp_held && seen[2].stamp_held &&
+              !seen[3].stamp_held;
+    checker.check(ok, "watch_log2 0, 4, and changed after the sync position: held %d %d %d %d (%zu dones)",
+                  seen.size() > 0 && seen[0].stamp_held, seen.size() > 1 && seen[1].stamp_held,
+                  seen.size() > 2 && seen[2].stamp_held, seen.size() > 3 && seen[3].stamp_held, seen.size());
+  }
+
+  // A restart or a bit gap ends a held capture, and the next capture starts its own hold
+  for (int gap = 0; gap < 2; ++gap) {
+    bench.reset(3);
+    bench.clear_log();
+    bench.set_watch_log2(4);
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    int h48 = reversal_index(t.bits, 48);
+    int cut = std::max(h48 + 8, 100);
+    bench.send_bits(t.bits);
+    bench.send_bits(std::vector<uint8_t>(t.bits.begin(), t.bits.begin() + cut));
+    if (gap) {
+      bench.set_gap(qf::kFramerIdleCycles + 1);
+    } else {
+      bench.restart(4);
+    }
+    bench.send_noise(40);
+    bench.send_preamble();
+    bench.send_marked(t.bits, unlocked_at(h48));
+    bench.send_marked(t.bits, unlocked_at(h48 + 1));
+    bench.flush();
+    const auto& seen = bench.seen();
+    bool ok = seen.size() == 3 && seen[0].stamp_held && !seen[1].stamp_held && seen[1].stamp_locked &&
+              seen[2].stamp_held && bench.timeouts() == 1;
+    checker.check(ok, "%s after the H-th reversal: held %d then %d %d (%zu dones, %d time-outs)",
+                  gap ? "bit gap" : "restart", seen.size() > 0 && seen[0].stamp_held,
+                  seen.size() > 1 && seen[1].stamp_held, seen.size() > 2 && seen[2].stamp_held, seen.size(),
+                  bench.timeouts());
+  }
+  bench.set_watch_log2(4);
+
   // A read port left free in only one cycle of 300 still lets every repeat match, at the closest bits
   checker.progress("read port free in one cycle of %d", kPortFreePeriod);
   {
@@ -688,7 +934,9 @@ int main(int argc, char** argv) {
   bench.set_lock_flips(40);
   for (int round = 0; round < 24; ++round) {
     if (round % 6 == 5) {
-      checker.progress("reset in mid-traffic, round %d", round);
+      int watch_log2 = kTrafficWatchLog2[(round / 6) % kTrafficWatchLog2.size()];
+      checker.progress("reset in mid-traffic, round %d, watch_log2 %d", round, watch_log2);
+      bench.set_watch_log2(watch_log2);
       bench.reset(2 + static_cast<int>(rng() % 3));
     }
     bench.send_noise(static_cast<int>(rng() % 200));
@@ -752,7 +1000,8 @@ int main(int argc, char** argv) {
                    (unsigned long long)bench.model().forced_count(), (unsigned long long)bench.model().coast_count(),
                    (unsigned long long)bench.dropped_captures(), (unsigned long long)bench.model().fade_count(),
                    (unsigned long long)bench.restarted_captures());
-  checker.progress("completions with a locked sync stamp %llu, with a pre-lock one %llu",
-                   (unsigned long long)bench.locked_completions(), (unsigned long long)bench.prelock_completions());
+  checker.progress("completions with a locked sync stamp %llu, with a pre-lock one %llu, held %llu",
+                   (unsigned long long)bench.locked_completions(), (unsigned long long)bench.prelock_completions(),
+                   (unsigned long long)bench.held_completions());
   return checker.finish();
 }

@@ -6,6 +6,7 @@ module tb_framer_top
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             restart_i,
+    input  logic     [                  3:0] watch_log2_i,
     input  logic                             bit_valid_i,
     input  logic     [        SoftWidth-1:0] bit_level_i,
     input  qf_time_t                         bit_stamp_i,
@@ -23,6 +24,7 @@ module tb_framer_top
     output logic     [                 15:0] done_quality_o,
     output qf_time_t                         done_stamp_o,
     output logic                             done_stamp_locked_o,
+    output logic                             done_stamp_held_o,
     output logic     [                  1:0] state_o,
     output logic     [                 15:0] sync_count_o,
     output logic     [                 15:0] crc_ok_count_o,
@@ -46,15 +48,16 @@ module tb_framer_top
   assign read.word = read_word_i;
 
   qf_framer u_dut (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .restart_i  (restart_i),
-      .bit_i      (bit_in),
-      .hold_i     (hold_i),
-      .read_i     (read),
-      .read_data_o(read_data_o),
-      .done_o     (done),
-      .status_o   (status)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .restart_i   (restart_i),
+      .watch_log2_i(watch_log2_i),
+      .bit_i       (bit_in),
+      .hold_i      (hold_i),
+      .read_i      (read),
+      .read_data_o (read_data_o),
+      .done_o      (done),
+      .status_o    (status)
   );
 
   assign done_valid_o = done.valid;
@@ -65,6 +68,7 @@ module tb_framer_top
   assign done_quality_o = done.quality;
   assign done_stamp_o = done.stamp;
   assign done_stamp_locked_o = done.stamp_locked;
+  assign done_stamp_held_o = done.stamp_held;
   assign state_o = status.state;
   assign sync_count_o = status.sync_count;
   assign crc_ok_count_o = status.crc_ok_count;
