@@ -796,6 +796,29 @@ int main(int argc, char** argv) {
     hold_case("H limited to 1,023 at watch_log2 15", 15, ones.bits, unlocked_at(-1), false);
   }
 
+  // Only a coasted capture can reach H 1,023: 1,024 hard 1s in place of a telegram put the
+  // 1,023rd at bit 1,022, which is the last CRC bit but one
+  {
+    bench.reset(3);
+    bench.clear_log();
+    bench.set_watch_log2(9);
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    std::vector<uint8_t> ones(qf::kTelegramBits, 1);
+    for (int unlocked : {-1, 1022, 1023}) {
+      bench.send_bits(t.bits);
+      bench.send_marked(ones, unlocked_at(unlocked));
+    }
+    bench.flush();
+    const auto& seen = bench.seen();
+    const auto& log = bench.log();
+    bool ok = seen.size() == 6 && log.size() == 6 && seen[1].stamp_held && !seen[3].stamp_held &&
+              seen[5].stamp_held && log[1].sync_errors == 3 && !log[1].crc_ok;
+    for (size_t i = 0; ok && i < 6; i += 2) ok = !seen[i].stamp_held && log[i].crc_ok;
+    checker.check(ok, "H 1,023 on coasted ones: held %d %d %d (%zu dones)", seen.size() > 1 && seen[1].stamp_held,
+                  seen.size() > 3 && seen[3].stamp_held, seen.size() > 5 && seen[5].stamp_held, seen.size());
+  }
+
   // Too few reversals in the data: the capture completes before the H-th hard 1, which the next
   // telegram would bring
   {
