@@ -385,7 +385,7 @@ module qf_framer #(
           hold_open_q  <= det_run_whole;
           hold_count_q <= ReversalWidth'(det_run_ones);
         end
-      end else if (det_valid && !signal_fade && capture_q && hold_open_q) begin
+      end else if (det_valid && capture_q && hold_open_q) begin
         // Count the reversals of the captured bits until H or an unlocked bit
         if (!det_locked) begin
           hold_open_q <= 1'b0;
@@ -396,11 +396,6 @@ module qf_framer #(
             hold_held_q <= 1'b1;
           end
         end
-      end
-
-      // End an open hold with its capture
-      if (capture_drop || finish_q) begin
-        hold_open_q <= 1'b0;
       end
     end
   end
