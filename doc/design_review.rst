@@ -8,7 +8,8 @@ A second review of the plan added the findings SR-1 to SR-3.
 A third review, of the self-test injector, the safety monitor and the reworked channel path,
 added SR-4 to SR-17. The rows from SR-18 on are faults found while the units were designed.
 A review of the symbol timing's slaved strobe, by a reviewer who did not design it, added TR-1 to
-TR-9 in a table of their own before the RTL changed.
+TR-9 in a table of their own before the RTL changed. A review of the watch of a confirmed
+candidate, before its RTL was written, added TR-15 to TR-19.
 The last column names the test or run that covers each finding.
 Where that test does not yet pass, the known-issues list says so.
 
@@ -296,3 +297,28 @@ Where that test does not yet pass, the known-issues list says so.
      - high
      - Confirmation by the gate sums guarded by the reversal estimate, and withdrawal by the gate, a move or a departure of the reference.
      - ``make timing-strobe-study``, ``unit-timing_chain_hold``, ``unit-timing_chain_winding``, ``top-stamp_truth_weak``
+   * - TR-15
+     - The watch's block of 16 counted reversals has four times the spread of a move window, so with a margin of 0 it withdrew a correct confirmation in 3.8% of blocks at 6.2 dB (about once per 1,000 bits and channel) and in 7.5% through the Q = 4 winding at 12 dB. Locked stamps fell by 10% and by a quarter.
+     - high
+     - ``watch_log2`` is reset to 5, and the specification states the false-clear rate with the bound.
+     - ``make timing-strobe-study`` (6.2 dB and winding runs with the watch)
+   * - TR-16
+     - ``watch_margin`` was unsigned and lowered the threshold below zero, so no setting could make the watch less sensitive.
+     - medium
+     - The threshold is ``+watch_margin · A_w / 64``, a margin above zero.
+     - ``unit-apb_regs``, ``make timing-strobe-study``
+   * - TR-17
+     - No bound was stated. After a one-sample displacement the mark stayed up for as many as 82 bits (80 locked stamps off) at 6.2 dB and about 31 stamps per walk or ramp at 12 dB, and in a run of zeros a displacement is never seen.
+     - high
+     - The bound is stated in counted reversals, with the stamps off per event that the model measured, and the specification says that no bound in bits holds over data without reversals.
+     - ``make timing-strobe-study`` (displacement, walk and ramp runs), ``unit-timing_chain_ramp``
+   * - TR-18
+     - A transponder phase ramp displaces all three strobes together, so three locked stamps 40 ticks off agree and the fused stamp is trusted. A false clear of two channels could also leave a displaced third channel as the only locked member.
+     - high
+     - The framer reports ``stamp_held`` only when the mark holds from the sync word's first bit to the 3·2^``watch_log2``-th reversal after it, and the voter fuses and trusts only held locked stamps. A record with none says that its fused stamp is not trusted. A held displaced stamp needs the watch to miss beyond its bound, so the check of a single locked member against pre-lock stamps that the review also proposed was not taken, because pre-lock stamps may lie a candidate off.
+     - ``top-stamp_truth_ramp.plus``, ``.minus``, ``unit-framer``, ``unit-voter``, ``make timing-strobe-study`` (hold runs)
+   * - TR-19
+     - At a late displacement the watch withdraws at a reversal at which the move window still meets the confirmation rule, and the order of the two was not given, so the displaced strobe could be confirmed again at once. The order against a gate withdrawal and a move at the same strobe was also open.
+     - medium
+     - A withdrawal ends the move window at its reversal and no confirmation follows in that window. A move decided at the same strobe is applied, and a confirmation window that moves the strobe withdraws the confirmation.
+     - ``unit-timing`` (displacement late in a move window)
