@@ -1454,7 +1454,7 @@ Stamp comparison
 The locked members of an accepted telegram are its agreeing members whose completion has
 ``stamp_locked`` set. A locked member is also held when its completion has ``stamp_held`` set
 (framer section, Hold of the locked mark). The locked members' stamps are compared in pairs. Two
-locked stamps agree when their distance (the signed 64-bit difference) is at most
+locked stamps agree when their distance (the magnitude of their signed 64-bit difference) is at most
 ``stamp_tolerance`` ticks. Stamps on their candidate lie within a few ticks of each other, and the
 tolerance stays below half a candidate, so a stamp a candidate (40 ticks) off never agrees with
 one on its candidate.
@@ -4366,7 +4366,9 @@ In a leak cycle of channel c, each nonzero level of c drops by 1. The leak cycle
 channel's own good telegrams, so that the time between passages never empties a count and a
 channel that loses most of its telegrams reaches its limit over a few passages (design review
 SR-13). A good telegram of channel c is a ``result_i.valid`` with ``accepted`` set, ``selftest``
-clear, and ``member[c]``, ``crc_ok[c]`` and ``agree[c]`` set. Each channel counts its good
+clear, ``member[c]``, ``crc_ok[c]`` and ``agree[c]`` set, and ``stamp_apart[c]`` clear. A result
+that counts a stamp disagreement against a channel is therefore never a leak cycle of that
+channel, so that its stamp count can reach ``stamp_limit``. Each channel counts its good
 telegrams. In the update cycle of a good telegram with which the count, including it, reaches
 ``leak_telegrams`` or more, the count returns to 0 and that cycle is a leak cycle of the channel.
 The count holds 0 while ``leak_telegrams`` is 0. At the reset value every good telegram is a leak
