@@ -1317,9 +1317,7 @@ and reports the result as ``stamp_held``. A displacement of the strobe before or
 word is seen by the watch within the bound, so its sync stamp is never held. The hold ends long
 before the completion, so it adds no latency. H counts hard 1s, which are the reversals on air,
 because the watch counts reversals, and a telegram whose data has too few reversals after its sync
-word is not held. ``watch_log2_i`` is ``cfg.st.watch_log2``, used as it arrives. H is taken from it
-in the cycle in which ``bit_i.valid`` carries the bit at the sync position and is kept for that
-capture, so a change applies from the next capture.
+word is not held. ``watch_log2_i`` is ``cfg.st.watch_log2``, used as it arrives.
 
 Status
 ~~~~~~
