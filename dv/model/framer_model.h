@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdlib>
@@ -20,6 +21,11 @@ constexpr int kSyncMaxErrors = 2;
 constexpr uint32_t kCrcPolynomial = 0x04C11DB7u;
 constexpr int kFramerIdleCycles = 4 * 640;
 constexpr int kFramerFadeShift = 4;
+constexpr int kWatchLog2Reset = 4;
+constexpr int kHoldReversalLimit = 1023;
+
+// Hard 1s, counted from the sync word's first bit, over which the locked mark must hold
+inline int hold_reversals(int watch_log2) { return std::min(3 << (watch_log2 & 0xF), kHoldReversalLimit); }
 
 // CRC-32 over bits given first on air, MSB-first, init all ones, final inversion
 inline uint32_t crc32_bits(const uint8_t* bits, int count) {
@@ -41,6 +47,7 @@ struct FrameDone {
   uint16_t quality = 0;
   uint64_t stamp = 0;
   bool stamp_locked = false;
+  bool stamp_held = false;
   bool stored = false;
   std::array<uint64_t, kBankWords> words{};
 };
@@ -74,7 +81,12 @@ class FramerModel {
     ref_bank_ = 1;
     ref_valid_ = false;
     fade_floor_ = 0;
+    hold_open_ = false;
   }
+
+  // Set the level of watch_log2_i, which is read at every bit and kept through a reset
+  void set_watch_log2(int value) { watch_log2_ = value & 0xF; }
+  int watch_log2() const { return watch_log2_; }
 
   // Take one soft bit and its timing-lock flag with the hold mask seen at it; true when a telegram
   // closes at this bit
@@ -145,6 +157,7 @@ class FramerModel {
     bool dropped = capturing_;
     if (dropped) saturate_increment(status_.timeout_count);
     capturing_ = false;
+    hold_open_ = false;
     status_.state = kFrameHunt;
     position_ = 0;
     ignore_ = false;
@@ -200,6 +213,13 @@ class FramerModel {
     for (const Entry& e : history_) quality_sum_ += e.magnitude;
     if (!coast) fade_floor_ = quality_sum_ >> kFramerFadeShift;
 
+    // Count the sync word's own reversals towards the hold
+    hold_open_ = true;
+    hold_locked_ = true;
+    hold_count_ = 0;
+    sync_held_ = false;
+    for (const Entry& e : history_) hold_bit(e);
+
     int preferred = ref_bank_ ^ 1;
     bool forced = ((hold >> preferred) & 1u) && !((hold >> ref_bank_) & 1u);
     bank_ = forced ? ref_bank_ : preferred;
@@ -214,7 +234,19 @@ class FramerModel {
     bits_.clear();
   }
 
+  // Decide the hold at the bit that carries the H-th hard 1
+  void hold_bit(const Entry& entry) {
+    if (!hold_open_) return;
+    hold_locked_ = hold_locked_ && entry.locked;
+    if (entry.hard) ++hold_count_;
+    if (hold_count_ >= hold_reversals(watch_log2_)) {
+      sync_held_ = hold_locked_;
+      hold_open_ = false;
+    }
+  }
+
   void capture_bit(const Entry& entry, unsigned hold) {
+    hold_bit(entry);
     bits_.push_back(entry.hard ? 1 : 0);
     quality_sum_ += entry.magnitude;
     int count = static_cast<int>(bits_.size());
@@ -270,6 +302,7 @@ class FramerModel {
     done->quality = static_cast<uint16_t>(quality_sum_ >> 10);
     done->stamp = sync_stamp_;
     done->stamp_locked = sync_locked_;
+    done->stamp_held = sync_held_;
     done->stored = stored_;
     done->words = words;
     return true;
@@ -299,6 +332,11 @@ class FramerModel {
   int sync_errors_ = 0;
   uint64_t sync_stamp_ = 0;
   bool sync_locked_ = false;
+  int watch_log2_ = kWatchLog2Reset;
+  bool hold_open_ = false;
+  bool hold_locked_ = false;
+  int hold_count_ = 0;
+  bool sync_held_ = false;
   uint64_t quality_sum_ = 0;
   std::vector<uint8_t> bits_;
   std::array<std::array<uint64_t, kBankWords>, 2> banks_{};
