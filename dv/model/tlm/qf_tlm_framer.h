@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <optional>
@@ -24,7 +25,13 @@ struct FramerRules {
   uint64_t bit_timeout = 2560;
   // A fade below the sync's magnitude sum shifted right by this times out
   int fade_shift = 4;
+  // cfg.st.watch_log2, which sets the reversals over which the sync stamp's locked mark is held
+  int watch_log2 = 4;
 };
+
+constexpr int kHeldReversalLimit = 1023;
+
+inline int held_reversals(int watch_log2) { return std::min(3 << (watch_log2 & 0xF), kHeldReversalLimit); }
 
 constexpr int kFadeBits = 32;
 constexpr int kMagnitudeUnknown = -1;
@@ -34,6 +41,7 @@ struct FrameDone {
   uint64_t index = 0;  // bit index of the sync word's first bit
   uint64_t stamp = 0;  // stamp of the sync word's first bit boundary
   std::optional<bool> stamp_locked;  // timing lock of that bit, unknown when the caller gave none
+  std::optional<bool> stamp_held;    // mark held to the H-th hard 1, unknown when a deciding flag is
   int sync_errors = 0;
   bool coasted = false;
   bool crc_ok = false;
@@ -84,6 +92,7 @@ class Framer {
 
     // Collect the payload and CRC after a sync
     if (collecting_) {
+      hold(bit, locked);
       received_.push_back(bit & 1u);
       if (received_.size() == static_cast<size_t>(kPayloadBits + kCrcBits)) complete();
       return;
@@ -118,6 +127,9 @@ class Framer {
     if (rules_.bit_timeout) time_out();
   }
 
+  // Change watch_log2 between bits, as software can through the register
+  void set_watch_log2(int value) { rules_.watch_log2 = value; }
+
   FrameState state() const { return state_; }
   bool collecting() const { return collecting_; }
   const FramerCounters& counters() const { return counters_; }
@@ -144,6 +156,34 @@ class Framer {
     current_.phase = state_;
     received_.clear();
     if (!coasted) ++counters_.sync;
+
+    // Count the reversals of the sync word itself, oldest bit first
+    held_open_ = true;
+    held_clear_ = false;
+    held_unknown_ = false;
+    held_count_ = 0;
+    current_.stamp_held = false;
+    for (int age = kSyncBits - 1; age >= 0; --age)
+      hold(static_cast<uint8_t>((window_ >> age) & 1u), locked_[(n + kSyncBits - age) % kSyncBits]);
+  }
+
+  // Settle stamp_held at the bit that carries the H-th hard 1. A known clear flag decides it even
+  // when other flags are unknown.
+  void hold(uint8_t bit, std::optional<bool> locked) {
+    if (!held_open_) return;
+    if (!locked)
+      held_unknown_ = true;
+    else if (!*locked)
+      held_clear_ = true;
+    if (bit & 1u) ++held_count_;
+    if (held_count_ < held_reversals(rules_.watch_log2)) return;
+    held_open_ = false;
+    if (held_clear_)
+      current_.stamp_held = false;
+    else if (held_unknown_)
+      current_.stamp_held = std::nullopt;
+    else
+      current_.stamp_held = true;
   }
 
   // End an open capture without a completion or a CRC count, then restart detection as after reset.
@@ -151,6 +191,7 @@ class Framer {
   void time_out() {
     if (collecting_) ++counters_.timeout;
     collecting_ = false;
+    held_open_ = false;
     state_ = FrameState::Hunt;
     missed_ = 0;
     fails_ = 0;
@@ -216,6 +257,10 @@ class Framer {
   int64_t fade_floor_ = 0;
   int missed_ = 0;
   int fails_ = 0;
+  bool held_open_ = false;
+  bool held_clear_ = false;
+  bool held_unknown_ = false;
+  int held_count_ = 0;
   std::optional<Telegram> last_valid_;
   FramerCounters counters_;
   std::vector<FrameDone> done_;
