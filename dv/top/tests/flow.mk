@@ -29,7 +29,8 @@ TOP_TESTS += $(addprefix flow_faults.,$(FLOW_FAULT_PARTS))
 $(foreach p,$(FLOW_FAULT_PARTS),$(eval flow_faults.$(p)_ARGS := +part=$(p)))
 
 # Reference model self-check, which needs no RTL
-$(BUILD)/tlm/tlm_check: dv/model/tlm/check/tlm_check.cpp $(wildcard dv/model/tlm/*.h) dv/common/tb_check.h
+$(BUILD)/tlm/tlm_check: dv/model/tlm/check/tlm_check.cpp $(wildcard dv/model/tlm/*.h) dv/model/framer_model.h \
+  dv/common/tb_check.h
 	@mkdir -p $(BUILD)/tlm
 	$(CXX) -O2 -std=c++17 -Wall -Wextra -I dv/common -I dv/model dv/model/tlm/check/tlm_check.cpp -o $@
 

@@ -1,9 +1,14 @@
 // Reference model self-check
 
+#include <algorithm>
 #include <cstdint>
 #include <cstring>
+#include <optional>
 #include <random>
+#include <string>
+#include <utility>
 
+#include "framer_model.h"
 #include "tb_check.h"
 #include "tlm/qf_tlm.h"
 
@@ -485,6 +490,363 @@ void test_framer_timeout(qf::Checker& checker) {
                 "stopped stream: %llu time-outs", static_cast<unsigned long long>(ending.counters().timeout));
 }
 
+// Hard bits of one channel with the lock flag of each bit, for both framer models. A bit listed in
+// `gap_before` comes more than the idle time after the one before it, a restart pulse comes just
+// before a bit listed in `restart_before`, and a faded bit has level 0.
+struct HeldStream {
+  Bits bits;
+  std::vector<uint8_t> locked;
+  std::vector<uint8_t> faded;
+  std::vector<size_t> gap_before;
+  std::vector<size_t> restart_before;
+
+  void append(const Bits& more) {
+    bits.insert(bits.end(), more.begin(), more.end());
+    locked.resize(bits.size(), 1);
+    faded.resize(bits.size(), 0);
+  }
+  void preamble() { append(Bits(kPreambleBits, 1)); }
+  size_t size() const { return bits.size(); }
+};
+
+struct HeldDone {
+  uint64_t index = 0;
+  bool coasted = false;
+  bool stamp_locked = false;
+  std::optional<bool> stamp_held;
+};
+
+constexpr int16_t kHeldLevel = 16384;
+constexpr int kHeldMagnitude = (kHeldLevel * kHeldLevel) >> 15;
+
+// Stamp every bit, with a gap where the stream has one. The transaction model has no restart
+// input, so it takes a restart as the gap that the restart stands for.
+std::vector<uint64_t> held_stamps(const HeldStream& stream, bool restart_as_gap) {
+  std::vector<uint64_t> stamps(stream.size());
+  uint64_t stamp = 1000;
+  for (size_t k = 0; k < stream.size(); ++k) {
+    const auto listed = [k](const std::vector<size_t>& list) {
+      return std::find(list.begin(), list.end(), k) != list.end();
+    };
+    if (listed(stream.gap_before) || (restart_as_gap && listed(stream.restart_before))) stamp += 3000;
+    stamps[k] = stamp + k * kBitTicks;
+  }
+  return stamps;
+}
+
+// Drive the unit-level model with soft levels whose sign turns at every hard 1
+std::vector<HeldDone> held_unit(const HeldStream& stream, int watch_log2) {
+  qf::FramerModel model;
+  model.set_watch_log2(watch_log2);
+  const std::vector<uint64_t> stamps = held_stamps(stream, false);
+  std::vector<HeldDone> out;
+  int sign = 1;
+  for (size_t k = 0; k < stream.size(); ++k) {
+    const bool restart =
+        std::find(stream.restart_before.begin(), stream.restart_before.end(), k) != stream.restart_before.end();
+    if (restart || (k > 0 && stamps[k] - stamps[k - 1] > static_cast<uint64_t>(qf::kFramerIdleCycles)))
+      model.timeout();
+    if (stream.bits[k]) sign = -sign;
+    const int16_t level = stream.faded[k] ? 0 : static_cast<int16_t>(sign * kHeldLevel);
+    qf::FrameDone done;
+    if (model.step(level, stamps[k], stream.locked[k] != 0, 0, &done)) {
+      HeldDone d;
+      size_t first = 0;
+      while (first < stream.size() && stamps[first] != done.stamp) ++first;
+      d.index = first;
+      d.coasted = done.sync_errors == 3;
+      d.stamp_locked = done.stamp_locked;
+      d.stamp_held = done.stamp_held;
+      out.push_back(d);
+    }
+  }
+  return out;
+}
+
+std::vector<HeldDone> held_tlm(const HeldStream& stream, int watch_log2, bool flags = true) {
+  FramerRules rules;
+  rules.watch_log2 = watch_log2;
+  Framer framer(0, rules);
+  const std::vector<uint64_t> stamps = held_stamps(stream, true);
+  for (size_t k = 0; k < stream.size(); ++k)
+    framer.push(stream.bits[k], stamps[k], stream.faded[k] ? 0 : kHeldMagnitude,
+                flags ? std::optional<bool>(stream.locked[k] != 0) : std::nullopt);
+  std::vector<HeldDone> out;
+  for (const FrameDone& done : framer.done()) {
+    HeldDone d;
+    d.index = done.index;
+    d.coasted = done.coasted;
+    d.stamp_locked = done.stamp_locked.value_or(false);
+    d.stamp_held = done.stamp_held;
+    out.push_back(d);
+  }
+  return out;
+}
+
+// Sync word, then 992 bits with a 1 at every `spacing`-th bit after the sync position
+Bits spaced_block(int spacing) {
+  Bits bits;
+  append_bits(bits, kSyncWord, kSyncBits);
+  for (int d = 1; d <= kPayloadBits + kCrcBits; ++d) bits.push_back(d % spacing == 0 ? 1 : 0);
+  return bits;
+}
+
+struct HeldWant {
+  uint64_t index;
+  std::optional<bool> held;  // not checked when empty
+  bool coasted = false;
+};
+
+// Check both models against completions worked out by hand
+void held_case(qf::Checker& checker, const char* name, const HeldStream& stream, int watch_log2,
+               const std::vector<HeldWant>& want) {
+  const std::vector<HeldDone> unit = held_unit(stream, watch_log2);
+  const std::vector<HeldDone> tlm = held_tlm(stream, watch_log2);
+  for (int model = 0; model < 2; ++model) {
+    const std::vector<HeldDone>& got = model ? tlm : unit;
+    const char* which = model ? "tlm" : "unit";
+    if (!checker.check(got.size() == want.size(), "%s, %s model: %zu completions, expected %zu", name, which,
+                       got.size(), want.size()))
+      continue;
+    for (size_t i = 0; i < want.size(); ++i) {
+      checker.check(got[i].index == want[i].index && got[i].coasted == want[i].coasted,
+                    "%s, %s model: completion %zu at bit %llu coasted %d, expected %llu %d", name, which, i,
+                    static_cast<unsigned long long>(got[i].index), got[i].coasted,
+                    static_cast<unsigned long long>(want[i].index), want[i].coasted);
+      if (!want[i].held) continue;
+      checker.check(got[i].stamp_held.has_value() && *got[i].stamp_held == *want[i].held,
+                    "%s, %s model: stamp_held %d, expected %d", name, which,
+                    got[i].stamp_held ? static_cast<int>(*got[i].stamp_held) : -1, static_cast<int>(*want[i].held));
+    }
+  }
+}
+
+void test_framer_held(qf::Checker& checker) {
+  // H = 3 x 2^watch_log2, limited to 1,023
+  const int table[16] = {3, 6, 12, 24, 48, 96, 192, 384, 768, 1023, 1023, 1023, 1023, 1023, 1023, 1023};
+  for (int w = 0; w < 16; ++w)
+    checker.check(held_reversals(w) == table[w] && qf::hold_reversals(w) == table[w],
+                  "watch_log2 %d: H %d and %d, expected %d", w, held_reversals(w), qf::hold_reversals(w), table[w]);
+  checker.check(FramerRules{}.watch_log2 == 4 && qf::kWatchLog2Reset == 4 && qf::FramerModel().watch_log2() == 4,
+                "watch_log2 defaults to its reset value 4");
+
+  // The sync word holds 17 hard 1s, the 3rd at s-27, the 6th at s-24 and the 12th at s-11. The
+  // spaced data adds a 1 at every s+4m, so the 24th is at s+28, the 48th at s+124, the 96th at
+  // s+316 and the 192nd at s+700, and only 17 + 248 = 265 come before the completion.
+  HeldStream spaced;
+  spaced.preamble();
+  spaced.append(spaced_block(4));
+  const uint64_t first = kPreambleBits;
+  const uint64_t s = first + kSyncBits - 1;
+  auto dropped = [&](std::initializer_list<int64_t> offsets) {
+    HeldStream stream = spaced;
+    for (int64_t offset : offsets) stream.locked[s + offset] = 0;
+    return stream;
+  };
+  struct Drop {
+    int watch_log2;
+    int64_t offset;
+    bool held;
+    const char* name;
+  };
+  const Drop drops[] = {
+      {4, 124, false, "drop at the 48th hard 1"},
+      {4, 125, true, "drop after the 48th hard 1"},
+      {4, 123, false, "drop before the 48th hard 1"},
+      {4, -31, false, "drop at the sync word's first bit"},
+      {4, -32, true, "drop on the bit before the sync word"},
+      {4, 992, true, "drop at the last CRC bit after the hold"},
+      {3, 28, false, "watch_log2 3, drop at the 24th hard 1"},
+      {3, 29, true, "watch_log2 3, drop after the 24th hard 1"},
+      {0, -27, false, "watch_log2 0, drop at the 3rd hard 1"},
+      {0, -26, true, "watch_log2 0, drop after the 3rd hard 1"},
+      {1, -24, false, "watch_log2 1, drop at the 6th hard 1"},
+      {1, -23, true, "watch_log2 1, drop after the 6th hard 1"},
+      {2, -11, false, "watch_log2 2, drop at the 12th hard 1"},
+      {2, -10, true, "watch_log2 2, drop after the 12th hard 1"},
+      {5, 316, false, "watch_log2 5, drop at the 96th hard 1"},
+      {5, 317, true, "watch_log2 5, drop after the 96th hard 1"},
+      {6, 700, false, "watch_log2 6, drop at the 192nd hard 1"},
+      {6, 701, true, "watch_log2 6, drop after the 192nd hard 1"},
+  };
+  held_case(checker, "all locked", spaced, 4, {{first, true}});
+  for (const Drop& drop : drops)
+    held_case(checker, drop.name, dropped({drop.offset}), drop.watch_log2, {{first, drop.held}});
+  held_case(checker, "watch_log2 6, all locked", spaced, 6, {{first, true}});
+  held_case(checker, "watch_log2 7, too few hard 1s", spaced, 7, {{first, false}});
+  held_case(checker, "watch_log2 15, too few hard 1s", spaced, 15, {{first, false}});
+
+  // Two sync errors move the 3rd hard 1 to s-29 (bits s-29 and s-28 set) or to s-25 (bits s-31
+  // and s-30 cleared)
+  HeldStream early = spaced;
+  early.bits[s - 29] = 1;
+  early.bits[s - 28] = 1;
+  HeldStream late = spaced;
+  late.bits[s - 31] = 0;
+  late.bits[s - 30] = 0;
+  auto with_drop = [&](HeldStream stream, uint64_t bit) {
+    stream.locked[bit] = 0;
+    return stream;
+  };
+  held_case(checker, "errored sync, 3rd hard 1 at s-29, drop at s-28", with_drop(early, s - 28), 0, {{first, true}});
+  held_case(checker, "errored sync, 3rd hard 1 at s-29, drop at s-29", with_drop(early, s - 29), 0, {{first, false}});
+  held_case(checker, "errored sync, 3rd hard 1 at s-25, drop at s-26", with_drop(late, s - 26), 0, {{first, false}});
+  held_case(checker, "errored sync, 3rd hard 1 at s-25, drop at s-24", with_drop(late, s - 24), 0, {{first, true}});
+
+  // A coasted capture of 1,024 hard 1s less the cleared bits, after a CRC-valid telegram. With one
+  // cleared bit the 1,023rd hard 1 is the last CRC bit, s+992, and with none it is s+991.
+  std::mt19937_64 rng(29);
+  const Telegram telegram = make_telegram(0x0321, rng);
+  auto coasting = [&](std::initializer_list<int> cleared) {
+    HeldStream stream;
+    stream.preamble();
+    stream.append(telegram.air_bits());
+    Bits block(kTelegramBits, 1);
+    for (int offset : cleared) block[kSyncBits - 1 + offset] = 0;
+    stream.append(block);
+    return stream;
+  };
+  const uint64_t coast_first = first + kTelegramBits;
+  const uint64_t coast_s = coast_first + kSyncBits - 1;
+  auto coasted = [&](bool held) { return std::vector<HeldWant>{{first, std::nullopt}, {coast_first, held, true}}; };
+  held_case(checker, "coasted, 1,023 hard 1s, watch_log2 9", coasting({500}), 9, coasted(true));
+  held_case(checker, "coasted, 1,023 hard 1s, watch_log2 15", coasting({500}), 15, coasted(true));
+  held_case(checker, "coasted, 1,022 hard 1s, watch_log2 9", coasting({500, 600}), 9, coasted(false));
+  held_case(checker, "coasted, 1,023 hard 1s, drop at the last CRC bit", with_drop(coasting({500}), coast_s + 992), 9,
+            coasted(false));
+  held_case(checker, "coasted, 1,024 hard 1s, drop at the last CRC bit", with_drop(coasting({}), coast_s + 992), 9,
+            coasted(true));
+  held_case(checker, "coasted, watch_log2 8, drop at the 768th hard 1", with_drop(coasting({}), coast_s + 736), 8,
+            coasted(false));
+  held_case(checker, "coasted, watch_log2 8, drop after the 768th hard 1", with_drop(coasting({}), coast_s + 737), 8,
+            coasted(true));
+
+  // A capture ended by a gap, a restart or a fade leaves nothing to the next one
+  enum class End { Gap, Restart, Fade };
+  auto ended = [&](End how, int64_t end_offset, int64_t drop_offset) {
+    HeldStream stream = spaced;
+    if (drop_offset != 0) stream.locked[s + drop_offset] = 0;
+    const size_t end = s + end_offset;
+    if (how == End::Fade) {
+      for (size_t k = end; k < stream.size(); ++k) stream.faded[k] = 1;
+    } else {
+      stream.bits.resize(end);
+      stream.locked.resize(end);
+      stream.faded.resize(end);
+      (how == End::Gap ? stream.gap_before : stream.restart_before).push_back(end);
+    }
+    return stream;
+  };
+  const std::pair<End, const char*> ends[] = {{End::Gap, "gap"}, {End::Restart, "restart"}, {End::Fade, "fade"}};
+  for (const auto& [how, end_name] : ends) {
+    HeldStream before_hold = ended(how, 100, 10);
+    const uint64_t next = before_hold.size() + kPreambleBits;
+    before_hold.preamble();
+    before_hold.append(spaced_block(4));
+    const std::string before_name = std::string(end_name) + " before the 48th hard 1, then a locked capture";
+    held_case(checker, before_name.c_str(), before_hold, 4, {{next, true}});
+
+    HeldStream after_hold = ended(how, 300, 0);
+    const uint64_t again = after_hold.size() + kPreambleBits;
+    after_hold.preamble();
+    after_hold.append(spaced_block(4));
+    after_hold.locked[again + kSyncBits - 1 + 50] = 0;
+    const std::string after_name = std::string(end_name) + " after a held mark, then a drop at s+50";
+    held_case(checker, after_name.c_str(), after_hold, 4, {{again, false}});
+  }
+
+  // Lock flags the transaction model was not given leave stamp_held unknown, except that too few
+  // hard 1s or a known clear flag decide it
+  auto unknown = held_tlm(spaced, 4, false);
+  checker.check(unknown.size() == 1 && !unknown[0].stamp_held, "no lock flags: stamp_held unknown");
+  auto unknown_few = held_tlm(spaced, 7, false);
+  checker.check(unknown_few.size() == 1 && unknown_few[0].stamp_held == false, "no lock flags, too few hard 1s: 0");
+  {
+    Framer framer(0);
+    const std::vector<uint64_t> stamps = held_stamps(spaced, true);
+    for (size_t k = 0; k < spaced.size(); ++k)
+      framer.push(spaced.bits[k], stamps[k], kMagnitudeUnknown,
+                  k == s + 5 ? std::optional<bool>(false) : std::nullopt);
+    checker.check(framer.done().size() == 1 && framer.done()[0].stamp_held == false,
+                  "one known clear flag among unknown ones: 0");
+  }
+}
+
+// stamp_held from its definition, over the bits that the models were given
+bool held_by_definition(const HeldStream& stream, uint64_t index, int watch_log2) {
+  const int limit = std::min(3 << watch_log2, 1023);
+  int count = 0;
+  for (uint64_t k = index; k < index + kTelegramBits && k < stream.size(); ++k) {
+    if (!stream.locked[k]) return false;
+    count += stream.bits[k];
+    if (count == limit) return true;
+  }
+  return false;
+}
+
+void test_framer_held_random(qf::Checker& checker) {
+  std::mt19937_64 rng(31);
+  uint64_t completions = 0;
+  uint64_t held = 0;
+  uint64_t coasted = 0;
+  for (int trial = 0; trial < 300; ++trial) {
+    const int watch_log2 = static_cast<int>(rng() % 16);
+    HeldStream stream;
+    stream.preamble();
+
+    // Telegrams with sparse or dense data, sync errors and lost syncs
+    const int telegrams = 4;
+    const Telegram base = make_telegram(static_cast<uint16_t>(rng() & 0x7FFF), rng);
+    for (int t = 0; t < telegrams; ++t) {
+      Telegram telegram = base;
+      const int density = static_cast<int>(rng() % 3);
+      if (density != 1) {
+        for (auto& word : telegram.payload) {
+          uint64_t value = rng() & rng() & rng();
+          word = density == 0 ? value : ~value;
+        }
+        telegram.seal();
+      }
+      Bits bits = telegram.air_bits();
+      const int errors = static_cast<int>(rng() % 4);
+      for (int e = 0; e < errors; ++e) flip(bits, rng() % kSyncBits);
+      if (t > 0 && rng() % 6 == 0)
+        for (int b = 0; b < kSyncBits; b += 3) flip(bits, b);
+      stream.append(bits);
+    }
+
+    // Lock drops near the sync word and anywhere in the capture
+    const int drops = static_cast<int>(rng() % 4);
+    for (int d = 0; d < drops; ++d) {
+      const size_t at = rng() % 2 ? kPreambleBits + (rng() % telegrams) * kTelegramBits + rng() % 64
+                                  : rng() % stream.size();
+      const size_t length = 1 + rng() % 8;
+      for (size_t k = at; k < at + length && k < stream.size(); ++k) stream.locked[k] = 0;
+    }
+
+    for (int model = 0; model < 2; ++model) {
+      const std::vector<HeldDone> got = model ? held_tlm(stream, watch_log2) : held_unit(stream, watch_log2);
+      for (const HeldDone& done : got) {
+        const bool want = held_by_definition(stream, done.index, watch_log2);
+        checker.check(done.stamp_held.has_value() && *done.stamp_held == want,
+                      "trial %d, %s model: completion at bit %llu watch_log2 %d stamp_held %d, expected %d", trial,
+                      model ? "tlm" : "unit", static_cast<unsigned long long>(done.index), watch_log2,
+                      done.stamp_held ? static_cast<int>(*done.stamp_held) : -1, want);
+        checker.check(!want || done.stamp_locked, "trial %d: held stamp at bit %llu is not locked", trial,
+                      static_cast<unsigned long long>(done.index));
+        ++completions;
+        held += want;
+        coasted += done.coasted;
+      }
+    }
+  }
+  checker.progress("stamp_held on %llu random completions, %llu held, %llu coasted",
+                   static_cast<unsigned long long>(completions), static_cast<unsigned long long>(held),
+                   static_cast<unsigned long long>(coasted));
+  checker.check(completions > 1000 && held > 200 && completions - held > 200 && coasted > 20,
+                "random streams reach both outcomes and coasting");
+}
+
 void test_predict(qf::Checker& checker) {
   std::mt19937_64 rng(19);
   const Telegram telegram = make_telegram(0x0321, rng);
@@ -545,6 +907,9 @@ int main() {
   test_framer_false_sync(checker);
   checker.progress("framer capture time-out");
   test_framer_timeout(checker);
+  checker.progress("framer hold of the locked mark");
+  test_framer_held(checker);
+  test_framer_held_random(checker);
   checker.progress("voter");
   test_voter(checker);
   checker.progress("records and buffer");
