@@ -84,7 +84,7 @@ class FramerModel {
     hold_open_ = false;
   }
 
-  // Set the level of watch_log2_i, which is read at every bit and kept through a reset
+  // Set the level of watch_log2_i, taken at each sync position and kept through a reset
   void set_watch_log2(int value) { watch_log2_ = value & 0xF; }
   int watch_log2() const { return watch_log2_; }
 
@@ -217,6 +217,7 @@ class FramerModel {
     hold_open_ = true;
     hold_locked_ = true;
     hold_count_ = 0;
+    hold_target_ = hold_reversals(watch_log2_);
     sync_held_ = false;
     for (const Entry& e : history_) hold_bit(e);
 
@@ -239,7 +240,7 @@ class FramerModel {
     if (!hold_open_) return;
     hold_locked_ = hold_locked_ && entry.locked;
     if (entry.hard) ++hold_count_;
-    if (hold_count_ >= hold_reversals(watch_log2_)) {
+    if (hold_count_ >= hold_target_) {
       sync_held_ = hold_locked_;
       hold_open_ = false;
     }
@@ -336,6 +337,7 @@ class FramerModel {
   bool hold_open_ = false;
   bool hold_locked_ = false;
   int hold_count_ = 0;
+  int hold_target_ = 0;
   bool sync_held_ = false;
   uint64_t quality_sum_ = 0;
   std::vector<uint8_t> bits_;

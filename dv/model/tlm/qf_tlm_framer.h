@@ -162,6 +162,7 @@ class Framer {
     held_clear_ = false;
     held_unknown_ = false;
     held_count_ = 0;
+    held_target_ = held_reversals(rules_.watch_log2);
     current_.stamp_held = false;
     for (int age = kSyncBits - 1; age >= 0; --age)
       hold(static_cast<uint8_t>((window_ >> age) & 1u), locked_[(n + kSyncBits - age) % kSyncBits]);
@@ -176,7 +177,7 @@ class Framer {
     else if (!*locked)
       held_clear_ = true;
     if (bit & 1u) ++held_count_;
-    if (held_count_ < held_reversals(rules_.watch_log2)) return;
+    if (held_count_ < held_target_) return;
     held_open_ = false;
     if (held_clear_)
       current_.stamp_held = false;
@@ -261,6 +262,7 @@ class Framer {
   bool held_clear_ = false;
   bool held_unknown_ = false;
   int held_count_ = 0;
+  int held_target_ = 0;
   std::optional<Telegram> last_valid_;
   FramerCounters counters_;
   std::vector<FrameDone> done_;
