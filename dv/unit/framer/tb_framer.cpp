@@ -155,6 +155,7 @@ class Bench {
   void set_watch_log2(int value) {
     watch_log2_ = value;
     dut_->watch_log2_i = value;
+    model_.set_watch_log2(value);
   }
 
   // Keep the read port busy in every cycle but one in `period`, 0 to read only in bursts
@@ -325,6 +326,8 @@ class Bench {
                        ull(dut_->done_stamp_o), ull(e.stamp));
         checker_.check(dut_->done_stamp_locked_o == e.stamp_locked, "cycle %llu stamp_locked %d expected %d",
                        ull(cycle_), dut_->done_stamp_locked_o, e.stamp_locked);
+        checker_.check(dut_->done_stamp_held_o == e.stamp_held, "cycle %llu stamp_held %d expected %d",
+                       ull(cycle_), dut_->done_stamp_held_o, e.stamp_held);
         ++(e.stamp_locked ? locked_completions_ : prelock_completions_);
         if (dut_->done_stamp_held_o) ++held_completions_;
         checker_.check(!dut_->done_stamp_held_o || dut_->done_stamp_locked_o,
