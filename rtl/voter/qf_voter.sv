@@ -76,6 +76,8 @@ module qf_voter #(
   qf_chan_mask_t                                             outlier_q;
   qf_chan_mask_t                                             agree_q;
   qf_chan_mask_t                                             fuse_q;
+  qf_chan_mask_t                                             stamp_apart_q;
+  logic                                                      stamp_untrusted_q;
   qf_time_t       [      NumChannels-1:0]                    stamp_q;
   qf_chan_mask_t                                             stamp_locked_q;
   logic           [      NumChannels-1:0]                    bank_q;
@@ -111,6 +113,8 @@ module qf_voter #(
   logic           [       CountWidth-1:0]                    outlier_count_q;
   logic           [      NumChannels-1:0][   CountWidth-1:0] disagree_count_q;
   logic           [       CountWidth-1:0]                    lost_count_q;
+  logic           [       CountWidth-1:0]                    stamp_apart_count_q;
+  logic           [       CountWidth-1:0]                    stamp_untrusted_count_q;
   logic                                                      ev_reject_q;
   logic                                                      ev_outside_q;
   result_t                                                   result_q;
@@ -138,7 +142,12 @@ module qf_voter #(
   logic                                                      accept;
   logic                                                      source;
   qf_chan_mask_t                                             agree;
-  qf_chan_mask_t                                             agree_locked;
+  logic                                                      stamps_start;
+  logic                                                      stamps_valid;
+  logic           [                  2:0]                    stamps_near;
+  qf_chan_mask_t                                             stamp_apart;
+  logic                                                      stamp_untrusted;
+  qf_chan_mask_t                                             stamp_fuse;
   qf_chan_mask_t                                             joined_prelock;
   logic                                                      selftest;
   logic                                                      move;
@@ -185,7 +194,7 @@ module qf_voter #(
       .centre_o(centre)
   );
 
-  // Members lie near_centre the join tolerance of the centre
+  // Members lie within the join tolerance of the centre
   always_comb begin
     for (int c = 0; c < NumChannels; c++) begin
       near_centre[c] = (above_q[c][TimeWidth-1:16] == '0 && above_q[c][15:0] <= cfg_i.join_tolerance) ||
@@ -229,8 +238,23 @@ module qf_voter #(
 
   assign selftest = (header_q[source][15:12] == SelfTestHeaderMark);
 
-  // Fuse the locked agreeing stamps, or every agreeing one when none is locked
-  assign agree_locked = agree & stamp_locked_q;
+  // Compare the stamps in pairs while the copies are read, and decide with the agree mask
+  assign stamps_start = (state_q == VoteCentre) && centre_start_q;
+
+  qf_voter_stamps u_stamps (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (stamps_start),
+      .tolerance_i   (cfg_i.stamp_tolerance),
+      .stamps_i      (stamp_q),
+      .agree_i       (agree),
+      .stamp_locked_i(stamp_locked_q),
+      .valid_o       (stamps_valid),
+      .near_o        (stamps_near),
+      .apart_o       (stamp_apart),
+      .untrusted_o   (stamp_untrusted),
+      .fuse_o        (stamp_fuse)
+  );
 
   // Flag every joined stamp formed before timing lock, outliers included
   assign joined_prelock = joined_q & ~stamp_locked_q;
@@ -241,12 +265,14 @@ module qf_voter #(
     header.rec_type = rec_type_q;
     header.length = 6'(TelegramRecordWords);
     header.flags[FlagSelfTestOutside] = outside_q;
+    header.flags[FlagStampUntrusted] = stamp_untrusted_q;
     header.member = member_q;
     header.crc_ok = crc_ok_q & member_q;
     header.agree = agree_q;
     header.repeat_match = repeat_q & member_q;
     header.outlier = outlier_q;
     header.prelock = member_q & joined_prelock;
+    header.stamp_apart = stamp_apart_q;
   end
 
   always_comb begin
@@ -319,6 +345,8 @@ module qf_voter #(
       decision.crc_ok = crc_ok_q & joined_q;
       decision.agree = accept ? agree : '0;
       decision.expect_match = member_q & crc_ok_q & expect_equal;
+      decision.stamp_apart = accept ? stamp_apart : '0;
+      decision.stamp_untrusted = accept && stamp_untrusted;
     end
   end
 
@@ -339,6 +367,8 @@ module qf_voter #(
       outlier_q <= '0;
       agree_q <= '0;
       fuse_q <= '0;
+      stamp_apart_q <= '0;
+      stamp_untrusted_q <= 1'b0;
       hold_q <= '0;
       read_word_q <= '0;
       read_issue_q <= 1'b0;
@@ -353,6 +383,8 @@ module qf_voter #(
       outlier_count_q <= '0;
       disagree_count_q <= '0;
       lost_count_q <= '0;
+      stamp_apart_count_q <= '0;
+      stamp_untrusted_count_q <= '0;
       ev_reject_q <= 1'b0;
       ev_outside_q <= 1'b0;
       eligible_q <= '0;
@@ -432,11 +464,15 @@ module qf_voter #(
 
         VoteDecide: begin
           agree_q <= accept ? agree : '0;
-          fuse_q  <= (agree_locked != '0) ? agree_locked : agree;
+          fuse_q <= stamp_fuse;
+          stamp_apart_q <= accept ? stamp_apart : '0;
+          stamp_untrusted_q <= accept && stamp_untrusted;
           if (accept) begin
             centre_start_q <= 1'b1;
             state_q <= VoteFuse;
             accepted_count_q <= saturate_add(accepted_count_q, 2'd1);
+            stamp_apart_count_q <= saturate_add(stamp_apart_count_q, 2'($countones(stamp_apart)));
+            stamp_untrusted_count_q <= saturate_add(stamp_untrusted_count_q, 2'(stamp_untrusted));
             if (selftest) begin
               selftest_count_q <= saturate_add(selftest_count_q, 2'd1);
               ev_outside_q <= !active_at_open_q;
@@ -584,6 +620,8 @@ module qf_voter #(
     status_o.outlier_count = outlier_count_q;
     status_o.disagree_count = disagree_count_q;
     status_o.lost_count = lost_count_q;
+    status_o.stamp_apart_count = stamp_apart_count_q;
+    status_o.stamp_untrusted_count = stamp_untrusted_count_q;
     status_o.ev_reject = ev_reject_q;
     status_o.ev_selftest_outside = ev_outside_q;
   end
@@ -594,41 +632,6 @@ module qf_voter #(
     sum = {1'b0, count} + (CountWidth + 1)'(step);
     return sum[CountWidth] ? '1 : sum[CountWidth-1:0];
   endfunction
-
-  // Cycles of a vote, leaving out those where the record builder holds ready low
-  logic [12:0] vote_cycles_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      vote_cycles_q <= '0;
-    end else if (state_q == VoteIdle || state_q == VoteCollect) begin
-      vote_cycles_q <= '0;
-    end else if (!(out_q.valid && !rec_ready_i) && vote_cycles_q != '1) begin
-      vote_cycles_q <= vote_cycles_q + 1'b1;
-    end
-  end
-
-  // Track the outgoing word and the prelock mask of the header already sent
-  localparam int unsigned HeaderPrelockLsb = $bits(header.reserved);
-
-  logic          [RecIndexWidth-1:0] sent_index_q;
-  qf_chan_mask_t                     sent_header_prelock_q;
-  qf_chan_mask_t                     sent_prelock;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sent_index_q <= '0;
-      sent_header_prelock_q <= '0;
-    end else if (rec_o.valid && rec_ready_i) begin
-      sent_index_q <= rec_o.last ? '0 : sent_index_q + 1'b1;
-      if (sent_index_q == RecIndexWidth'(WordHeader)) begin
-        sent_header_prelock_q <= rec_o.data[HeaderPrelockLsb+:NumChannels];
-      end
-    end
-  end
-
-  // Pick the prelock bits of the outgoing W1
-  assign sent_prelock = rec_o.data[PrelockLsb+:NumChannels];
 
   // No record leaves without two agreeing CRC-valid members
   a_two_valid_agree :
@@ -675,7 +678,144 @@ module qf_voter #(
       state_q == VoteDecide
   ));
 
-  // A vote ends near_centre its cycle budget
+  // The pair comparison has finished when the copies are decided
+  a_stamps_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == VoteDecide |-> stamps_valid);
+
+  // Apart members are locked agreeing members, and a rejected group marks none
+  a_apart_within_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_o.valid |-> (result_o.stamp_apart & ~(result_o.agree & stamp_locked_q)) == '0 &&
+      (result_o.accepted || !result_o.stamp_untrusted));
+
+  // Only a record carries the stamp marks of the decision
+  a_record_marks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_o.valid && result_o.accepted |-> stamp_apart_q == result_o.stamp_apart &&
+      stamp_untrusted_q == result_o.stamp_untrusted);
+
+`ifndef SYNTHESIS
+  // Cycles of a vote, leaving out those where the record builder holds ready low
+  logic [12:0] vote_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vote_cycles_q <= '0;
+    end else if (state_q == VoteIdle || state_q == VoteCollect) begin
+      vote_cycles_q <= '0;
+    end else if (!(out_q.valid && !rec_ready_i) && vote_cycles_q != '1) begin
+      vote_cycles_q <= vote_cycles_q + 1'b1;
+    end
+  end
+
+  // Track the outgoing word and the prelock mask of the header already sent
+  localparam int unsigned HeaderApartLsb = $bits(header.reserved);
+  localparam int unsigned HeaderPrelockLsb = HeaderApartLsb + $bits(header.stamp_apart);
+  localparam int unsigned HeaderFlagsLsb = RecSequenceLsb - $bits(header.flags);
+
+  logic          [RecIndexWidth-1:0] sent_index_q;
+  qf_chan_mask_t                     sent_header_prelock_q;
+  qf_chan_mask_t                     sent_prelock;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_index_q <= '0;
+      sent_header_prelock_q <= '0;
+    end else if (rec_o.valid && rec_ready_i) begin
+      sent_index_q <= rec_o.last ? '0 : sent_index_q + 1'b1;
+      if (sent_index_q == RecIndexWidth'(WordHeader)) begin
+        sent_header_prelock_q <= rec_o.data[HeaderPrelockLsb+:NumChannels];
+      end
+    end
+  end
+
+  // Pick the prelock bits of the outgoing W1
+  assign sent_prelock = rec_o.data[PrelockLsb+:NumChannels];
+
+  // Pairs of channels that are both in a mask, in the order {1-2, 0-2, 0-1}
+  function automatic logic [2:0] mask_pairs(qf_chan_mask_t mask);
+    return {mask[1] && mask[2], mask[0] && mask[2], mask[0] && mask[1]};
+  endfunction
+
+  // Centre of the stamps of a mask on full 64-bit arithmetic
+  function automatic qf_time_t reference_centre(qf_chan_mask_t mask,
+                                                qf_time_t [NumChannels-1:0] stamps);
+    qf_time_t [NumChannels-1:0] chosen;
+    int unsigned count;
+    int unsigned lower;
+    int unsigned higher;
+    qf_time_t offset;
+    chosen = '0;
+    count  = 0;
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      if (mask[c]) begin
+        chosen[count] = stamps[c];
+        count++;
+      end
+    end
+    if (count == 3) begin
+      for (int unsigned i = 0; i < 3; i++) begin
+        lower  = 0;
+        higher = 0;
+        for (int unsigned j = 0; j < 3; j++) begin
+          if (j != i && signed'(chosen[j] - chosen[i]) < 0) begin
+            lower++;
+          end
+          if (j != i && signed'(chosen[i] - chosen[j]) < 0) begin
+            higher++;
+          end
+        end
+        if (lower <= 1 && higher <= 1) begin
+          return chosen[i];
+        end
+      end
+    end
+    if (count == 2) begin
+      offset = chosen[1] - chosen[0];
+      return chosen[0] + {offset[TimeWidth-1], offset[TimeWidth-1:1]};
+    end
+    return chosen[0];
+  endfunction
+
+  // Locked members of the decision and of the fused stamp
+  qf_chan_mask_t       result_locked;
+  logic          [2:0] result_pairs;
+  logic                result_unpaired;
+  qf_chan_mask_t       kept;
+  qf_time_t            kept_centre;
+
+  assign result_locked = result_o.agree & stamp_locked_q;
+  assign result_pairs = mask_pairs(result_locked);
+  assign result_unpaired = (result_pairs != '0) && ((stamps_near & result_pairs) == '0);
+  assign kept = agree_q & stamp_locked_q & ~stamp_apart_q;
+  assign kept_centre = reference_centre(kept, stamp_q);
+
+  // Counters, in the order of the status struct, and their values one cycle back
+  localparam int unsigned StatusCounters = 7 + NumChannels;
+
+  logic [StatusCounters-1:0][CountWidth-1:0] status_counts;
+  logic [StatusCounters-1:0][CountWidth-1:0] previous_counts_q;
+
+  assign status_counts = {
+    accepted_count_q,
+    rejected_count_q,
+    selftest_count_q,
+    outlier_count_q,
+    disagree_count_q,
+    lost_count_q,
+    stamp_apart_count_q,
+    stamp_untrusted_count_q
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      previous_counts_q <= '0;
+    end else begin
+      previous_counts_q <= status_counts;
+    end
+  end
+
+  // A vote ends within its cycle budget
   a_vote_duration :
   assert property (@(posedge clk_i) disable iff (!rst_ni) vote_cycles_q < 13'(VoteCycleLimit));
 
@@ -684,5 +824,34 @@ module qf_voter #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rec_o.valid && sent_index_q == RecIndexWidth'(WordCrc) |->
       (sent_prelock & ~joined_q) == '0 && sent_header_prelock_q == (sent_prelock & member_q));
+
+  // Untrusted exactly when two or more locked agreeing members have no pair within the tolerance
+  a_untrusted_unpaired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_o.valid |-> result_o.stamp_untrusted == (result_o.accepted && result_unpaired));
+
+  // With a locked member that is not apart, the fused stamp is the centre of those members
+  a_fused_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == VoteFuse && centre_valid && kept != '0 |-> centre == kept_centre);
+
+  // The header carries the stamp marks of the decision
+  a_header_marks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_o.valid && sent_index_q == RecIndexWidth'(WordHeader) |->
+      rec_o.data[HeaderApartLsb+:NumChannels] == stamp_apart_q &&
+      rec_o.data[HeaderFlagsLsb+FlagStampUntrusted] == stamp_untrusted_q);
+
+  // Counters saturate and never step back outside reset
+  for (genvar i = 0; i < StatusCounters; i++) begin : g_count_check
+    a_count_saturates :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        status_counts[i] == '1 |=> status_counts[i] == '1);
+
+    a_count_rises :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        status_counts[i] >= previous_counts_q[i]);
+  end
+`endif
 
 endmodule
