@@ -18,6 +18,7 @@ using Words = std::array<uint64_t, qf::kVoteBankWords>;
 
 constexpr uint16_t kWindow = 3840;
 constexpr uint16_t kTolerance = 2880;
+constexpr unsigned kStampTolerance = 16;
 constexpr int kVoteLimit = 4500;
 // Four bits at the slowest bit rate, 640 cycles per bit less 1250 ppm of rate
 constexpr uint64_t kFourBitSkew = 2563;
@@ -51,6 +52,15 @@ qf::VoteArrival prelock(qf::VoteArrival a) {
 unsigned prelock_mask(const qf::VoteOutcome& o) { return static_cast<unsigned>(o.record[0] >> 14) & 7u; }
 unsigned word1_prelock(const qf::VoteOutcome& o) { return static_cast<unsigned>(o.record[1] >> 8) & 7u; }
 
+// Stamp fields of a header word: stamp_apart in bits 13:11, flags from bit 32
+constexpr int kHeaderApartLsb = 11;
+constexpr int kHeaderOutsideBit = 32;
+constexpr int kHeaderUntrustedBit = 33;
+
+unsigned header_apart(uint64_t header) { return static_cast<unsigned>(header >> kHeaderApartLsb) & 7u; }
+bool header_untrusted(uint64_t header) { return (header >> kHeaderUntrustedBit) & 1u; }
+bool header_outside(uint64_t header) { return (header >> kHeaderOutsideBit) & 1u; }
+
 struct Plan {
   std::vector<qf::VoteArrival> arrivals;  // cycles relative to the group start
   unsigned enable = 7;
@@ -60,6 +70,7 @@ struct Plan {
   uint64_t stall_cycles = 0;  // ready held low from the group start
   uint16_t window = kWindow;
   uint16_t tolerance = kTolerance;
+  unsigned stamp_tolerance = kStampTolerance;
   Words expected{};              // words on the expected-telegram port
   unsigned healthy_later = 7;    // health from healthy_change cycles after the group start
   uint64_t healthy_change = ~0ull;
@@ -76,6 +87,21 @@ class Bench {
     dut_->final();
     delete dut_;
   }
+
+  // Decision as the voter drove it on result_o
+  struct Result {
+    bool accepted = false;
+    bool selftest = false;
+    unsigned eligible = 0;
+    unsigned joined = 0;
+    unsigned member = 0;
+    unsigned crc_ok = 0;
+    unsigned agree = 0;
+    unsigned expect_match = 0;
+    unsigned stamp_apart = 0;
+    bool stamp_untrusted = false;
+    bool with_reject = false;
+  };
 
   qf::Checker& checker() { return checker_; }
   std::mt19937_64& rng() { return rng_; }
@@ -111,6 +137,7 @@ class Bench {
   qf::VoteOutcome run(Plan plan, bool reset_mid_vote = false) {
     dut_->window_cycles_i = plan.window;
     dut_->join_tolerance_i = plan.tolerance;
+    dut_->stamp_tolerance_i = plan.stamp_tolerance;
     dut_->chan_enable_i = plan.enable;
     dut_->chan_healthy_i = plan.healthy;
     dut_->selftest_active_i = plan.selftest_active;
@@ -155,7 +182,7 @@ class Bench {
     }
     uint64_t vote_start = group.close_cycle + 1;
     qf::VoteOutcome expected = model_.vote(group, plan.tolerance, plan.selftest_active, odo_count(vote_start),
-                                           odo_stamp(vote_start), &plan.expected);
+                                           odo_stamp(vote_start), &plan.expected, plan.stamp_tolerance);
 
     received_.clear();
     ended_ = false;
@@ -219,6 +246,10 @@ class Bench {
   unsigned expect_matches() const { return expect_matches_; }
   uint64_t longest_vote() const { return longest_vote_; }
   uint16_t lost_count() const { return dut_->lost_count_o; }
+  uint16_t stamp_apart_count() const { return dut_->stamp_apart_count_o; }
+  uint16_t stamp_untrusted_count() const { return dut_->stamp_untrusted_count_o; }
+  const std::vector<uint64_t>& record() const { return received_; }
+  Result result() const { return results_.empty() ? Result{} : results_.front(); }
 
  private:
   static uint32_t odo_count(uint64_t cycle) { return static_cast<uint32_t>(cycle * 7 + 3); }
@@ -253,13 +284,15 @@ class Bench {
     const Result& r = results_.front();
     bool ok = r.accepted == e.accepted && r.selftest == (e.accepted && e.selftest) && r.eligible == eligible &&
               r.joined == e.joined && r.member == e.member && r.crc_ok == e.crc_ok &&
-              r.agree == (e.accepted ? e.agree : 0u) && r.expect_match == e.expect_match;
+              r.agree == (e.accepted ? e.agree : 0u) && r.expect_match == e.expect_match &&
+              r.stamp_apart == (e.accepted ? e.stamp_apart : 0u) && r.stamp_untrusted == (e.accepted && e.stamp_untrusted);
     checker_.check(ok,
                    "result accepted %d/%d selftest %d/%d eligible %x/%x joined %x/%x member %x/%x crc_ok %x/%x "
-                   "agree %x/%x expect_match %x/%x",
+                   "agree %x/%x expect_match %x/%x stamp_apart %x/%x stamp_untrusted %d/%d",
                    r.accepted, e.accepted, r.selftest, e.accepted && e.selftest, r.eligible, eligible, r.joined,
                    e.joined, r.member, e.member, r.crc_ok, e.crc_ok, r.agree, e.accepted ? e.agree : 0u,
-                   r.expect_match, e.expect_match);
+                   r.expect_match, e.expect_match, r.stamp_apart, e.accepted ? e.stamp_apart : 0u, r.stamp_untrusted,
+                   e.accepted && e.stamp_untrusted);
     checker_.check(e.accepted || r.with_reject, "rejected group's result outside the ev_reject cycle");
     ++results_checked_;
     expect_matches_ += __builtin_popcount(r.expect_match);
@@ -353,6 +386,8 @@ class Bench {
       r.crc_ok = dut_->result_crc_ok_o;
       r.agree = dut_->result_agree_o;
       r.expect_match = dut_->result_expect_match_o;
+      r.stamp_apart = dut_->result_stamp_apart_o;
+      r.stamp_untrusted = dut_->result_stamp_untrusted_o;
       r.with_reject = dut_->ev_reject_o;
       results_.push_back(r);
     }
@@ -369,28 +404,19 @@ class Bench {
     const qf::VoterStatus& s = model_.status();
     bool ok = dut_->accepted_count_o == s.accepted_count && dut_->rejected_count_o == s.rejected_count &&
               dut_->selftest_count_o == s.selftest_count && dut_->outlier_count_o == s.outlier_count &&
-              dut_->lost_count_o == s.lost_count;
+              dut_->lost_count_o == s.lost_count && dut_->stamp_apart_count_o == s.stamp_apart_count &&
+              dut_->stamp_untrusted_count_o == s.stamp_untrusted_count;
     for (int c = 0; c < qf::kChannels; ++c) {
       ok = ok && ((dut_->disagree_count_o >> (16 * c)) & 0xFFFF) == s.disagree_count[c];
     }
     checker_.check(ok,
-                   "status accepted %u/%u rejected %u/%u selftest %u/%u outlier %u/%u lost %u/%u disagree %012llx",
+                   "status accepted %u/%u rejected %u/%u selftest %u/%u outlier %u/%u lost %u/%u disagree %012llx "
+                   "stamp apart %u/%u untrusted %u/%u",
                    dut_->accepted_count_o, s.accepted_count, dut_->rejected_count_o, s.rejected_count,
                    dut_->selftest_count_o, s.selftest_count, dut_->outlier_count_o, s.outlier_count,
-                   dut_->lost_count_o, s.lost_count, ull(dut_->disagree_count_o));
+                   dut_->lost_count_o, s.lost_count, ull(dut_->disagree_count_o), dut_->stamp_apart_count_o,
+                   s.stamp_apart_count, dut_->stamp_untrusted_count_o, s.stamp_untrusted_count);
   }
-
-  struct Result {
-    bool accepted = false;
-    bool selftest = false;
-    unsigned eligible = 0;
-    unsigned joined = 0;
-    unsigned member = 0;
-    unsigned crc_ok = 0;
-    unsigned agree = 0;
-    unsigned expect_match = 0;
-    bool with_reject = false;
-  };
 
   VerilatedContext context_;
   Vtb_voter_top* dut_ = nullptr;
@@ -422,6 +448,50 @@ class Bench {
   uint64_t results_checked_ = 0;
   unsigned expect_matches_ = 0;
 };
+
+// A group of identical CRC-valid copies, with stamp results worked out by hand
+struct StampCase {
+  const char* name;
+  unsigned enable;
+  std::array<uint64_t, qf::kChannels> stamps;
+  unsigned locked;
+  unsigned tolerance;
+  unsigned apart;
+  bool untrusted;
+  uint64_t fused;
+};
+
+void check_stamp_case(Bench& bench, const Words& telegram, const StampCase& k) {
+  qf::Checker& checker = bench.checker();
+  Plan p;
+  p.enable = k.enable;
+  p.stamp_tolerance = k.tolerance;
+  for (int c = 0; c < qf::kChannels; ++c) {
+    if (!((k.enable >> c) & 1u)) continue;
+    p.arrivals.push_back(bench.arrival(c, 10 * c, telegram, true, k.stamps[c]));
+    p.arrivals.back().completion.stamp_locked = (k.locked >> c) & 1u;
+  }
+  uint16_t apart_before = bench.stamp_apart_count();
+  uint16_t untrusted_before = bench.stamp_untrusted_count();
+  bench.run(p);
+  const std::vector<uint64_t>& w = bench.record();
+  Bench::Result r = bench.result();
+  if (!checker.check(r.accepted && w.size() == qf::kRecordWords, "%s: accepted %d, %zu words", k.name, r.accepted,
+                     w.size())) {
+    return;
+  }
+  checker.check(header_apart(w[0]) == k.apart && r.stamp_apart == k.apart, "%s: stamp_apart W0 %u result %u expected %u",
+                k.name, header_apart(w[0]), r.stamp_apart, k.apart);
+  checker.check(header_untrusted(w[0]) == k.untrusted && r.stamp_untrusted == k.untrusted,
+                "%s: untrusted W0 %d result %d expected %d", k.name, header_untrusted(w[0]), r.stamp_untrusted,
+                k.untrusted);
+  checker.check(w[2] == k.fused, "%s: fused %016llx expected %016llx", k.name, ull(w[2]), ull(k.fused));
+  unsigned apart_step = static_cast<unsigned>(bench.stamp_apart_count() - apart_before);
+  unsigned untrusted_step = static_cast<unsigned>(bench.stamp_untrusted_count() - untrusted_before);
+  checker.check(apart_step == static_cast<unsigned>(__builtin_popcount(k.apart)) &&
+                    untrusted_step == (k.untrusted ? 1u : 0u),
+                "%s: counts rose by %u and %u", k.name, apart_step, untrusted_step);
+}
 
 }  // namespace
 
@@ -599,9 +669,11 @@ int main(int argc, char** argv) {
     x.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 10, t, true, base + candidate),
                   bench.arrival(2, 30, t, true, base + 10)};
     o = bench.run(x);
-    checker.check(o.accepted && o.record[2] == base + 10 && prelock_mask(o) == 0 && word1_prelock(o) == 0,
-                  "three members, none pre-lock: median base%+lld, mask %u, W1 %u",
-                  static_cast<long long>(o.record[2] - base), prelock_mask(o), word1_prelock(o));
+    checker.check(o.accepted && o.record[2] == base + 5 && prelock_mask(o) == 0 && word1_prelock(o) == 0 &&
+                      header_apart(o.record[0]) == 2,
+                  "three members, none pre-lock, channel 1 a candidate off: mean base%+lld, mask %u, W1 %u, apart %u",
+                  static_cast<long long>(o.record[2] - base), prelock_mask(o), word1_prelock(o),
+                  header_apart(o.record[0]));
 
     // The only locked member disagrees, so the agreeing pre-lock members fuse as before
     Plan y;
@@ -644,6 +716,98 @@ int main(int argc, char** argv) {
     o = bench.run(zl);
     checker.check(o.accepted && o.outlier == 4 && prelock_mask(o) == 3 && word1_prelock(o) == 3,
                   "locked outlier: outlier %u, mask %u, W1 %u", o.outlier, prelock_mask(o), word1_prelock(o));
+  }
+
+  // Stamp comparison of the locked members, table rows and edges
+  checker.progress("stamp comparison");
+  {
+    Words t = make_telegram(rng, false);
+    const uint64_t top = 0;  // stamps below wrap as top - n
+    const uint64_t carry = base + (1ull << 32);
+    const std::vector<StampCase> cases = {
+        {"three locked, three pairs", 7, {base, base + 5, base + 9}, 7, 16, 0, false, base + 5},
+        {"three locked, chain of two pairs", 7, {base + 30, base + 15, base}, 7, 16, 0, false, base + 15},
+        {"three locked, one pair, channel 2 off", 7, {base, base + 4, base + 44}, 7, 16, 4, false, base + 2},
+        {"three locked, one pair, channel 0 off", 7, {base + 43, base, base + 3}, 7, 16, 1, false, base + 1},
+        {"three locked, one pair, channel 1 off below", 7, {base + 7, base - 40, base}, 7, 16, 2, false, base + 3},
+        {"three locked, no pair", 7, {base, base + 40, base + 80}, 7, 16, 7, true, base + 40},
+        {"three locked, pair at the tolerance", 7, {base, base + 16, base + 33}, 7, 16, 4, false, base + 8},
+        {"two locked at the tolerance", 3, {base, base + 16, 0}, 3, 16, 0, false, base + 8},
+        {"two locked one tick beyond", 3, {base, base + 17, 0}, 3, 16, 3, true, base + 8},
+        {"two locked across the wrap", 5, {top - 5, 0, top + 5}, 5, 16, 0, false, 0},
+        {"two locked apart across the wrap", 6, {0, top - 10, top + 10}, 6, 16, 6, true, 0},
+        {"three locked, one pair across the wrap", 7, {top - 3, top + 2, top - 50}, 7, 16, 4, false, ~0ull},
+        {"two locked across bit 32", 3, {carry - 3, carry + 4, 0}, 3, 16, 0, false, carry},
+        {"two locked apart across bit 32", 3, {carry - 13, carry + 17, 0}, 3, 16, 3, true, carry + 2},
+        {"two of three locked, apart", 7, {base, base + 40, base + 30}, 5, 16, 5, true, base + 15},
+        {"two of three locked, agreeing", 7, {base + 40, base, base + 10}, 6, 16, 0, false, base + 5},
+        {"one locked", 7, {base + 3, base + 40, base + 80}, 1, 16, 0, false, base + 3},
+        {"none locked", 7, {base, base + 40, base + 80}, 0, 16, 0, false, base + 40},
+        {"tolerance 0, equal stamps", 3, {base, base, 0}, 3, 0, 0, false, base},
+        {"tolerance 0, one tick", 3, {base, base + 1, 0}, 3, 0, 3, true, base},
+        {"tolerance 255 at 255", 5, {base, 0, base + 255}, 5, 255, 0, false, base + 127},
+        {"tolerance 255 at 256", 5, {base, 0, base + 256}, 5, 255, 5, true, base + 128},
+    };
+    for (const StampCase& k : cases) check_stamp_case(bench, t, k);
+
+    // A locked member outside the agree mask takes no part
+    Plan p;
+    p.arrivals = {bench.arrival(0, 0, make_telegram(rng, false), true, base + 2), bench.arrival(1, 10, t, true, base),
+                  bench.arrival(2, 20, t, true, base + 40)};
+    bench.run(p);
+    const std::vector<uint64_t>& w = bench.record();
+    Bench::Result r = bench.result();
+    checker.check(w.size() == qf::kRecordWords && r.agree == 6 && header_apart(w[0]) == 6 && header_untrusted(w[0]) &&
+                      r.stamp_apart == 6 && r.stamp_untrusted && w[2] == base + 20,
+                  "disagreeing locked member: agree %u, apart %u, fused base%+lld", r.agree, r.stamp_apart,
+                  static_cast<long long>(w.empty() ? 0 : w[2] - base));
+
+    // Self-test records carry the marks beside the outside flag
+    Words s = make_telegram(rng, true);
+    Plan q;
+    q.selftest_active = false;
+    q.arrivals = {bench.arrival(0, 0, s, true, base), bench.arrival(1, 10, s, true, base + 40),
+                  bench.arrival(2, 20, s, true, base + 80)};
+    bench.run(q);
+    r = bench.result();
+    checker.check(w.size() == qf::kRecordWords && (w[0] >> 60) == qf::kRecSelfTest && header_outside(w[0]) &&
+                      header_untrusted(w[0]) && header_apart(w[0]) == 7 && w[2] == base + 40 && r.selftest &&
+                      r.stamp_apart == 7 && r.stamp_untrusted,
+                  "self-test outside, no pair: W0 %016llx, W2 base%+lld", ull(w.empty() ? 0 : w[0]),
+                  static_cast<long long>(w.empty() ? 0 : w[2] - base));
+    Plan u;
+    u.selftest_active = true;
+    u.arrivals = {bench.arrival(0, 0, s, true, base + 44), bench.arrival(1, 10, s, true, base),
+                  bench.arrival(2, 20, s, true, base + 6)};
+    bench.run(u);
+    r = bench.result();
+    checker.check(w.size() == qf::kRecordWords && (w[0] >> 60) == qf::kRecSelfTest && !header_outside(w[0]) &&
+                      !header_untrusted(w[0]) && header_apart(w[0]) == 1 && w[2] == base + 3 && r.stamp_apart == 1 &&
+                      !r.stamp_untrusted,
+                  "self-test inside, one pair: W0 %016llx, W2 base%+lld", ull(w.empty() ? 0 : w[0]),
+                  static_cast<long long>(w.empty() ? 0 : w[2] - base));
+
+    // A rejected group marks nothing and counts nothing
+    uint16_t apart_before = bench.stamp_apart_count();
+    uint16_t untrusted_before = bench.stamp_untrusted_count();
+    Plan v;
+    v.enable = 3;
+    v.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 10, make_telegram(rng, false), true, base + 40)};
+    bench.run(v);
+    r = bench.result();
+    checker.check(!r.accepted && r.with_reject && r.stamp_apart == 0 && !r.stamp_untrusted && w.empty(),
+                  "rejected group: accepted %d, apart %u, untrusted %d, %zu words", r.accepted, r.stamp_apart,
+                  r.stamp_untrusted, w.size());
+    Plan x;
+    x.arrivals = {bench.arrival(0, 0, t, false, base), bench.arrival(1, 10, t, false, base + 40),
+                  bench.arrival(2, 20, corrupt(rng, t, 3), true, base + 80)};
+    bench.run(x);
+    r = bench.result();
+    checker.check(!r.accepted && r.stamp_apart == 0 && !r.stamp_untrusted,
+                  "rejected group of three: apart %u, untrusted %d", r.stamp_apart, r.stamp_untrusted);
+    checker.check(bench.stamp_apart_count() == apart_before && bench.stamp_untrusted_count() == untrusted_before,
+                  "rejected groups left the stamp counts at %u and %u", bench.stamp_apart_count(),
+                  bench.stamp_untrusted_count());
   }
 
   // Window edges, ineligible channels and repeated completions
@@ -806,6 +970,65 @@ int main(int argc, char** argv) {
   }
   checker.progress("%u records with a pre-lock outlier in W1", prelock_outlier_records);
   checker.check(prelock_outlier_records > 10, "random groups exercised pre-lock outliers");
+
+  // Random stamp clusters with candidate slips, random lock flags and tolerances
+  checker.progress("random stamp comparison");
+  {
+    // Records seen per row of the comparison table: {locked members, apart members, untrusted}
+    std::array<unsigned, 6> rows{};
+    for (int round = 0; round < 400; ++round) {
+      Plan p;
+      p.ready_percent = (round % 3 == 0) ? 100 : 10 + static_cast<int>(rng() % 90);
+      p.enable = (rng() % 4 == 0) ? static_cast<unsigned>(3 + 2 * (rng() % 2) + (rng() % 2)) : 7;
+      p.stamp_tolerance = (round % 4 == 0) ? static_cast<unsigned>(rng() % 256) : 8 + static_cast<unsigned>(rng() % 17);
+      Words t = make_telegram(rng, false);
+      uint64_t stamp = (round % 8 == 0) ? 0 - static_cast<uint64_t>(rng() % 40) : (rng() >> 4);
+      for (int c = 0; c < qf::kChannels; ++c) {
+        uint64_t offset = rng() % 24;
+        int slip = static_cast<int>(rng() % 6);
+        if (slip == 0) offset += 40;
+        if (slip == 1) offset -= 40;
+        Words w = (rng() % 10 == 0) ? make_telegram(rng, false) : t;
+        p.arrivals.push_back(bench.arrival(c, rng() % 60, w, true, stamp + offset));
+        p.arrivals.back().completion.stamp_locked = rng() % 4 != 0;
+      }
+      qf::VoteOutcome o = bench.run(p);
+      if (!o.accepted) continue;
+      int locked = __builtin_popcount(o.agree & ~o.prelock);
+      int apart = __builtin_popcount(o.stamp_apart);
+      if (locked == 3 && apart == 0) ++rows[0];
+      if (locked == 3 && apart == 1) ++rows[1];
+      if (locked == 3 && o.stamp_untrusted) ++rows[2];
+      if (locked == 2 && apart == 0) ++rows[3];
+      if (locked == 2 && o.stamp_untrusted) ++rows[4];
+      if (locked < 2) ++rows[5];
+    }
+    checker.progress("table rows seen: 3 kept %u, 3 one apart %u, 3 untrusted %u, 2 kept %u, 2 untrusted %u, "
+                     "fewer than 2 locked %u",
+                     rows[0], rows[1], rows[2], rows[3], rows[4], rows[5]);
+    for (size_t i = 0; i < rows.size(); ++i) {
+      checker.check(rows[i] >= 10, "random stamps reached table row %zu only %u times", i, rows[i]);
+    }
+  }
+
+  // Untrusted three-way groups until both stamp counts saturate
+  checker.progress("stamp count saturation");
+  {
+    Words t = make_telegram(rng, false);
+    for (int round = 0; round < 0x10000; ++round) {
+      Plan p;
+      p.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 0, t, true, base + 40),
+                    bench.arrival(2, 0, t, true, base + 80)};
+      bench.run(p);
+      if (round % 8192 == 0) {
+        checker.progress("round %d, apart count %u, untrusted count %u", round, bench.stamp_apart_count(),
+                         bench.stamp_untrusted_count());
+      }
+    }
+    checker.check(bench.stamp_apart_count() == 0xFFFF && bench.stamp_untrusted_count() == 0xFFFF,
+                  "stamp counts %u and %u after 65,536 untrusted groups", bench.stamp_apart_count(),
+                  bench.stamp_untrusted_count());
+  }
 
   // Every channel completes on every cycle behind a held record until the count saturates
   checker.progress("lost count saturation");

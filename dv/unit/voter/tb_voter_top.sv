@@ -7,6 +7,7 @@ module tb_voter_top
     input  logic                                              rst_ni,
     input  logic          [                             15:0] window_cycles_i,
     input  logic          [                             15:0] join_tolerance_i,
+    input  logic          [                              7:0] stamp_tolerance_i,
     input  qf_chan_mask_t                                     chan_enable_i,
     input  qf_chan_mask_t                                     chan_healthy_i,
     input  logic                                              selftest_active_i,
@@ -45,12 +46,16 @@ module tb_voter_top
     output qf_chan_mask_t                                     result_crc_ok_o,
     output qf_chan_mask_t                                     result_agree_o,
     output qf_chan_mask_t                                     result_expect_match_o,
+    output qf_chan_mask_t                                     result_stamp_apart_o,
+    output logic                                              result_stamp_untrusted_o,
     output logic          [                             15:0] accepted_count_o,
     output logic          [                             15:0] rejected_count_o,
     output logic          [                             15:0] selftest_count_o,
     output logic          [                             15:0] outlier_count_o,
     output logic          [               16*NumChannels-1:0] disagree_count_o,
     output logic          [                             15:0] lost_count_o,
+    output logic          [                             15:0] stamp_apart_count_o,
+    output logic          [                             15:0] stamp_untrusted_count_o,
     output logic                                              ev_reject_o,
     output logic                                              ev_selftest_outside_o
 );
@@ -69,6 +74,7 @@ module tb_voter_top
 
   assign cfg.window_cycles = window_cycles_i;
   assign cfg.join_tolerance = join_tolerance_i;
+  assign cfg.stamp_tolerance = stamp_tolerance_i;
   assign odo.count = odo_count_i;
   assign odo.stamp = odo_stamp_i;
   assign stamps = {done_stamp2_i, done_stamp1_i, done_stamp0_i};
@@ -121,6 +127,8 @@ module tb_voter_top
   assign result_crc_ok_o = result.crc_ok;
   assign result_agree_o = result.agree;
   assign result_expect_match_o = result.expect_match;
+  assign result_stamp_apart_o = result.stamp_apart;
+  assign result_stamp_untrusted_o = result.stamp_untrusted;
   assign rec_valid_o = rec.valid;
   assign rec_last_o = rec.last;
   assign rec_data_o = rec.data;
@@ -129,6 +137,8 @@ module tb_voter_top
   assign selftest_count_o = status.selftest_count;
   assign outlier_count_o = status.outlier_count;
   assign lost_count_o = status.lost_count;
+  assign stamp_apart_count_o = status.stamp_apart_count;
+  assign stamp_untrusted_count_o = status.stamp_untrusted_count;
   assign ev_reject_o = status.ev_reject;
   assign ev_selftest_outside_o = status.ev_selftest_outside;
 
