@@ -14,6 +14,9 @@ constexpr int kRecordWords = 25;
 constexpr int kRecordMetaWords = 10;
 constexpr int kRecTelegram = 0x1;
 constexpr int kRecSelfTest = 0x2;
+constexpr int kFlagSelfTestOutside = 0;
+constexpr int kFlagStampUntrusted = 1;
+constexpr unsigned kStampToleranceReset = 16;
 
 struct VoteCompletion {
   int bank = 0;
@@ -52,6 +55,8 @@ struct VoteOutcome {
   unsigned joined_prelock = 0;  // the same for every joined channel, outliers included
   unsigned fused_from = 0;
   unsigned expect_match = 0;
+  unsigned stamp_apart = 0;  // locked members left out of the fused stamp or undecided
+  bool stamp_untrusted = false;
   bool selftest_outside = false;
   std::vector<uint64_t> record;
 };
@@ -63,6 +68,8 @@ struct VoterStatus {
   uint16_t outlier_count = 0;
   std::array<uint16_t, kChannels> disagree_count{};
   uint16_t lost_count = 0;
+  uint16_t stamp_apart_count = 0;
+  uint16_t stamp_untrusted_count = 0;
 };
 
 // Modular order of stamps: a before b when a - b is negative
@@ -91,6 +98,47 @@ inline uint64_t stamp_centre(unsigned mask, const std::array<uint64_t, kChannels
     return chosen[0] + static_cast<uint64_t>(difference >> 1);
   }
   return chosen.empty() ? 0 : chosen[0];
+}
+
+struct StampComparison {
+  unsigned apart = 0;
+  bool untrusted = false;
+  unsigned fused_from = 0;
+};
+
+// Compare the locked stamps in pairs and choose the stamps of the fused stamp
+inline StampComparison compare_stamps(unsigned agree, unsigned locked, const std::array<uint64_t, kChannels>& stamps,
+                                      unsigned tolerance) {
+  StampComparison out;
+  locked &= agree;
+  int count = 0;
+  for (int c = 0; c < kChannels; ++c) count += (locked >> c) & 1u;
+
+  // Pairs within the tolerance, by the signed 64-bit difference
+  unsigned paired = 0;
+  int pairs = 0;
+  for (int a = 0; a < kChannels; ++a) {
+    for (int b = a + 1; b < kChannels; ++b) {
+      if (!((locked >> a) & 1u) || !((locked >> b) & 1u)) continue;
+      const int64_t difference = static_cast<int64_t>(stamps[a] - stamps[b]);
+      const uint64_t magnitude = difference < 0 ? 0 - static_cast<uint64_t>(difference) : static_cast<uint64_t>(difference);
+      if (magnitude <= tolerance) {
+        ++pairs;
+        paired |= (1u << a) | (1u << b);
+      }
+    }
+  }
+
+  // Apart members and trust by the number of agreeing pairs
+  if (count == 3 && pairs == 1) {
+    out.apart = locked & ~paired;
+  } else if (count >= 2 && pairs == 0) {
+    out.apart = locked;
+    out.untrusted = true;
+  }
+  const unsigned kept = locked & ~out.apart;
+  out.fused_from = kept ? kept : locked ? locked : agree;
+  return out;
 }
 
 class VoterModel {
@@ -138,7 +186,8 @@ class VoterModel {
 
   // With expected words given, members with crc_ok whose 16 words all equal them form expect_match
   VoteOutcome vote(const VoteGroup& group, uint16_t tolerance, bool selftest_active, uint32_t odo_count,
-                   uint64_t odo_stamp, const std::array<uint64_t, kVoteBankWords>* expected = nullptr) {
+                   uint64_t odo_stamp, const std::array<uint64_t, kVoteBankWords>* expected = nullptr,
+                   unsigned stamp_tolerance = kStampToleranceReset) {
     VoteOutcome out;
     out.joined = group.joined;
     std::array<uint64_t, kChannels> stamps{};
@@ -221,8 +270,7 @@ class VoterModel {
       }
     }
 
-    // Header word fields from the top: type, length, sequence, flags, member, crc, agree, repeat, outlier,
-    // prelock
+    // Header masks of the members
     unsigned crc_mask = 0;
     unsigned repeat_mask = 0;
     for (int c = 0; c < kChannels; ++c) {
@@ -233,19 +281,28 @@ class VoterModel {
       }
     }
 
-    // Fuse the locked agreeing stamps, all agreeing ones when none is locked
-    unsigned locked_agree = out.agree & ~out.prelock;
-    out.fused_from = locked_agree ? locked_agree : out.agree;
+    // Compare the locked agreeing stamps and fuse the ones kept
+    const StampComparison comparison = compare_stamps(out.agree, out.agree & ~out.prelock, stamps, stamp_tolerance);
+    out.fused_from = comparison.fused_from;
+    out.stamp_apart = comparison.apart;
+    out.stamp_untrusted = comparison.untrusted;
+    for (int c = 0; c < kChannels; ++c) {
+      if (((out.stamp_apart >> c) & 1u) && status_.stamp_apart_count != 0xFFFF) ++status_.stamp_apart_count;
+    }
+    if (out.stamp_untrusted && status_.stamp_untrusted_count != 0xFFFF) ++status_.stamp_untrusted_count;
+
     uint64_t header = 0;
     header |= static_cast<uint64_t>(selftest ? kRecSelfTest : kRecTelegram) << 60;
     header |= static_cast<uint64_t>(kRecordWords) << 54;
-    header |= static_cast<uint64_t>(out.selftest_outside ? 1 : 0) << 32;
+    header |= static_cast<uint64_t>(out.selftest_outside ? 1 : 0) << (32 + kFlagSelfTestOutside);
+    header |= static_cast<uint64_t>(out.stamp_untrusted ? 1 : 0) << (32 + kFlagStampUntrusted);
     header |= static_cast<uint64_t>(out.member) << 29;
     header |= static_cast<uint64_t>(crc_mask) << 26;
     header |= static_cast<uint64_t>(out.agree) << 23;
     header |= static_cast<uint64_t>(repeat_mask) << 20;
     header |= static_cast<uint64_t>(out.outlier) << 17;
     header |= static_cast<uint64_t>(out.prelock) << 14;
+    header |= static_cast<uint64_t>(out.stamp_apart) << 11;
 
     uint64_t crc_word = words[kVoteBankWords - 1] & 0xFFFFFFFF00000000ull;
     uint64_t quality_word = 0;

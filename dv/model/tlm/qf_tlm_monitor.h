@@ -23,21 +23,22 @@ constexpr int kMissing = 3;
 constexpr int kContent = 4;
 constexpr int kSelfTest = 5;
 constexpr int kPassage = 6;
+constexpr int kStamp = 7;
 constexpr int kWatchdog = 24;
 constexpr int kOverflow = 25;
 constexpr int kOverdue = 26;
 constexpr int kSelfTestOutside = 27;
 constexpr int kStrobe = 28;
-constexpr uint32_t kChanFaultMask = 0x7F;
-constexpr uint32_t kDefinedBits = 0x1F7F7F7Fu;
+constexpr uint32_t kChanFaultMask = 0xFF;
+constexpr uint32_t kDefinedBits = 0x1FFFFFFFu;
 constexpr uint16_t kStuckMask = 0x0FFF;
 constexpr uint16_t kEarlyMax = 0xFFFF;
 
 constexpr uint32_t chan_bit(int channel, int bit) { return 1u << (kChanBits * channel + bit); }
 
 // Counts in the order of the status level fields
-enum Count { kCountAdc = 0, kCountLock = 1, kCountCrc = 2, kCountMissing = 3, kCounts = 4 };
-constexpr std::array<int, kCounts> kCountFault = {kAdc, kLock, kCrc, kMissing};
+enum Count { kCountAdc = 0, kCountLock = 1, kCountCrc = 2, kCountMissing = 3, kCountStamp = 4, kCounts = 5 };
+constexpr std::array<int, kCounts> kCountFault = {kAdc, kLock, kCrc, kMissing, kStamp};
 
 enum PassKind : uint8_t { kPassEntry = 0, kPassExit = 1, kPassStopped = 2 };
 
@@ -56,9 +57,10 @@ struct MonitorConfig {
   uint32_t overdue_time = 0;
   uint32_t safe_mask = 0x0900'0000u;
   uint8_t leak_telegrams = 1;
+  uint8_t stamp_limit = 4;
 
   uint8_t limit(int count) const {
-    const std::array<uint8_t, mon::kCounts> limits = {adc_limit, lock_limit, crc_limit, missing_limit};
+    const std::array<uint8_t, mon::kCounts> limits = {adc_limit, lock_limit, crc_limit, missing_limit, stamp_limit};
     return limits[count];
   }
 };
@@ -73,6 +75,7 @@ struct MonitorResult {
   uint8_t crc_ok = 0;
   uint8_t agree = 0;
   uint8_t expect_match = 0;
+  uint8_t stamp_apart = 0;
 };
 
 struct MonitorPassEvent {
@@ -214,6 +217,7 @@ class MonitorModel {
       event[mon::kCountCrc] = r.valid && (r.joined & bit) && !(r.crc_ok & bit) && open && (r.crc_ok & ~bit & 7);
       event[mon::kCountMissing] =
           r.valid && r.accepted && (r.eligible & bit) && open && !((r.joined & bit) && (r.crc_ok & bit));
+      event[mon::kCountStamp] = r.valid && r.accepted && (r.stamp_apart & bit);
       for (int k = 0; k < mon::kCounts; ++k) {
         const int old = out_.level[c][k];
         const int e = event[k] ? 1 : 0;

@@ -24,6 +24,10 @@ constexpr int kTelegramRecordWords = 10 + kPayloadWords;
 constexpr int kPassageRecordWords = 8;
 constexpr int kRecordSlots = 8;
 
+// Telegram record flags
+constexpr int kFlagSelfTestOutside = 0;
+constexpr int kFlagStampUntrusted = 1;
+
 struct Header {
   uint8_t type = 0;
   uint8_t length = 0;
@@ -35,13 +39,14 @@ struct Header {
   uint8_t repeat = 0;
   uint8_t outlier = 0;
   uint8_t prelock = 0;
+  uint8_t stamp_apart = 0;
   uint32_t reserved = 0;
 
   uint64_t pack() const {
     return uint64_t(type & 0xF) << 60 | uint64_t(length & 0x3F) << 54 | uint64_t(sequence) << 38 |
            uint64_t(flags & 0x3F) << 32 | uint64_t(member & 7) << 29 | uint64_t(crc_ok & 7) << 26 |
            uint64_t(agree & 7) << 23 | uint64_t(repeat & 7) << 20 | uint64_t(outlier & 7) << 17 |
-           uint64_t(prelock & 7) << 14 | (reserved & 0x3FFF);
+           uint64_t(prelock & 7) << 14 | uint64_t(stamp_apart & 7) << 11 | (reserved & 0x7FF);
   }
 
   static Header unpack(uint64_t word) {
@@ -56,7 +61,8 @@ struct Header {
     h.repeat = word >> 20 & 7;
     h.outlier = word >> 17 & 7;
     h.prelock = word >> 14 & 7;
-    h.reserved = word & 0x3FFF;
+    h.stamp_apart = word >> 11 & 7;
+    h.reserved = word & 0x7FF;
     return h;
   }
 };
@@ -72,13 +78,15 @@ inline std::vector<uint64_t> telegram_record(const VoteResult& vote, uint16_t se
   h.type = vote.copy.self_test() ? kRecSelfTest : kRecTelegram;
   h.length = kTelegramRecordWords;
   h.sequence = sequence;
-  h.flags = vote.copy.self_test() ? 1 : 0;
+  h.flags = uint8_t((vote.copy.self_test() ? 1u : 0u) << kFlagSelfTestOutside |
+                    (vote.stamp_untrusted ? 1u : 0u) << kFlagStampUntrusted);
   h.member = vote.member;
   h.crc_ok = vote.crc_ok;
   h.agree = vote.agree;
   h.repeat = vote.repeat;
   h.outlier = vote.outlier;
   h.prelock = vote.prelock;
+  h.stamp_apart = vote.stamp_apart;
 
   std::vector<uint64_t> words(kTelegramRecordWords, 0);
   words[0] = h.pack();
@@ -134,10 +142,11 @@ inline uint64_t fuse(const std::array<uint64_t, kChannels>& values, uint8_t mask
   return median_stamp(chosen);
 }
 
-// Fused stamp of a telegram: the locked agreeing channels, or every agreeing one when none is locked
-inline uint64_t fuse_telegram(const std::array<uint64_t, kChannels>& stamps, uint8_t agree, uint8_t prelock) {
-  const uint8_t locked = agree & ~prelock & 7;
-  return fuse(stamps, locked ? locked : agree);
+// Fused stamp of a telegram: the locked agreeing channels that the stamp comparison keeps, all locked
+// ones when it keeps none, or every agreeing one when none is locked
+inline uint64_t fuse_telegram(const std::array<uint64_t, kChannels>& stamps, uint8_t agree, uint8_t prelock,
+                              uint64_t tolerance = VoteRules{}.stamp_tolerance) {
+  return fuse(stamps, check_stamps(stamps, agree, agree & ~prelock & 7u, tolerance).fused_from);
 }
 
 // Eight-slot buffer: a record that finds every slot full is dropped but keeps its number

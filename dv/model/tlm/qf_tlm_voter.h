@@ -17,6 +17,7 @@ constexpr int kChannels = 3;
 struct VoteRules {
   uint64_t window_cycles = 3840;
   uint64_t join_tolerance = 2880;
+  uint64_t stamp_tolerance = 16;
   uint8_t enabled = 0x7;
   uint64_t vote_cycles = 75;  // completions are ignored from the close until the vote ends
 };
@@ -38,6 +39,8 @@ struct VoteResult {
   uint8_t prelock = 0;         // members whose sync stamp was formed before timing lock
   uint8_t joined_prelock = 0;  // joined channels, outliers included, with such a stamp
   bool prelock_known = true;   // false when a joined channel's lock flag was not given to the model
+  uint8_t stamp_apart = 0;      // locked agreeing members whose stamp the comparison leaves out
+  bool stamp_untrusted = false;
   uint64_t start_cycle = 0;
   uint64_t fused = 0;
   Telegram copy;
@@ -48,13 +51,59 @@ struct VoteResult {
   std::array<bool, kChannels> coasted{};
 };
 
+// Median of three or mean of two rounded down, in the modular order of the time base
 inline uint64_t median_stamp(std::vector<uint64_t> stamps) {
-  std::sort(stamps.begin(), stamps.end());
+  const uint64_t origin = stamps.front();
+  std::sort(stamps.begin(), stamps.end(), [origin](uint64_t a, uint64_t b) {
+    return static_cast<int64_t>(a - origin) < static_cast<int64_t>(b - origin);
+  });
   if (stamps.size() == 2) return stamps[0] + (stamps[1] - stamps[0]) / 2;
   return stamps[stamps.size() / 2];
 }
 
-inline uint64_t distance(uint64_t a, uint64_t b) { return a > b ? a - b : b - a; }
+// Signed 64-bit distance of two stamps
+inline uint64_t distance(uint64_t a, uint64_t b) {
+  const int64_t difference = static_cast<int64_t>(a - b);
+  return difference < 0 ? uint64_t(0) - uint64_t(difference) : uint64_t(difference);
+}
+
+struct StampCheck {
+  uint8_t apart = 0;
+  bool untrusted = false;
+  uint8_t fused_from = 0;  // channels whose stamps form the fused stamp
+};
+
+// Stamp comparison of the locked agreeing members
+inline StampCheck check_stamps(const std::array<uint64_t, kChannels>& stamps, uint8_t agree, uint8_t locked,
+                               uint64_t tolerance) {
+  StampCheck out;
+  locked &= agree & 7u;
+  std::vector<int> channels;
+  for (int c = 0; c < kChannels; ++c)
+    if (locked >> c & 1u) channels.push_back(c);
+
+  // Count the agreeing pairs and how often each channel is in one
+  std::array<int, kChannels> partners{};
+  int pairs = 0;
+  for (size_t i = 0; i < channels.size(); ++i)
+    for (size_t j = i + 1; j < channels.size(); ++j)
+      if (distance(stamps[channels[i]], stamps[channels[j]]) <= tolerance) {
+        ++pairs;
+        ++partners[channels[i]];
+        ++partners[channels[j]];
+      }
+
+  if (channels.size() >= 2 && pairs == 0) {
+    out.apart = locked;
+    out.untrusted = true;
+  } else if (channels.size() == 3 && pairs == 1) {
+    for (int c : channels)
+      if (partners[c] == 0) out.apart |= uint8_t(1u << c);
+  }
+  const uint8_t kept = locked & ~out.apart;
+  out.fused_from = kept ? kept : (locked ? locked : agree);
+  return out;
+}
 
 // Bits of a copy that differ from another, payload and CRC
 inline int differing_bits(const Telegram& a, const Telegram& b) {
@@ -139,22 +188,31 @@ inline VoteResult vote_group(const std::vector<Arrival>& group, const VoteRules&
   }
   if (!result.accepted) return result;
 
-  // Fuse the agreeing stamps, only the locked ones when there is one
-  std::vector<uint64_t> agreeing;
-  std::vector<uint64_t> locked;
+  // Compare the locked agreeing stamps and fuse the ones kept; with a lock flag unknown fuse them all
+  uint8_t locked = 0;
   bool agree_known = true;
   for (int c = 0; c < kChannels; ++c) {
     if ((result.member >> c & 1u) && by_channel[c]->copy == result.copy) {
       const std::optional<bool>& flag = by_channel[c]->stamp_locked;
       result.agree |= uint8_t(1u << c);
-      agreeing.push_back(by_channel[c]->stamp);
       if (!flag)
         agree_known = false;
       else if (*flag)
-        locked.push_back(by_channel[c]->stamp);
+        locked |= uint8_t(1u << c);
     }
   }
-  result.fused = median_stamp(agree_known && !locked.empty() ? locked : agreeing);
+  std::vector<uint64_t> fused_stamps;
+  if (agree_known) {
+    const StampCheck check = check_stamps(result.stamp, result.agree, locked, rules.stamp_tolerance);
+    result.stamp_apart = check.apart;
+    result.stamp_untrusted = check.untrusted;
+    for (int c = 0; c < kChannels; ++c)
+      if (check.fused_from >> c & 1u) fused_stamps.push_back(result.stamp[c]);
+  } else {
+    for (int c = 0; c < kChannels; ++c)
+      if (result.agree >> c & 1u) fused_stamps.push_back(result.stamp[c]);
+  }
+  result.fused = median_stamp(fused_stamps);
   return result;
 }
 

@@ -41,7 +41,9 @@ struct Record {
   unsigned repeat() const { return static_cast<unsigned>(words.at(0) >> 20) & 0x7; }
   unsigned outlier() const { return static_cast<unsigned>(words.at(0) >> 17) & 0x7; }
   unsigned prelock() const { return static_cast<unsigned>(words.at(0) >> 14) & 0x7; }
-  uint32_t reserved() const { return static_cast<uint32_t>(words.at(0) & 0x3FFF); }
+  unsigned stamp_apart() const { return static_cast<unsigned>(words.at(0) >> 11) & 0x7; }
+  uint32_t reserved() const { return static_cast<uint32_t>(words.at(0) & 0x7FF); }
+  bool stamp_untrusted() const { return (flags() >> 1) & 1u; }
 
   bool is_telegram() const { return type() == 1 || type() == 2; }
   bool is_passage() const { return type() >= 3 && type() <= 5; }

@@ -6,6 +6,8 @@
 
 #include "tb_check.h"
 #include "tlm/qf_tlm.h"
+#include "tlm/qf_tlm_monitor.h"
+#include "voter_model.h"
 
 using namespace qf::tlm;
 
@@ -273,8 +275,10 @@ void test_voter(qf::Checker& checker) {
   auto none_pre = vote_group({{locked_done(0, good, 1000, true), 0}, {locked_done(1, good, 1040, true), 0},
                               {locked_done(2, good, 1010, true), 0}},
                              rules);
-  checker.check(none_pre.prelock == 0 && none_pre.prelock_known && none_pre.fused == 1010, "none pre-lock: median %llu",
-                static_cast<unsigned long long>(none_pre.fused));
+  checker.check(none_pre.prelock == 0 && none_pre.prelock_known && none_pre.fused == 1005 &&
+                    none_pre.stamp_apart == 2 && !none_pre.stamp_untrusted,
+                "none pre-lock, channel 1 a candidate off: fused %llu apart %u",
+                static_cast<unsigned long long>(none_pre.fused), none_pre.stamp_apart);
   auto unknown = vote_group({{locked_done(0, good, 1000, true), 0}, {done_of(1, good, 1040), 0}}, rules);
   checker.check(!unknown.prelock_known && unknown.fused == 1020, "unknown lock flag fuses every agreeing stamp");
   auto pre_outlier = vote_group({{locked_done(0, good, 1000, true), 0}, {locked_done(1, good, 1010, false), 0},
@@ -296,6 +300,199 @@ void test_voter(qf::Checker& checker) {
   std::vector<Arrival> late = {{done_of(0, good, 0), 0}, {done_of(1, good, 0), 10}, {done_of(2, good, 0), 60}};
   rules.enabled = 3;
   checker.check(vote_all(late, rules).size() == 1, "completion during the vote is ignored");
+}
+
+// One accepted group of three equal copies with the given stamps and lock flags
+VoteResult vote_stamps(const std::array<uint64_t, kChannels>& stamps, uint8_t locked, uint8_t joined = 7,
+                       uint64_t tolerance = 16) {
+  std::mt19937_64 rng(23);
+  const Telegram good = make_telegram(0x0100, rng);
+  std::vector<Arrival> group;
+  for (int c = 0; c < kChannels; ++c)
+    if (joined >> c & 1u) group.push_back({locked_done(c, good, stamps[c], locked >> c & 1u), 0});
+  VoteRules rules;
+  rules.stamp_tolerance = tolerance;
+  return vote_group(group, rules);
+}
+
+void test_stamp_comparison(qf::Checker& checker) {
+  struct Row {
+    const char* what;
+    std::array<uint64_t, kChannels> stamps;
+    uint8_t locked;
+    uint8_t joined;
+    uint8_t apart;
+    bool untrusted;
+    uint64_t fused;
+  };
+  const uint64_t base = 500000;
+  const std::vector<Row> rows = {
+      {"three locked, three pairs", {base, base + 4, base + 9}, 7, 7, 0, false, base + 4},
+      {"three locked, two pairs", {base, base + 16, base + 32}, 7, 7, 0, false, base + 16},
+      {"three locked, one pair, channel 2 a candidate late", {base, base + 3, base + 43}, 7, 7, 4, false, base + 1},
+      {"three locked, one pair, channel 0 a candidate early", {base - 40, base + 3, base}, 7, 7, 1, false, base + 1},
+      {"three locked, no pair", {base, base + 40, base + 80}, 7, 7, 7, true, base + 40},
+      {"three locked, tolerance edge", {base, base + 16, base + 33}, 7, 7, 4, false, base + 8},
+      {"two locked agreeing, one pre-lock", {base, base + 40, base + 10}, 5, 7, 0, false, base + 5},
+      {"two locked apart, one pre-lock", {base, base + 5, base + 40}, 5, 7, 5, true, base + 20},
+      {"two locked apart, two members", {base + 40, 0, base}, 5, 5, 5, true, base + 20},
+      {"two locked agreeing, two members", {base + 16, 0, base}, 5, 5, 0, false, base + 8},
+      {"one locked", {base, base + 40, base + 80}, 2, 7, 0, false, base + 40},
+      {"none locked", {base, base + 40, base + 81}, 0, 7, 0, false, base + 40},
+      {"none locked, two members", {base, base + 41, 0}, 0, 3, 0, false, base + 20},
+  };
+  for (const Row& row : rows) {
+    const VoteResult vote = vote_stamps(row.stamps, row.locked, row.joined);
+    checker.check(vote.accepted && vote.stamp_apart == row.apart && vote.stamp_untrusted == row.untrusted &&
+                      vote.fused == row.fused,
+                  "%s: apart %u untrusted %d fused %+lld, expected %u %d %+lld", row.what, vote.stamp_apart,
+                  vote.stamp_untrusted, static_cast<long long>(vote.fused - base), row.apart, row.untrusted,
+                  static_cast<long long>(row.fused - base));
+    const Header header = Header::unpack(telegram_record(vote, 0, {})[0]);
+    checker.check(header.stamp_apart == row.apart && bool(header.flags >> kFlagStampUntrusted & 1u) == row.untrusted &&
+                      header.reserved == 0,
+                  "%s: header apart %u flags %u", row.what, header.stamp_apart, header.flags);
+    checker.check(fuse_telegram(vote.stamp, vote.agree, vote.prelock) == row.fused, "%s: fused from the record",
+                  row.what);
+  }
+
+  // A wider tolerance joins the candidate-off stamp again
+  const VoteResult wide = vote_stamps({base, base + 3, base + 43}, 7, 7, 40);
+  checker.check(wide.stamp_apart == 0 && wide.fused == base + 3, "tolerance 40: apart %u", wide.stamp_apart);
+
+  // Distances across the wrap of the time base
+  const uint64_t wrap = ~uint64_t(0) - 5;
+  const VoteResult wrapped = vote_stamps({wrap, wrap + 10, wrap + 50}, 7);
+  checker.check(wrapped.stamp_apart == 4 && !wrapped.stamp_untrusted && wrapped.fused == wrap + 5,
+                "stamps across the wrap: apart %u fused %+lld", wrapped.stamp_apart,
+                static_cast<long long>(wrapped.fused - wrap));
+
+  // A disagreeing copy keeps its stamp out of the comparison
+  std::mt19937_64 rng(29);
+  const Telegram good = make_telegram(0x0100, rng);
+  Telegram other = good;
+  other.payload[2] ^= 8;
+  other.seal();
+  const VoteResult content = vote_group({{locked_done(0, good, base, true), 0}, {locked_done(1, good, base + 2, true), 0},
+                                         {locked_done(2, other, base + 40, true), 0}},
+                                        VoteRules{});
+  checker.check(content.accepted && content.agree == 3 && content.stamp_apart == 0 && content.fused == base + 1,
+                "disagreeing copy a candidate off: agree %u apart %u", content.agree, content.stamp_apart);
+
+  // The unit model's comparison against this one over random stamp sets
+  std::mt19937_64 draw(31);
+  int differences = 0;
+  for (int trial = 0; trial < 20000; ++trial) {
+    std::array<uint64_t, kChannels> stamps{};
+    const uint64_t start = trial % 5 == 0 ? ~uint64_t(0) - (draw() % 100) : draw() >> 8;
+    for (int c = 0; c < kChannels; ++c) stamps[c] = start + draw() % 100 - 50;
+    const uint8_t agree = static_cast<uint8_t>(draw() % 8);
+    const uint8_t locked = static_cast<uint8_t>(draw() % 8);
+    const unsigned tolerance = static_cast<unsigned>(draw() % 48);
+    const StampCheck model = check_stamps(stamps, agree, locked, tolerance);
+    const qf::StampComparison unit = qf::compare_stamps(agree, locked, stamps, tolerance);
+    if (model.apart != unit.apart || model.untrusted != unit.untrusted || model.fused_from != unit.fused_from)
+      ++differences;
+  }
+  checker.check(differences == 0, "%d of 20,000 random stamp sets compared differently by the unit model",
+                differences);
+
+  // The unit model's record and counts for the no-pair case
+  qf::VoteGroup group;
+  group.joined = 7;
+  for (int c = 0; c < kChannels; ++c) {
+    group.completion[c].crc_ok = true;
+    group.completion[c].stamp = base + 40 * c;
+    for (int w = 0; w < 15; ++w) group.completion[c].words[w] = good.payload[w];
+    group.completion[c].words[15] = uint64_t(good.crc) << 32;
+  }
+  qf::VoterModel unit;
+  const qf::VoteOutcome split = unit.vote(group, 2880, false, 0, 0);
+  checker.check(split.accepted && split.stamp_apart == 7 && split.stamp_untrusted && split.record[2] == base + 40 &&
+                    (split.record[0] >> 11 & 7) == 7 && (split.record[0] >> 33 & 1) == 1 &&
+                    (split.record[0] & 0x7FF) == 0,
+                "unit model, no pair: apart %u untrusted %d header 0x%016llx", split.stamp_apart,
+                split.stamp_untrusted, static_cast<unsigned long long>(split.record[0]));
+  group.completion[1].stamp = base + 3;
+  const qf::VoteOutcome one_off = unit.vote(group, 2880, false, 0, 0);
+  checker.check(one_off.stamp_apart == 4 && !one_off.stamp_untrusted && one_off.record[2] == base + 1 &&
+                    (one_off.record[0] >> 32 & 0x3F) == 0,
+                "unit model, channel 2 apart: apart %u fused %+lld", one_off.stamp_apart,
+                static_cast<long long>(one_off.record[2] - base));
+  checker.check(unit.status().stamp_apart_count == 4 && unit.status().stamp_untrusted_count == 1,
+                "unit model counts %u apart %u untrusted", unit.status().stamp_apart_count,
+                unit.status().stamp_untrusted_count);
+}
+
+// The monitor's stamp count from the voter's apart mask
+void test_monitor_stamp(qf::Checker& checker) {
+  namespace mon = qf::tlm::mon;
+  MonitorModel model;
+  MonitorInputs idle;
+  auto result = [&](uint8_t apart, bool accepted) {
+    MonitorInputs in = idle;
+    in.result.valid = true;
+    in.result.accepted = accepted;
+    in.result.eligible = 7;
+    in.result.joined = 7;
+    in.result.member = 7;
+    in.result.crc_ok = 7;
+    in.result.agree = accepted ? 7 : 0;
+    in.result.stamp_apart = apart;
+    return in;
+  };
+  auto settle = [&] {
+    for (int i = 0; i < 3; ++i) model.clock(idle);
+  };
+  auto level = [&](int channel) { return model.outputs().level[channel][mon::kCountStamp]; };
+  model.clock(idle);
+
+  // An apart member agrees, so its own good telegram leaks the count in the same update cycle
+  for (int n = 1; n <= 6; ++n) model.clock(result(4, true));
+  settle();
+  checker.check(level(2) == 1 && model.outputs().fault == 0,
+                "leak per good telegram: level %u fault %08X after six apart records", level(2),
+                model.outputs().fault);
+  model.clock(result(0, true));
+  settle();
+  checker.check(level(2) == 0, "a record with channel 2 kept leaks its level to %u", level(2));
+
+  // Without the telegram leak the count reaches the limit
+  idle.cfg.leak_telegrams = 0;
+  idle.cfg.leak_period = 0;
+  for (int n = 1; n <= 3; ++n) {
+    model.clock(result(4, true));
+    settle();
+    checker.check(level(2) == n && model.outputs().fault == 0, "stamp level %u after %d apart records", level(2), n);
+  }
+  model.clock(result(4, false));
+  settle();
+  checker.check(level(2) == 3, "rejected group counted: level %u", level(2));
+  model.clock(result(4, true));
+  settle();
+  checker.check(model.outputs().fault == mon::chan_bit(2, mon::kStamp) && model.outputs().healthy == 3,
+                "fault %08X healthy %u at the limit", model.outputs().fault, model.outputs().healthy);
+
+  // A clear empties the count
+  MonitorInputs clear = idle;
+  clear.fault_clear = 0xFFFFFFFFu;
+  model.clock(clear);
+  settle();
+  checker.check(model.outputs().fault == 0 && level(2) == 0 && model.outputs().healthy == 7,
+                "clear leaves fault %08X level %u", model.outputs().fault, level(2));
+
+  // No pair: every locked member counts, whatever its open state
+  model.clock(result(7, true));
+  settle();
+  checker.check(level(0) == 1 && level(1) == 1 && level(2) == 1, "no pair counts every channel");
+
+  // Limit 0 turns the rule off
+  idle.cfg.stamp_limit = 0;
+  for (int n = 0; n < 300; ++n) model.clock(result(2, true));
+  settle();
+  checker.check(level(1) == 255 && model.outputs().fault == 0, "level %u fault %08X with the rule off", level(1),
+                model.outputs().fault);
+  checker.check(MonitorModel::healthy_of(mon::chan_bit(1, mon::kStamp)) == 5, "bit 15 makes channel 1 unhealthy");
 }
 
 void test_records(qf::Checker& checker) {
@@ -547,6 +744,10 @@ int main() {
   test_framer_timeout(checker);
   checker.progress("voter");
   test_voter(checker);
+  checker.progress("stamp comparison");
+  test_stamp_comparison(checker);
+  checker.progress("monitor stamp count");
+  test_monitor_stamp(checker);
   checker.progress("records and buffer");
   test_records(checker);
   checker.progress("three channels end to end");
