@@ -1434,8 +1434,8 @@ Stamp comparison
 ~~~~~~~~~~~~~~~~
 
 The locked members of an accepted telegram are its agreeing members that have ``stamp_locked``
-set. Their stamps are compared in pairs. Two locked stamps agree when their distance (the signed
-64-bit difference) is at most ``stamp_tolerance`` ticks. A stamp a candidate (40 ticks) off then
+set. Their stamps are compared in pairs. Two locked stamps agree when their distance (the magnitude
+of their signed 64-bit difference) is at most ``stamp_tolerance`` ticks. A stamp a candidate (40 ticks) off then
 never agrees with one on its candidate, because stamps on their candidate lie within a few ticks
 of each other at the stamp target, while the tolerance stays below half a candidate.
 
@@ -1987,7 +1987,7 @@ Every record starts with a header word.
      - telegram: members whose sync stamp was formed before timing lock (``stamp_locked`` clear). Passage: zero.
    * - 13:11
      - stamp_apart
-     - telegram: locked members whose stamp was left out of the fused stamp or disagrees with the other locked stamp (voter section, Stamp comparison). Passage: zero.
+     - telegram: locked members whose stamp the comparison left out of the fused stamp or could not decide on (voter section, Stamp comparison). Passage: zero.
    * - 10:0
      - reserved
      - zero
