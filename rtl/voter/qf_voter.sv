@@ -102,6 +102,7 @@ module qf_voter #(
   qf_time_t                                                  fused_q;
   odo_t                                                      odo_q;
   logic                                                      centre_start_q;
+  logic                                                      stamps_start_q;
   logic           [    RecIndexWidth-1:0]                    next_index_q;
   logic                                                      next_valid_q;
   logic           [        WordWidth-1:0]                    next_data_q;
@@ -128,6 +129,7 @@ module qf_voter #(
   qf_chan_mask_t                                             centre_mask;
   logic                                                      centre_valid;
   qf_time_t                                                  centre;
+  qf_time_t       [      NumChannels-1:0]                    centre_stamps;
   qf_chan_mask_t                                             near_centre;
   logic                                                      compare_clear;
   logic                                                      compare_busy;
@@ -142,7 +144,6 @@ module qf_voter #(
   logic                                                      accept;
   logic                                                      source;
   qf_chan_mask_t                                             agree;
-  logic                                                      stamps_start;
   logic                                                      stamps_valid;
   logic           [                  2:0]                    stamps_near;
   qf_chan_mask_t                                             stamp_apart;
@@ -191,7 +192,8 @@ module qf_voter #(
       .mask_i  (centre_mask),
       .stamps_i(stamp_q),
       .valid_o (centre_valid),
-      .centre_o(centre)
+      .centre_o(centre),
+      .stamps_o(centre_stamps)
   );
 
   // Members lie within the join tolerance of the centre
@@ -238,15 +240,15 @@ module qf_voter #(
 
   assign selftest = (header_q[source][15:12] == SelfTestHeaderMark);
 
-  // Compare the stamps in pairs while the copies are read, and decide with the agree mask
-  assign stamps_start = (state_q == VoteCentre) && centre_start_q;
-
+  // Compare the stamps in pairs while the copies are read, and decide with the agree mask.
+  // The stamps are taken from the centre unit's copy, one cycle into the vote, to keep the load on
+  // stamp_q off the centre's 64-bit order path.
   qf_voter_stamps u_stamps (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .start_i       (stamps_start),
+      .start_i       (stamps_start_q),
       .tolerance_i   (cfg_i.stamp_tolerance),
-      .stamps_i      (stamp_q),
+      .stamps_i      (centre_stamps),
       .agree_i       (agree),
       .stamp_locked_i(stamp_locked_q),
       .valid_o       (stamps_valid),
@@ -373,6 +375,7 @@ module qf_voter #(
       read_word_q <= '0;
       read_issue_q <= 1'b0;
       centre_start_q <= 1'b0;
+      stamps_start_q <= 1'b0;
       next_index_q <= '0;
       next_valid_q <= 1'b0;
       fetch_q <= 1'b0;
@@ -392,6 +395,7 @@ module qf_voter #(
       result_q <= '0;
     end else begin
       centre_start_q <= 1'b0;
+      stamps_start_q <= (state_q == VoteCentre) && centre_start_q;
       read_issue_q <= 1'b0;
       ev_reject_q <= 1'b0;
       ev_outside_q <= 1'b0;

@@ -7,7 +7,8 @@ module qf_voter_centre (
     input  qf_pkg::qf_chan_mask_t                           mask_i,
     input  qf_pkg::qf_time_t      [qf_pkg::NumChannels-1:0] stamps_i,
     output logic                                            valid_o,
-    output qf_pkg::qf_time_t                                centre_o
+    output qf_pkg::qf_time_t                                centre_o,
+    output qf_pkg::qf_time_t      [qf_pkg::NumChannels-1:0] stamps_o
 );
 
   import qf_pkg::*;
@@ -129,6 +130,7 @@ module qf_voter_centre (
 
   assign valid_o  = valid_q;
   assign centre_o = centre_q;
+  assign stamps_o = stamps_q;
 
   function automatic qf_time_t signed_mean(qf_time_t base, qf_time_t other);
     qf_time_t offset;
