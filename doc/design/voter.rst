@@ -20,6 +20,9 @@ Structure
      - Group collection, bank holds, vote sequence, record output, status
    * - ``qf_voter_centre``
      - Median of three, mean of two or single stamp, two cycles
+   * - ``qf_voter_stamps``
+     - Pair distances of the stamps against ``stamp_tolerance``, apart mask,
+       untrusted flag and the channels of the fused stamp
    * - ``qf_voter_compare``
      - First pass pipeline: bitwise majority, pairwise equality,
        disagreement popcount, equality with the expected telegram
@@ -35,14 +38,16 @@ Vote sequence
    * - ``VoteIdle``, ``VoteCollect``
      - Join completions, hold their banks, count the window
    * - ``VoteCentre``
-     - Latch the odometer, centre of the joined stamps
+     - Latch the odometer, centre of the joined stamps, pair distances of
+       the stamps
    * - ``VoteSpread``, ``VoteTrim``
      - Distances to the centre in both directions, members and outliers
    * - ``VoteRead``, ``VoteDrain``
      - Read 16 words from every member in lockstep, wait for the compare
        pipeline
    * - ``VoteDecide``
-     - Accept or reject, agree mask, fused mask, classification, counters
+     - Accept or reject, agree mask, stamp comparison, fused mask,
+       classification, counters
    * - ``VoteFuse``
      - Centre of the stamps in the fused mask
    * - ``VoteRecord``
@@ -57,14 +62,30 @@ adds the carry into the upper half. When the stamps lie more than half the
 time range apart, the top bit of the halved sum is inverted, which gives the
 first stamp plus half the signed difference.
 
-Each join also keeps the completion's ``stamp_locked``. In ``VoteDecide`` the
-agree mask is ANDed with these flags, and the fused mask register takes the
-result, or the agree mask itself when the result is empty. ``VoteFuse`` hands
-that register to the centre unit where the agree mask went before, so the
-selection sits a register ahead of the median and mean stages and adds no
-logic to them. The membership centre in ``VoteCentre`` still takes every joined
-stamp. The header's ``prelock`` field is the member mask with the locked
-channels cleared.
+Each join also keeps the completion's ``stamp_locked``. The membership centre
+in ``VoteCentre`` takes every joined stamp. The header's ``prelock`` field is
+the member mask with the locked channels cleared.
+
+The stamp comparison does not need the agree mask to measure the pairs, so it
+runs at the start of the vote and only its table waits for the decision. In
+the second cycle of ``VoteCentre`` it takes the centre unit's registered copy of
+the stamps and subtracts the low halves of every pair both ways, testing each
+low half against the tolerance (bits 31:8 clear, bits 7:0 at most
+``stamp_tolerance``). In the next cycle the high halves are subtracted with the
+registered borrows, and a pair is near when the high half is zero in either
+direction with its low half within the tolerance. The copy is taken instead of
+``stamp_q`` because the extra load on ``stamp_q`` pushed the centre's 64-bit
+order path past the clock.
+
+In ``VoteDecide`` the agree mask is ANDed with the ``stamp_locked`` flags, and
+the near pairs among those locked members give the apart mask, the untrusted
+flag and the fused mask. With two or more locked members, a locked member that
+is in no near pair is apart, and no near pair at all makes the fused stamp
+untrusted. The fused mask register takes the locked members that are not apart,
+else every locked member, else the agree mask. ``VoteFuse`` hands that register
+to the centre unit, so the selection sits a register ahead of the median and
+mean stages and adds no logic to them. The apart mask and the untrusted flag are
+registered for the header and driven on ``result_o`` with the decision.
 
 The distance test uses both ``stamp - centre`` and ``centre - stamp`` and
 checks that one of them has its top 48 bits clear and its low 16 bits within
@@ -138,6 +159,30 @@ Assertions
    * - ``a_fuse_locked``
      - The fused mask is a non-empty part of the agree mask and holds no
        pre-lock member while an agreeing member is locked
+   * - ``a_near_split``
+     - The split pair test equals the test on the full signed 64-bit
+       difference
+   * - ``a_apart_locked``, ``a_apart_within_locked``
+     - Apart members are locked agreeing members, and a rejected group marks
+       none
+   * - ``a_untrusted_pairs``, ``a_untrusted_unpaired``
+     - The fused stamp is untrusted exactly when two or more locked agreeing
+       members have no near pair
+   * - ``a_stamps_ready``
+     - The pair test has finished in the decision cycle
+   * - ``a_fused_kept``
+     - With a locked member that is not apart, the fused stamp is the centre
+       of the stamps of those members
+   * - ``a_record_marks``, ``a_header_marks``
+     - The record header carries the apart mask and untrusted flag of the
+       decision
+   * - ``a_count_saturates``, ``a_count_rises``
+     - Every counter holds at 65,535 and never steps back outside reset
+
+The trackers that only feed assertions (the outgoing word index, the header's
+prelock mask, the vote cycle count, the reference centre and the counter
+history) stand under ``ifndef SYNTHESIS``, so synthesis drops them together
+with the assertions that read them.
 
 Verification
 ------------
@@ -172,7 +217,8 @@ predicts every record word, the rejections and the status.
        both stamps in W3 and W4
    * - Three members with one, two and three pre-lock, and with none
      - Mean of the two locked, the one locked stamp, median of all three,
-       median of all three, ``prelock`` 2, 5, 7 and 0
+       and with none the mean of the agreeing pair (one stamp a candidate
+       off, apart), ``prelock`` 2, 5, 7 and 0
    * - Two members, both pre-lock
      - Mean of the two, ``prelock`` 5
    * - The only locked member holds a different telegram
@@ -201,6 +247,24 @@ predicts every record word, the rejections and the status.
    * - 300 random groups with random backpressure, stamps across the wrap and
        one completion in three pre-lock
      - Model, word by word, and the result of every group against the model
+   * - Stamp comparison: every row of the table, a chain of two agreeing
+       pairs, distances of exactly ``stamp_tolerance`` and one more (at 16, 0
+       and 255), stamps across the wrap of the time base and across bit 32,
+       untrusted with two and with three locked members, one and no locked
+       member, a locked member outside the agree mask
+     - W0 bits 13:11, flags bit 1, W2 and ``result_o`` against values worked
+       out by hand, and the rise of both stamp counts
+   * - Self-test records with no agreeing pair (outside a self-test) and with
+       one (inside)
+     - Outside and untrusted flags side by side, apart mask, fused stamp
+   * - Rejected groups with locked stamps 40 ticks apart
+     - No apart mask, no untrusted flag, counts unchanged
+   * - 400 random groups of locked and pre-lock stamps within 24 ticks,
+       some a candidate off, random tolerance and enables
+     - Model, word by word, and every row of the table reached at least 10
+       times
+   * - 65,536 groups with three locked stamps 40 ticks apart
+     - ``stamp_apart_count`` and ``stamp_untrusted_count`` saturate at 65,535
    * - All three channels complete on every cycle for 22,000 cycles behind a
        held record
      - ``lost_count`` saturates at 65,535
@@ -208,11 +272,11 @@ predicts every record word, the rejections and the status.
 Every group is also checked for exactly one ``result_o`` and 16 reads of the
 expected telegram in step with the members' reads.
 
-Both simulators pass. The last run of ``make unit-voter`` ended with
-``1144212 passed, 0 failed``, and the longest vote took 73 cycles without the
-stalled cycles.
+The last run of ``make unit-voter`` ended with ``16084184 passed, 0 failed``,
+and the longest vote took 73 cycles without the stalled cycles, as before the
+stamp comparison.
 
-Synthesis of the voter alone (``make synth-unit UNIT=voter``) gives 11,388 cells and a setup
-slack of +126 ps at the slow corner with ideal clocks, on a path from ``chan_enable_i`` into
-``lost_count``. Not done yet: a formal proof of the
-record invariant.
+Synthesis of the voter alone (``make synth-unit UNIT=voter``) gives 12,352 cells and 2,771
+registers, with a setup slack of +212.7 ps at the slow corner with ideal clocks (+251 ps in the
+layout estimate), on a path from ``chan_healthy_i`` into ``lost_count``. Not done yet: a formal
+proof of the record invariant.
