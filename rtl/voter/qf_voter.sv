@@ -240,9 +240,9 @@ module qf_voter #(
 
   assign selftest = (header_q[source][15:12] == SelfTestHeaderMark);
 
-  // Compare the stamps in pairs while the copies are read, and decide with the agree mask.
-  // The stamps are taken from the centre unit's copy, one cycle into the vote, to keep the load on
-  // stamp_q off the centre's 64-bit order path.
+  // Compare the stamps in pairs, then decide with the agree mask
+  // The stamps come from the centre unit's copy one cycle into the vote, because reading stamp_q
+  // here loaded the centre's 64-bit order path past the clock.
   qf_voter_stamps u_stamps (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
