@@ -272,9 +272,9 @@ predicts every record word, the rejections and the status.
 Every group is also checked for exactly one ``result_o`` and 16 reads of the
 expected telegram in step with the members' reads.
 
-The last run of ``make unit-voter`` ended with ``16084184 passed, 0 failed``,
-and the longest vote took 73 cycles without the stalled cycles, as before the
-stamp comparison.
+Both simulators pass. The last run of ``make unit-voter`` ended with
+``16084184 passed, 0 failed``, and the longest vote took 73 cycles without the
+stalled cycles, as before the stamp comparison.
 
 Synthesis of the voter alone (``make synth-unit UNIT=voter``) gives 12,352 cells and 2,771
 registers, with a setup slack of +212.7 ps at the slow corner with ideal clocks (+251 ps in the
