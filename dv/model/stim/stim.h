@@ -66,6 +66,14 @@ class AnalogPath {
   void finish();
 };
 
+// Carrier phase ramp, linear over its duration. A ramp of the transponder moves the bit boundaries
+// with it, as the phase noise does, while a ramp of one channel's carrier leaves them in place.
+struct PhaseRamp {
+  double start_ns = 0.0;         // transmitter time
+  double duration_ns = 0.0;
+  double degrees = 0.0;
+};
+
 // Channel faults applied at the ADC
 
 enum class Fault { None, StuckBit, FrozenWord, NoiseOnly, Overdrive, NoSignal };
@@ -83,14 +91,7 @@ struct ChannelSetup {
   int stuck_value = 1;
   double overdrive = 4.0;        // amplitude factor for Fault::Overdrive
   std::vector<double> phase_steps_ns;  // 180 degree steps of this channel's carrier (transmitter time)
-};
-
-// Carrier phase ramp of the transponder, linear over its duration. The bit boundaries follow it,
-// as they follow the phase noise.
-struct PhaseRamp {
-  double start_ns = 0.0;         // transmitter time
-  double duration_ns = 0.0;
-  double degrees = 0.0;
+  std::vector<PhaseRamp> carrier_ramps;  // ramps of this channel's carrier alone, the boundaries stay
 };
 
 struct Setup {
@@ -148,6 +149,7 @@ class Generator {
   double phase_noise(double t_tx) const;
   double ramp_phase(int64_t grid) const;  // summed ramps at a point of the phase grid, in rad
   double carrier_phase(double t_tx) const;  // total phase since the first boundary, in rad
+  double channel_ramp(int channel, double t_tx) const;  // the channel's own carrier ramps, in rad
   void extend_walk(int64_t index) const;
 
   struct Event {

@@ -140,6 +140,14 @@ inline stim::Payload to_stim(const tlm::Telegram& telegram) {
   return payload;
 }
 
+inline std::string mask_text(unsigned mask) {
+  std::string text;
+  for (int c = kChannels - 1; c >= 0; --c) text += (mask >> c & 1u) ? '1' : '0';
+  return text;
+}
+
+inline unsigned popcount(unsigned value) { return static_cast<unsigned>(__builtin_popcount(value)); }
+
 // Record invariants, checked on every record in arrival order
 
 class Invariants {
@@ -147,6 +155,7 @@ class Invariants {
   explicit Invariants(Harness& tb) : tb_(tb) {}
 
   void allow_gap(bool allow) { allow_gap_ = allow; }
+  void set_stamp_tolerance(uint64_t ticks) { stamp_tolerance_ = ticks; }
   uint64_t gaps() const { return gaps_; }
   uint64_t count() const { return count_; }
 
@@ -185,6 +194,7 @@ class Invariants {
                     "record %u: masks member %u crc_ok %u agree %u repeat %u outlier %u prelock %u", sequence,
                     record.member(), record.crc_ok(), record.agree(), record.repeat(), record.outlier(),
                     record.prelock());
+      checker.check((record.flags() >> 2) == 0, "record %u: telegram flags 0x%02X", sequence, record.flags());
       const bool self_test = (record.words.size() > 10) && (record.words[10] >> 60) == 0xF;
       checker.check((type == tlm::kRecSelfTest) == self_test, "record %u: type %u for header 0x%04X", sequence, type,
                     static_cast<unsigned>(record.words.size() > 10 ? record.words[10] >> 48 : 0));
@@ -199,6 +209,15 @@ class Invariants {
         checker.check(record.fused_stamp() == fused_of(record), "record %u: fused stamp %llu, channels give %llu",
                       sequence, static_cast<unsigned long long>(record.fused_stamp()),
                       static_cast<unsigned long long>(fused_of(record)));
+
+        // Repeat the stamp comparison on the record's own stamps and masks
+        const tlm::StampCheck own = stamp_check_of(record);
+        checker.check(record.stamp_apart() == own.apart && record.stamp_untrusted() == own.untrusted,
+                      "record %u: stamp_apart %s untrusted %d, its stamps %+lld/%+lld/%+lld from W2 with agree %s "
+                      "prelock %s give %s %d",
+                      sequence, mask_text(record.stamp_apart()).c_str(), record.stamp_untrusted(),
+                      relative(record, 0), relative(record, 1), relative(record, 2), mask_text(record.agree()).c_str(),
+                      mask_text(record.prelock()).c_str(), mask_text(own.apart).c_str(), own.untrusted);
         for (int c = 0; c < kChannels; ++c)
           if (!((record.member() | record.outlier()) >> c & 1u))
             checker.check(record.channel_stamp(c) == 0 && record.disagree(c) == 0,
@@ -211,9 +230,10 @@ class Invariants {
     } else if (record.is_passage()) {
       checker.check(record.words.size() == tlm::kPassageRecordWords, "record %u: %zu words", sequence,
                     record.words.size());
-      checker.check(record.crc_ok() == 0 && record.repeat() == 0 && record.outlier() == 0 && record.prelock() == 0,
-                    "record %u: passage header with crc_ok %u repeat %u outlier %u prelock %u", sequence,
-                    record.crc_ok(), record.repeat(), record.outlier(), record.prelock());
+      checker.check(record.crc_ok() == 0 && record.repeat() == 0 && record.outlier() == 0 && record.prelock() == 0 &&
+                        record.stamp_apart() == 0,
+                    "record %u: passage header with crc_ok %u repeat %u outlier %u prelock %u stamp_apart %u", sequence,
+                    record.crc_ok(), record.repeat(), record.outlier(), record.prelock(), record.stamp_apart());
       if (type != tlm::kRecPassExit)
         checker.check(record.flags() == 0 && record.agree() == 0 && record.passage_centre() == 0,
                       "record %u: entry or stopped record with flags %u agree %u", sequence, record.flags(),
@@ -251,16 +271,29 @@ class Invariants {
     }
   }
 
-  // Fused stamp of a telegram record from its own channel stamps and masks
-  static uint64_t fused_of(const Record& record) {
+  // Stamp comparison and fused stamp of a telegram record from its own channel stamps and masks
+  tlm::StampCheck stamp_check_of(const Record& record) const {
     std::array<uint64_t, tlm::kChannels> stamps{};
     for (int c = 0; c < kChannels; ++c) stamps[c] = record.channel_stamp(c);
-    return tlm::fuse_telegram(stamps, static_cast<uint8_t>(record.agree()), static_cast<uint8_t>(record.prelock()));
+    const uint8_t agree = static_cast<uint8_t>(record.agree());
+    return tlm::check_stamps(stamps, agree, agree & ~record.prelock() & 7u, stamp_tolerance_);
+  }
+
+  uint64_t fused_of(const Record& record) const {
+    std::array<uint64_t, tlm::kChannels> stamps{};
+    for (int c = 0; c < kChannels; ++c) stamps[c] = record.channel_stamp(c);
+    return tlm::fuse(stamps, stamp_check_of(record).fused_from);
+  }
+
+  static long long relative(const Record& record, int channel) {
+    const bool joined = (record.member() | record.outlier()) >> channel & 1u;
+    return joined ? static_cast<long long>(record.channel_stamp(channel) - record.fused_stamp()) : 0;
   }
 
  private:
   Harness& tb_;
   bool allow_gap_ = false;
+  uint64_t stamp_tolerance_ = QF_VOTE_STAMP_TOLERANCE_RESET;
   uint64_t gaps_ = 0;
   uint64_t count_ = 0;
   std::optional<unsigned> last_sequence_;
@@ -276,13 +309,10 @@ struct Compare {
   std::vector<double> stamp_errors;
   std::vector<int> matched;  // record index per prediction, -1 when missing
   uint64_t prelock_unchecked = 0;  // records whose prelock mask the model could not predict
+  uint64_t vote_stamp_tolerance = QF_VOTE_STAMP_TOLERANCE_RESET;
+  unsigned apart_expected = 0;      // apart channels over the matched records
+  unsigned untrusted_expected = 0;
 };
-
-inline std::string mask_text(unsigned mask) {
-  std::string text;
-  for (int c = kChannels - 1; c >= 0; --c) text += (mask >> c & 1u) ? '1' : '0';
-  return text;
-}
 
 // Match each telegram record with the accepted vote of the nearest sync and compare every word the model fixes
 inline void compare_telegrams(Harness& tb, const Scene& scene, const std::vector<Record>& records,
@@ -310,8 +340,20 @@ inline void compare_telegrams(Harness& tb, const Scene& scene, const std::vector
                                                        odometers.empty() ? tlm::Odometer{} : odometers[found]);
     const unsigned seq = record.sequence();
 
+    // Stamp comparison of the model, under the record's own prelock mask where the model has no lock flags
+    const unsigned lock_mask = vote.prelock_known ? vote.prelock : record.prelock();
+    const tlm::StampCheck stamps_want =
+        tlm::check_stamps(vote.stamp, vote.agree, vote.agree & ~lock_mask & 7u, compare.vote_stamp_tolerance);
+    compare.apart_expected += popcount(stamps_want.apart);
+    compare.untrusted_expected += stamps_want.untrusted ? 1 : 0;
+    checker.check(record.stamp_apart() == stamps_want.apart && record.stamp_untrusted() == stamps_want.untrusted,
+                  "record %u: stamp_apart %s untrusted %d, expected %s %d", seq, mask_text(record.stamp_apart()).c_str(),
+                  record.stamp_untrusted(), mask_text(stamps_want.apart).c_str(), stamps_want.untrusted);
+
     // Header and CRC word
-    const tlm::Header want = tlm::Header::unpack(words[0]);
+    tlm::Header want = tlm::Header::unpack(words[0]);
+    want.flags = uint8_t((want.flags & ~(1u << tlm::kFlagStampUntrusted)) |
+                         (stamps_want.untrusted ? 1u : 0u) << tlm::kFlagStampUntrusted);
     checker.check(record.type() == want.type && record.length() == want.length && record.flags() == want.flags,
                   "record %u: type %u length %u flags %u, expected %u %u %u", seq, record.type(), record.length(),
                   record.flags(), want.type, want.length, want.flags);
@@ -360,9 +402,8 @@ inline void compare_telegrams(Harness& tb, const Scene& scene, const std::vector
                     c, static_cast<unsigned long long>(record.channel_stamp(c)), truth[c]);
       tb.checker().progress("record %u: channel %d stamp error %+.2f ticks", seq, c, error);
     }
-    // Fuse the truths of the locked agreeing channels, taking the record's own mask when the model has none
-    const unsigned prelock = vote.prelock_known ? vote.prelock : record.prelock();
-    const unsigned fused_from = (vote.agree & ~prelock) ? (vote.agree & ~prelock) : vote.agree;
+    // Fuse the truths of the channels that the model's stamp comparison keeps
+    const unsigned fused_from = stamps_want.fused_from;
     std::vector<double> agreeing;
     for (int c = 0; c < kChannels; ++c)
       if (fused_from >> c & 1u) agreeing.push_back(truth[c]);
@@ -449,7 +490,5 @@ inline void drain(Harness& tb, uint64_t max_cycles) {
       },
       max_cycles);
 }
-
-inline unsigned popcount(unsigned value) { return static_cast<unsigned>(__builtin_popcount(value)); }
 
 }  // namespace qf::flow

@@ -71,7 +71,7 @@ Outcome run_from_reset(Harness& tb, Scene& scene) {
 }
 
 // Vote counters against the model
-void check_vote_counts(Harness& tb, const tlm::Prediction& prediction) {
+void check_vote_counts(Harness& tb, const tlm::Prediction& prediction, const Compare& compare) {
   const uint32_t counts = tb.apb_read(QF_VOTE_COUNT_OFFSET);
   const unsigned accepted = field(counts, QF_VOTE_COUNT_ACCEPTED_MASK, QF_VOTE_COUNT_ACCEPTED_LSB);
   const unsigned rejected = field(counts, QF_VOTE_COUNT_REJECTED_MASK, QF_VOTE_COUNT_REJECTED_LSB);
@@ -79,6 +79,18 @@ void check_vote_counts(Harness& tb, const tlm::Prediction& prediction) {
   const size_t want_rejected = prediction.votes.size() - want_accepted;
   tb.checker().check(accepted == want_accepted, "accepted count %u, expected %zu", accepted, want_accepted);
   tb.checker().check(rejected == want_rejected, "rejected count %u, expected %zu", rejected, want_rejected);
+
+  // Stamp comparison counts, summed over the records' expected comparisons
+  const uint32_t stamp = tb.apb_read(QF_VOTE_STAMP_COUNT_OFFSET);
+  const unsigned apart = field(stamp, QF_VOTE_STAMP_COUNT_APART_MASK, QF_VOTE_STAMP_COUNT_APART_LSB);
+  const unsigned untrusted = field(stamp, QF_VOTE_STAMP_COUNT_UNTRUSTED_MASK, QF_VOTE_STAMP_COUNT_UNTRUSTED_LSB);
+  const size_t unmatched = std::count(compare.matched.begin(), compare.matched.end(), -1);
+  tb.checker().check(unmatched == 0 && compare.matched.size() == want_accepted,
+                     "stamp counts not predicted: %zu of %zu accepted telegrams without a record", unmatched,
+                     want_accepted);
+  tb.checker().check(apart == compare.apart_expected && untrusted == compare.untrusted_expected,
+                     "stamp counts %u apart %u untrusted, expected %u %u", apart, untrusted, compare.apart_expected,
+                     compare.untrusted_expected);
 }
 
 void check_disagree_counts(Harness& tb, const tlm::Prediction& prediction) {
@@ -118,7 +130,7 @@ QF_TEST(flow_clean) {
   Outcome outcome = run_scene(tb, scene, invariants, odometer, 1.0);
   tb.checker().check(outcome.prediction.accepted().size() == 3, "model accepts %zu telegrams, expected 3",
                      outcome.prediction.accepted().size());
-  check_vote_counts(tb, outcome.prediction);
+  check_vote_counts(tb, outcome.prediction, outcome.compare);
   check_crc_counts(tb, outcome.prediction);
   check_disagree_counts(tb, outcome.prediction);
 }
@@ -144,7 +156,7 @@ QF_TEST(flow_phase_step) {
   if (tb.checker().check(accepted.size() == 3, "model accepts %zu telegrams, expected 3", accepted.size()))
     tb.checker().check(accepted[1]->agree == (7u & ~(1u << channel)) && accepted[1]->disagree[channel] == 1,
                        "model leaves channel %d out of the second telegram", channel);
-  check_vote_counts(tb, outcome.prediction);
+  check_vote_counts(tb, outcome.prediction, outcome.compare);
   check_crc_counts(tb, outcome.prediction);
   check_disagree_counts(tb, outcome.prediction);
 
@@ -198,7 +210,7 @@ QF_TEST(flow_phase_step_bits) {
   Outcome outcome = run_from_reset(tb, scene);
   const auto accepted = outcome.prediction.accepted();
   if (!tb.checker().check(accepted.size() == 5, "model accepts %zu telegrams, expected 5", accepted.size())) return;
-  check_vote_counts(tb, outcome.prediction);
+  check_vote_counts(tb, outcome.prediction, outcome.compare);
   check_crc_counts(tb, outcome.prediction);
   check_disagree_counts(tb, outcome.prediction);
 
@@ -298,7 +310,7 @@ QF_TEST(flow_faults) {
   tb.checker().check(outcome.prediction.accepted().size() == (decoding >= 2 ? 2u : 0u),
                      "model accepts %zu telegrams with %zu decoding channels", outcome.prediction.accepted().size(),
                      decoding);
-  check_vote_counts(tb, outcome.prediction);
+  check_vote_counts(tb, outcome.prediction, outcome.compare);
   check_crc_counts(tb, outcome.prediction);
 
   // The frozen channel shows as frozen and the others do not
@@ -320,7 +332,7 @@ QF_TEST(flow_entry_mid) {
   if (tb.checker().check(accepted.size() == 2, "model accepts %zu telegrams, expected 2", accepted.size()))
     tb.checker().check(accepted[0]->index[0] + scene.first_bit[0] == stim::kPreambleBits + stim::kTelegramBits,
                        "model starts with the second telegram");
-  check_vote_counts(tb, outcome.prediction);
+  check_vote_counts(tb, outcome.prediction, outcome.compare);
 }
 
 // A near-copy of the sync word inside the data, entered ahead of it
@@ -337,7 +349,7 @@ QF_TEST(flow_false_sync) {
   tb.checker().check(accepted.size() == 2, "model accepts %zu telegrams, expected 2", accepted.size());
   tb.checker().check(outcome.prediction.votes.size() == 3 && !outcome.prediction.votes[0].accepted,
                      "model rejects the false capture first");
-  check_vote_counts(tb, outcome.prediction);
+  check_vote_counts(tb, outcome.prediction, outcome.compare);
 }
 
 // Four bits of skew at -5 kHz with noise; part 1 puts two channels late
@@ -377,7 +389,7 @@ QF_TEST(flow_skew) {
       outcome.compare.stamp_errors.empty() ? 1e9 : std::sqrt(sum / outcome.compare.stamp_errors.size()) * kTickNs;
   tb.checker().progress("stamp error %.2f ns RMS over %zu stamps", rms_ns, outcome.compare.stamp_errors.size());
   tb.checker().check(rms_ns <= 25.0, "stamp error %.2f ns RMS, target 25 ns", rms_ns);
-  check_vote_counts(tb, outcome.prediction);
+  check_vote_counts(tb, outcome.prediction, outcome.compare);
 }
 
 // Stalled host: the buffer fills, later records are dropped and counted, and numbers show the gap
@@ -486,7 +498,7 @@ QF_TEST(flow_reset) {
   for (const Record& record : outcome.records)
     tb.checker().check(record.words.size() == record.length(), "record %u cut by the reset reached the host",
                        record.sequence());
-  check_vote_counts(tb, outcome.prediction);
+  check_vote_counts(tb, outcome.prediction, outcome.compare);
 }
 
 // An APB access in the first cycle after reset
@@ -527,7 +539,7 @@ QF_TEST(flow_selftest_header) {
   const auto accepted = outcome.prediction.accepted();
   tb.checker().check(accepted.size() == 2 && accepted[0]->copy.self_test(), "model accepts %zu self-test telegrams",
                      accepted.size());
-  check_vote_counts(tb, outcome.prediction);
+  check_vote_counts(tb, outcome.prediction, outcome.compare);
   const unsigned selftests = field(tb.apb_read(QF_VOTE_CLASS_OFFSET), QF_VOTE_CLASS_SELFTEST_MASK,
                                    QF_VOTE_CLASS_SELFTEST_LSB);
   tb.checker().check(selftests == accepted.size(), "self-test count %u, expected %zu", selftests, accepted.size());
@@ -584,7 +596,7 @@ QF_TEST(flow_random) {
 
   // A stamp nearer the next carrier candidate than the right one is wrong
   Outcome outcome = run_scene(tb, scene, invariants, {}, noisy ? 20.0 : 1.0);
-  check_vote_counts(tb, outcome.prediction);
+  check_vote_counts(tb, outcome.prediction, outcome.compare);
   check_crc_counts(tb, outcome.prediction);
   check_disagree_counts(tb, outcome.prediction);
 

@@ -35,6 +35,13 @@ struct HostView {
   std::array<std::array<uint8_t, mon::kCounts>, mon::kChannels> level{};
 };
 
+// Levels of one channel as adc/lock/crc/missing/stamp
+inline std::string level_text(const std::array<uint8_t, mon::kCounts>& level) {
+  std::string text;
+  for (int k = 0; k < mon::kCounts; ++k) text += (k ? "/" : "") + std::to_string(level[k]);
+  return text;
+}
+
 inline HostView read_monitor(Harness& tb) {
   HostView view;
   view.fault = tb.apb_read(QF_FAULT_OFFSET);
@@ -49,10 +56,16 @@ inline HostView read_monitor(Harness& tb) {
     view.level[c][mon::kCountMissing] =
         static_cast<uint8_t>(field(level, QF_MON_LEVEL_MISSING_MASK, QF_MON_LEVEL_MISSING_LSB));
   }
-  tb.checker().progress("monitor: fault %08X healthy %s safe %d levels %u/%u/%u/%u %u/%u/%u/%u %u/%u/%u/%u", view.fault,
-                        flow::mask_text(view.healthy).c_str(), view.safe_state, view.level[0][0], view.level[0][1],
-                        view.level[0][2], view.level[0][3], view.level[1][0], view.level[1][1], view.level[1][2],
-                        view.level[1][3], view.level[2][0], view.level[2][1], view.level[2][2], view.level[2][3]);
+  const uint32_t stamp = tb.apb_read(QF_MON_STAMP_LEVEL_OFFSET);
+  view.level[0][mon::kCountStamp] =
+      static_cast<uint8_t>(field(stamp, QF_MON_STAMP_LEVEL_CHAN0_MASK, QF_MON_STAMP_LEVEL_CHAN0_LSB));
+  view.level[1][mon::kCountStamp] =
+      static_cast<uint8_t>(field(stamp, QF_MON_STAMP_LEVEL_CHAN1_MASK, QF_MON_STAMP_LEVEL_CHAN1_LSB));
+  view.level[2][mon::kCountStamp] =
+      static_cast<uint8_t>(field(stamp, QF_MON_STAMP_LEVEL_CHAN2_MASK, QF_MON_STAMP_LEVEL_CHAN2_LSB));
+  tb.checker().progress("monitor: fault %08X healthy %s safe %d levels %s %s %s", view.fault,
+                        flow::mask_text(view.healthy).c_str(), view.safe_state, level_text(view.level[0]).c_str(),
+                        level_text(view.level[1]).c_str(), level_text(view.level[2]).c_str());
   return view;
 }
 
@@ -69,9 +82,8 @@ inline void check_view(Harness& tb, const HostView& got, const tlm::MonitorOutpu
                 tb.dut().safe_state_o, want.safe_state);
   if (!levels) return;
   for (int c = 0; c < kChannels; ++c)
-    checker.check(got.level[c] == want.level[c], "%s: channel %d levels %u/%u/%u/%u, expected %u/%u/%u/%u", when, c,
-                  got.level[c][0], got.level[c][1], got.level[c][2], got.level[c][3], want.level[c][0],
-                  want.level[c][1], want.level[c][2], want.level[c][3]);
+    checker.check(got.level[c] == want.level[c], "%s: channel %d levels %s, expected %s", when, c,
+                  level_text(got.level[c]).c_str(), level_text(want.level[c]).c_str());
 }
 
 // Monitor configuration through the shadow registers and one apply
@@ -85,10 +97,11 @@ inline void configure(Harness& tb, const tlm::MonitorConfig& cfg) {
   write_reg(tb, QF_MON_SPREAD_OFFSET, cfg.spread_limit);
   write_reg(tb, QF_MON_OVERDUE_OFFSET, cfg.overdue_time);
   write_reg(tb, QF_MON_SAFE_MASK_OFFSET, cfg.safe_mask);
+  write_reg(tb, QF_MON_STAMP_OFFSET, uint32_t(cfg.stamp_limit) << QF_MON_STAMP_LIMIT_LSB);
   tb.checker().check(flow::apply_config(tb), "monitor configuration not applied");
-  tb.checker().progress("monitor configured: limits %u %u %u %u, leak %u, watchdog %u, mask %08X at cycle %llu",
-                        cfg.adc_limit, cfg.lock_limit, cfg.crc_limit, cfg.missing_limit, cfg.leak_period,
-                        cfg.watchdog_time, cfg.safe_mask, ull(tb.cycle()));
+  tb.checker().progress("monitor configured: limits %u %u %u %u %u, leak %u, watchdog %u, mask %08X at cycle %llu",
+                        cfg.adc_limit, cfg.lock_limit, cfg.crc_limit, cfg.missing_limit, cfg.stamp_limit,
+                        cfg.leak_period, cfg.watchdog_time, cfg.safe_mask, ull(tb.cycle()));
 }
 
 // Watch safe_state_o in every cycle and remember its edges
@@ -177,6 +190,7 @@ class Replay {
       r.member = vote.member & eligible;
       r.crc_ok = vote.crc_ok & eligible;
       r.agree = vote.agree & eligible;
+      r.stamp_apart = vote.stamp_apart & eligible;
       r.accepted = vote.accepted;
     });
   }
@@ -254,6 +268,7 @@ inline tlm::MonitorConfig reset_config() {
   cfg.spread_limit = QF_MON_SPREAD_LIMIT_RESET;
   cfg.overdue_time = QF_MON_OVERDUE_TIME_RESET;
   cfg.safe_mask = QF_MON_SAFE_MASK_MASK_RESET;
+  cfg.stamp_limit = QF_MON_STAMP_LIMIT_RESET;
   return cfg;
 }
 

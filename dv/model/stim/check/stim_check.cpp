@@ -210,6 +210,54 @@ void check_phase_ramps(qf::Checker& checker) {
   }
 }
 
+void check_carrier_ramps(qf::Checker& checker) {
+  // A ramp of one channel's carrier turns that channel alone and leaves every boundary in place
+  Setup setup;
+  std::mt19937_64 rng(37);
+  setup.telegrams = {random_payload(rng)};
+  setup.carrier_offset_hz = -5000.0;
+  setup.start_ns = 1234.5;
+  setup.seed = 41;
+  for (auto& path : setup.path) path = AnalogPath::identity();
+  for (auto& ch : setup.channel) {
+    ch.noise = false;
+    ch.amplitude = 1.0;
+  }
+  Generator plain(setup);
+  const double period = plain.bit_period_ns();
+  const double ramp_start = setup.start_ns + 300.4 * period;
+  const double ramp_length = 24.0 * period;
+  setup.channel[1].carrier_ramps.push_back({ramp_start, ramp_length, 180.0});
+  Generator ramped(setup);
+
+  // Compare boundaries and samples before, during and after the ramp
+  int moved = 0;
+  for (int64_t n = 1; n < 600; ++n) moved += ramped.boundary_ns(n) != plain.boundary_ns(n);
+  double before = 0.0;
+  double after = 0.0;
+  double others = 0.0;
+  for (int i = 0; i < 4000; ++i) {
+    const double early = setup.start_ns + 10.0 * period + i * 0.731;
+    const double late = ramp_start + ramp_length + 5.0 * period + i * 0.731;
+    const double mid = ramp_start + 0.5 * ramp_length + i * 0.0731;
+    before = std::max(before, std::abs(ramped.analog(1, early) - plain.analog(1, early)));
+    after = std::max(after, std::abs(ramped.analog(1, late) + plain.analog(1, late)));
+    others = std::max(others, std::abs(ramped.analog(0, late) - plain.analog(0, late)) +
+                                  std::abs(ramped.analog(2, mid) - plain.analog(2, mid)));
+  }
+  checker.progress("carrier ramp of 180 degrees on channel 1: %d boundaries moved, worst differences %.2e before, "
+                   "%.2e after (inverted), %.2e on the other channels",
+                   moved, before, after, others);
+  checker.check(moved == 0, "carrier ramp moved %d boundaries", moved);
+  checker.check(before < 1e-9 && after < 1e-9 && others < 1e-9,
+                "carrier ramp: differences %.2e before, %.2e after, %.2e on other channels", before, after, others);
+
+  // Half way through, the channel lies a quarter turn from the plain carrier
+  const double mid = ramp_start + 0.5 * ramp_length;
+  const double turned = std::hypot(ramped.analog(1, mid), plain.analog(1, mid));
+  checker.check(std::abs(turned - 1.0) < 1e-9, "carrier ramp half way: magnitude %.9f of the pair, expected 1", turned);
+}
+
 void check_noise(qf::Checker& checker) {
   // Measure the noise variance before onset
   Setup setup;
@@ -349,6 +397,8 @@ int main() {
   check_noisy_boundaries(checker);
   checker.progress("bit boundaries with a carrier phase ramp");
   check_phase_ramps(checker);
+  checker.progress("carrier phase ramp of one channel");
+  check_carrier_ramps(checker);
   checker.progress("noise");
   check_noise(checker);
   checker.progress("analog paths");
