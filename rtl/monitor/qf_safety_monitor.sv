@@ -45,7 +45,7 @@ module qf_safety_monitor #(
 
   localparam int unsigned PhaseWidth = $clog2(CyclesPerBit);
   localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(CyclesPerBit - 1);
-  localparam int unsigned ChanFaultBits = FaultPassage + 1;
+  localparam int unsigned ChanFaultBits = FaultStamp + 1;
   localparam logic [FaultWidth-1:0] UsedBits = used_bits();
   localparam int unsigned RecTypeWidth = $bits(qf_rec_type_e);
 
@@ -53,6 +53,7 @@ module qf_safety_monitor #(
   qf_chan_mask_t                                      lock_q;
   qf_chan_mask_t                                      crc_q;
   qf_chan_mask_t                                      missing_q;
+  qf_chan_mask_t                                      stamp_q;
   qf_chan_mask_t                                      content_q;
   qf_chan_mask_t                                      good_q;
   logic          [NumChannels-1:0][              7:0] good_count_q;
@@ -148,6 +149,7 @@ module qf_safety_monitor #(
       lock_q <= '0;
       crc_q <= '0;
       missing_q <= '0;
+      stamp_q <= '0;
       content_q <= '0;
       good_q <= '0;
       selftest_pass_q <= '0;
@@ -164,6 +166,7 @@ module qf_safety_monitor #(
             chan_open_i[c] && other_valid[c];
         missing_q[c] <= result_i.valid && result_i.accepted && result_i.eligible[c] &&
             chan_open_i[c] && !(result_i.joined[c] && result_i.crc_ok[c]);
+        stamp_q[c] <= result_i.valid && result_i.accepted && result_i.stamp_apart[c];
         content_q[c] <= result_i.valid && result_i.accepted && result_i.member[c] &&
             result_i.crc_ok[c] && !result_i.agree[c];
         good_q[c] <= result_i.valid && result_i.accepted && !result_i.selftest &&
@@ -262,11 +265,13 @@ module qf_safety_monitor #(
         .lock_limit_i   (cfg_i.lock_limit),
         .crc_limit_i    (cfg_i.crc_limit),
         .missing_limit_i(cfg_i.missing_limit),
+        .stamp_limit_i  (cfg_i.stamp_limit),
         .leak_i         (chan_leak[c]),
         .adc_i          (adc_q[c]),
         .lock_i         (lock_q[c]),
         .crc_i          (crc_q[c]),
         .missing_i      (missing_q[c]),
+        .stamp_i        (stamp_q[c]),
         .content_i      (content_q[c]),
         .selftest_pass_i(selftest_pass_q[c]),
         .selftest_fail_i(selftest_fail_q[c]),
@@ -442,6 +447,11 @@ module qf_safety_monitor #(
         result_i.valid && result_i.accepted && result_i.member[c] && result_i.crc_ok[c] &&
         !result_i.agree[c] |-> ##2 !healthy_o[c] && fault_q[FaultChanBits*c+FaultContent]);
 
+    a_stamp_latency :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        result_i.valid && result_i.accepted && result_i.stamp_apart[c] ##1
+        cfg_i.stamp_limit == 8'd1 |=> !healthy_o[c] && fault_q[FaultChanBits*c+FaultStamp]);
+
     a_adc_latency :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         window_fault[c] ##1 cfg_i.adc_limit == 8'd1 |=> fault_q[FaultChanBits*c+FaultAdc]);
@@ -452,6 +462,19 @@ module qf_safety_monitor #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ev_drop_i && cfg_i.safe_mask[FaultOverflow] ##1 cfg_i.safe_mask[FaultOverflow] ##1
       cfg_i.safe_mask[FaultOverflow] |=> safe_state_o);
+
+  for (genvar c = 0; c < NumChannels; c++) begin : g_stamp_safe
+    a_masked_stamp_safe :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        result_i.valid && result_i.accepted && result_i.stamp_apart[c] ##1
+        cfg_i.stamp_limit == 8'd1 && cfg_i.safe_mask[FaultChanBits*c+FaultStamp] ##1
+        cfg_i.safe_mask[FaultChanBits*c+FaultStamp] |=> safe_state_o);
+
+    // A latched stamp fault removes its channel from the vote
+    a_stamp_unhealthy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fault_q[FaultChanBits*c+FaultStamp] |-> !healthy_o[c]);
+  end
 
   // A good telegram of a channel never counts as one of its failures
   for (genvar c = 0; c < NumChannels; c++) begin : g_good
