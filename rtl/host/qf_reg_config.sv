@@ -40,6 +40,7 @@ module qf_reg_config #(
   localparam logic [11:0] AddrPassStoppedLimit = 12'h18C;
   localparam logic [11:0] AddrTbCtrl = 12'h190;
   localparam logic [11:0] AddrTbNominalSecond = 12'h194;
+  localparam logic [11:0] AddrVoteStamp = 12'h198;
   localparam logic [11:0] AddrInjInterval = 12'h1A0;
   localparam logic [11:0] AddrInjCtrl = 12'h1A4;
   localparam logic [11:0] AddrInjAmplitude = 12'h1A8;
@@ -52,6 +53,7 @@ module qf_reg_config #(
   localparam logic [11:0] AddrMonSpread = 12'h1CC;
   localparam logic [11:0] AddrMonOverdue = 12'h1D0;
   localparam logic [11:0] AddrMonSafeMask = 12'h1D4;
+  localparam logic [11:0] AddrMonStamp = 12'h1D8;
 
   logic [31:0] merged;
 
@@ -73,8 +75,8 @@ module qf_reg_config #(
         image_o[28:24] = shadow_i.cr.ki_trk_shift;
       end
       AddrCrWindow: begin
-        image_o[3:0]  = shadow_i.cr.lock_window_log2;
-        image_o[11:8] = shadow_i.cr.slip_window_log2;
+        image_o[3:0]   = shadow_i.cr.lock_window_log2;
+        image_o[11:8]  = shadow_i.cr.slip_window_log2;
         image_o[23:16] = shadow_i.cr.slip_thresh;
         image_o[31:24] = shadow_i.cr.slip_snr_floor;
       end
@@ -120,13 +122,16 @@ module qf_reg_config #(
       end
       AddrStMove: begin
         image_o[3:0]   = shadow_i.st.confirm_window_log2;
+        image_o[7:4]   = shadow_i.st.watch_log2;
         image_o[11:8]  = shadow_i.st.move_window_log2;
         image_o[23:16] = shadow_i.st.move_margin;
+        image_o[31:24] = shadow_i.st.watch_margin;
       end
       AddrVoteCfg: begin
         image_o[15:0]  = shadow_i.vote.window_cycles;
         image_o[31:16] = shadow_i.vote.join_tolerance;
       end
+      AddrVoteStamp:        image_o[7:0] = shadow_i.vote.stamp_tolerance;
       AddrPassEntryThresh:  image_o = shadow_i.pass.entry_thresh;
       AddrPassExitThresh:   image_o = shadow_i.pass.exit_thresh;
       AddrPassHold: begin
@@ -167,6 +172,7 @@ module qf_reg_config #(
       AddrMonSpread:        image_o = shadow_i.mon.spread_limit;
       AddrMonOverdue:       image_o = shadow_i.mon.overdue_time;
       AddrMonSafeMask:      image_o = shadow_i.mon.safe_mask;
+      AddrMonStamp:         image_o[7:0] = shadow_i.mon.stamp_limit;
       default:              hit_o = 1'b0;
     endcase
 
@@ -257,13 +263,16 @@ module qf_reg_config #(
         end
         AddrStMove: begin
           shadow_o.st.confirm_window_log2 = merged[3:0];
+          shadow_o.st.watch_log2          = merged[7:4];
           shadow_o.st.move_window_log2    = merged[11:8];
           shadow_o.st.move_margin         = merged[23:16];
+          shadow_o.st.watch_margin        = merged[31:24];
         end
         AddrVoteCfg: begin
           shadow_o.vote.window_cycles  = merged[15:0];
           shadow_o.vote.join_tolerance = merged[31:16];
         end
+        AddrVoteStamp:        shadow_o.vote.stamp_tolerance = merged[7:0];
         AddrPassEntryThresh:  shadow_o.pass.entry_thresh = merged;
         AddrPassExitThresh:   shadow_o.pass.exit_thresh = merged;
         AddrPassHold: begin
@@ -304,6 +313,7 @@ module qf_reg_config #(
         AddrMonSpread:        shadow_o.mon.spread_limit = merged;
         AddrMonOverdue:       shadow_o.mon.overdue_time = merged;
         AddrMonSafeMask:      shadow_o.mon.safe_mask = merged;
+        AddrMonStamp:         shadow_o.mon.stamp_limit = merged[7:0];
         default:              ;
       endcase
 

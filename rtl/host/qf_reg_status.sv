@@ -32,6 +32,7 @@ module qf_reg_status #(
   localparam logic [11:0] AddrVoteLost = 12'h50C;
   localparam logic [11:0] AddrVoteDisagree = 12'h510;
   localparam logic [11:0] VoteDisagreeStride = 12'h004;
+  localparam logic [11:0] AddrVoteStampCount = 12'h51C;
   localparam logic [11:0] AddrPassStatus = 12'h520;
   localparam logic [11:0] AddrPassDrop = 12'h524;
   localparam logic [11:0] AddrTbStatus = 12'h540;
@@ -44,6 +45,8 @@ module qf_reg_status #(
   localparam logic [11:0] AddrMonStatus = 12'h580;
   localparam logic [11:0] AddrMonLevel = 12'h590;
   localparam logic [11:0] MonLevelStride = 12'h004;
+  localparam logic [11:0] AddrMonStampLevel = 12'h59C;
+  localparam int unsigned LevelWidth = 8;
 
   always_comb begin
     logic [11:0] chan;
@@ -63,6 +66,10 @@ module qf_reg_status #(
         image_o[1] = status_i.vote.ev_selftest_outside;
       end
       AddrVoteLost:    image_o[15:0] = status_i.vote.lost_count;
+      AddrVoteStampCount: begin
+        image_o[15:0]  = status_i.vote.stamp_apart_count;
+        image_o[31:16] = status_i.vote.stamp_untrusted_count;
+      end
       AddrPassStatus: begin
         image_o[0]     = status_i.pass.active;
         image_o[1]     = status_i.pass.stopped;
@@ -102,6 +109,11 @@ module qf_reg_status #(
         image_o[NumChannels-1:0] = status_i.mon.healthy;
         image_o[4]               = status_i.mon.safe_state;
         image_o[5]               = status_i.mon.ev_fault;
+      end
+      AddrMonStampLevel: begin
+        for (int unsigned c = 0; c < NumChannels; c++) begin
+          image_o[LevelWidth*c+:LevelWidth] = status_i.mon.level[c].stamp;
+        end
       end
       default:         hit_o = 1'b0;
     endcase
@@ -162,6 +174,7 @@ module qf_reg_status #(
       if (addr_i == AddrStCount + chan * ChanStatusStride) begin
         hit_o = 1'b1;
         image_o[15:0] = status_i.st[c].lock_loss_count;
+        image_o[31:16] = status_i.st[c].watch_count;
       end
       if (addr_i == AddrFrStatus + chan * ChanStatusStride) begin
         hit_o = 1'b1;
