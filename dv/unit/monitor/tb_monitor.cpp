@@ -27,12 +27,17 @@ constexpr uint64_t kCycleLimit = 20'000'000;
 unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
 
 std::string describe(const MonitorOutputs& out) {
-  char text[256];
-  std::snprintf(text, sizeof text, "fault %08X healthy %u safe %d ev %d levels %u/%u/%u/%u %u/%u/%u/%u %u/%u/%u/%u",
-                out.fault, out.healthy, out.safe_state, out.ev_fault, out.level[0][0], out.level[0][1], out.level[0][2],
-                out.level[0][3], out.level[1][0], out.level[1][1], out.level[1][2], out.level[1][3], out.level[2][0],
-                out.level[2][1], out.level[2][2], out.level[2][3]);
-  return text;
+  char text[96];
+  std::snprintf(text, sizeof text, "fault %08X healthy %u safe %d ev %d levels", out.fault, out.healthy,
+                out.safe_state, out.ev_fault);
+  std::string line = text;
+  for (int c = 0; c < mon::kChannels; ++c) {
+    for (int k = 0; k < mon::kCounts; ++k) {
+      std::snprintf(text, sizeof text, "%s%u", k == 0 ? " " : "/", out.level[c][k]);
+      line += text;
+    }
+  }
+  return line;
 }
 
 class Bench {
@@ -158,6 +163,7 @@ class Bench {
       out.level[c][mon::kCountLock] = level >> 16 & 0xFF;
       out.level[c][mon::kCountCrc] = level >> 8 & 0xFF;
       out.level[c][mon::kCountMissing] = level & 0xFF;
+      out.level[c][mon::kCountStamp] = dut_->stamp_level_o >> (8 * c) & 0xFF;
     }
     // The status copies must equal the outputs in every cycle
     checker_.check((dut_->status_healthy_o & 7u) == out.healthy && dut_->status_safe_state_o == out.safe_state,
@@ -180,6 +186,7 @@ class Bench {
     dut_->lock_limit_i = cfg.lock_limit;
     dut_->crc_limit_i = cfg.crc_limit;
     dut_->missing_limit_i = cfg.missing_limit;
+    dut_->stamp_limit_i = cfg.stamp_limit;
     dut_->leak_period_i = cfg.leak_period;
     dut_->leak_telegrams_i = cfg.leak_telegrams;
     dut_->watchdog_time_i = cfg.watchdog_time;
@@ -227,6 +234,9 @@ class Bench {
     dut_->result_crc_ok_i = r.crc_ok;
     dut_->result_agree_i = r.agree;
     dut_->result_expect_match_i = r.expect_match;
+    dut_->result_stamp_apart_i = r.stamp_apart;
+    // Two or more apart members leave no agreeing pair, which the voter marks as untrusted
+    dut_->result_stamp_untrusted_i = __builtin_popcount(r.stamp_apart) >= 2;
     dut_->selftest_outside_i = in.selftest_outside;
     dut_->inj_active_i = background_ >> 18 & 1u;
     dut_->inj_ev_done_i = in.inj_ev_done;
@@ -1224,6 +1234,217 @@ void test_selftest_masked(Bench& bench) {
   bench.run(3);
 }
 
+// Stamp count of each channel. The expected values follow the counted-event rules by hand, and
+// every channel stays closed, because the stamp count does not wait for the open state.
+void test_stamp(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("stamp count");
+  auto level = [](const MonitorOutputs& out, int channel) { return unsigned(out.level[channel][mon::kCountStamp]); };
+  auto stamp_bit = [](int channel) { return mon::chan_bit(channel, mon::kStamp); };
+
+  // Put one decided group on the result, every channel a CRC-valid member
+  auto result = [&bench](uint8_t apart, bool accepted, bool selftest) {
+    qf::tlm::MonitorResult& r = bench.in().result;
+    r = qf::tlm::MonitorResult{};
+    r.valid = true;
+    r.accepted = accepted;
+    r.selftest = accepted && selftest;
+    r.eligible = 7;
+    r.joined = 7;
+    r.member = 7;
+    r.crc_ok = 7;
+    r.agree = accepted ? 7 : 0;
+    r.stamp_apart = apart;
+  };
+
+  // Step a result in cycle t and return the outputs of cycles t to t + 3
+  auto watch = [&bench](std::array<MonitorOutputs, 4>* out) {
+    for (auto& cycle : *out) cycle = bench.step();
+  };
+  std::array<MonitorOutputs, 4> out{};
+
+  // Reach the limit of 3 on channel 1: bit and health from t + 2, safe state stays low
+  bench.in() = quiet_inputs();
+  bench.in().cfg.stamp_limit = 3;
+  bench.reset(2);
+  bench.run(5);
+  for (int event = 1; event <= 2; ++event) {
+    result(2, true, false);
+    watch(&out);
+    checker.check(level(out[1], 1) == unsigned(event - 1) && level(out[2], 1) == unsigned(event) &&
+                      out[3].fault == 0 && out[3].healthy == 7,
+                  "stamp event %d on channel 1: level %u then %u, fault %08X healthy %u", event, level(out[1], 1),
+                  level(out[2], 1), out[3].fault, out[3].healthy);
+  }
+  result(2, true, false);
+  watch(&out);
+  checker.check(out[1].fault == 0 && out[1].healthy == 7 && level(out[1], 1) == 2,
+                "third stamp event, update cycle: fault %08X healthy %u level %u", out[1].fault, out[1].healthy,
+                level(out[1], 1));
+  checker.check(out[2].fault == stamp_bit(1) && out[2].healthy == 5 && out[2].ev_fault && level(out[2], 1) == 3,
+                "third stamp event at the limit: fault %08X healthy %u ev %d level %u, expected FaultStamp of "
+                "channel 1, healthy 5, ev 1, level 3",
+                out[2].fault, out[2].healthy, out[2].ev_fault, level(out[2], 1));
+  checker.check(out[3].fault == stamp_bit(1) && !out[3].ev_fault && !out[3].safe_state,
+                "after the stamp fault: fault %08X ev %d safe %d", out[3].fault, out[3].ev_fault, out[3].safe_state);
+  checker.check(level(out[3], 0) == 0 && level(out[3], 2) == 0, "stamp levels of channels 0 and 2: %u %u",
+                level(out[3], 0), level(out[3], 2));
+
+  // Clear the bit: the count empties and the channel returns
+  bench.in().fault_clear = stamp_bit(1);
+  watch(&out);
+  checker.check(out[1].fault == 0 && out[1].healthy == 7 && level(out[1], 1) == 0,
+                "clear of FaultStamp: fault %08X healthy %u level %u", out[1].fault, out[1].healthy,
+                level(out[1], 1));
+
+  // A rejected group and a result without valid add nothing
+  result(7, false, false);
+  bench.run(3);
+  bench.in().result.stamp_apart = 7;
+  bench.in().result.accepted = true;
+  bench.run(3);
+  checker.check(level(bench.read(), 0) == 0 && level(bench.read(), 1) == 0 && level(bench.read(), 2) == 0,
+                "a rejected group or a result without valid was counted: levels %u %u %u", level(bench.read(), 0),
+                level(bench.read(), 1), level(bench.read(), 2));
+
+  // Two channels blamed at once by an untrusted stamp: both latch, safe state one cycle later
+  bench.in().cfg.stamp_limit = 1;
+  bench.run(2);
+  result(3, true, false);
+  watch(&out);
+  checker.check(out[2].fault == (stamp_bit(0) | stamp_bit(1)) && out[2].healthy == 4 && !out[2].safe_state,
+                "two apart channels: fault %08X healthy %u safe %d in t + 2", out[2].fault, out[2].healthy,
+                out[2].safe_state);
+  checker.check(out[3].safe_state, "two apart channels: no safe state in t + 3");
+  bench.in().fault_clear = stamp_bit(0) | stamp_bit(1);
+  watch(&out);
+  checker.check(out[1].healthy == 7 && out[1].safe_state && !out[2].safe_state,
+                "clear of both stamp faults: healthy %u, safe %d then %d", out[1].healthy, out[1].safe_state,
+                out[2].safe_state);
+
+  // A masked stamp fault of one channel requests the safe state in t + 3
+  bench.in().cfg.safe_mask = stamp_bit(2);
+  bench.run(2);
+  result(4, true, false);
+  watch(&out);
+  checker.check(out[2].fault == stamp_bit(2) && !out[2].safe_state && out[3].safe_state,
+                "masked stamp fault: fault %08X, safe %d in t + 2 and %d in t + 3", out[2].fault, out[2].safe_state,
+                out[3].safe_state);
+  bench.in().cfg.safe_mask = 0;
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+
+  // Limit 0 turns the rule off, the level still counts and saturates at 255
+  bench.in().cfg.stamp_limit = 0;
+  bench.run(2);
+  for (int event = 0; event < 300; ++event) {
+    result(1, true, true);
+    bench.step();
+  }
+  bench.run(2);
+  checker.check(level(bench.read(), 0) == 255 && bench.read().fault == 0 && bench.read().healthy == 7,
+                "300 stamp events with the limit 0: level %u fault %08X healthy %u", level(bench.read(), 0),
+                bench.read().fault, bench.read().healthy);
+
+  // A limit set while the level is full fires on the next event and holds the level
+  bench.in().cfg.stamp_limit = 1;
+  bench.step();
+  result(1, true, true);
+  watch(&out);
+  checker.check(out[2].fault == stamp_bit(0) && level(out[2], 0) == 255,
+                "event at a full level with limit 1: fault %08X level %u", out[2].fault, level(out[2], 0));
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  watch(&out);
+  checker.check(out[1].fault == 0 && level(out[1], 0) == 0, "clear at a full level: fault %08X level %u",
+                out[1].fault, level(out[1], 0));
+
+  // Self-test records count and never leak, good telegrams leak
+  bench.in().cfg.stamp_limit = 5;
+  bench.in().cfg.leak_telegrams = 1;
+  bench.run(2);
+  for (int event = 0; event < 2; ++event) {
+    result(4, true, true);
+    bench.run(3);
+  }
+  checker.check(level(bench.read(), 2) == 2, "two self-test records blaming channel 2: level %u, expected 2",
+                level(bench.read(), 2));
+  result(0, true, false);
+  bench.run(3);
+  checker.check(level(bench.read(), 2) == 1, "good telegram after level 2: level %u, expected 1",
+                level(bench.read(), 2));
+
+  // A good telegram of channel 2 that also blames it adds 1 and leaks 1 in one update cycle
+  result(4, true, false);
+  bench.run(3);
+  checker.check(level(bench.read(), 2) == 1, "good telegram blaming channel 2 at level 1: level %u, expected 1",
+                level(bench.read(), 2));
+  result(0, true, false);
+  bench.run(3);
+  result(0, true, false);
+  bench.run(3);
+  checker.check(level(bench.read(), 2) == 0, "two good telegrams from level 1: level %u, expected 0",
+                level(bench.read(), 2));
+  result(4, true, false);
+  bench.run(3);
+  checker.check(level(bench.read(), 2) == 1, "good telegram blaming channel 2 at level 0: level %u, expected 1",
+                level(bench.read(), 2));
+
+  // With a leak every second good telegram, the first keeps the level and the second leaks it
+  bench.in().cfg.leak_telegrams = 2;
+  bench.run(2);
+  result(0, true, false);
+  bench.run(3);
+  checker.check(level(bench.read(), 2) == 1, "first of two good telegrams: level %u, expected 1",
+                level(bench.read(), 2));
+  result(0, true, false);
+  bench.run(3);
+  checker.check(level(bench.read(), 2) == 0, "second of two good telegrams: level %u, expected 0",
+                level(bench.read(), 2));
+
+  // Sweep a clear across the update cycle u of an event at the limit of 2
+  for (int offset = -1; offset <= 1; ++offset) {
+    bench.in() = quiet_inputs();
+    bench.in().cfg.stamp_limit = 2;
+    bench.reset(2);
+    bench.run(5);
+    for (int event = 0; event < 2; ++event) {
+      result(4, true, false);
+      bench.run(3);
+    }
+    checker.check(bench.read().fault == stamp_bit(2) && level(bench.read(), 2) == 2,
+                  "offset %d: two events did not latch: fault %08X level %u", offset, bench.read().fault,
+                  level(bench.read(), 2));
+    bench.run(4);
+
+    // Event in cycle t, so u = t + 1, clear in u + offset
+    std::array<MonitorOutputs, 5> seen{};
+    for (int cycle = 0; cycle < 5; ++cycle) {
+      if (cycle == 0) result(4, true, false);
+      if (cycle == 1 + offset) bench.in().fault_clear = stamp_bit(2);
+      seen[cycle] = bench.step();
+    }
+    const MonitorOutputs& after = seen[4];
+    if (offset < 0) {
+      checker.check(seen[1].fault == 0 && after.fault == 0 && level(after, 2) == 1 && !seen[2].ev_fault,
+                    "clear in t: fault %08X then %08X, level %u, ev %d, expected the bit cleared and level 1",
+                    seen[1].fault, after.fault, level(after, 2), seen[2].ev_fault);
+    } else if (offset == 0) {
+      checker.check(seen[1].fault == stamp_bit(2) && seen[2].fault == stamp_bit(2) && after.fault == stamp_bit(2) &&
+                        seen[2].ev_fault && level(seen[2], 2) == 1 && level(after, 2) == 1,
+                    "clear in u: fault %08X %08X %08X, ev %d, level %u, expected the bit kept, ev 1 and level 1",
+                    seen[1].fault, seen[2].fault, after.fault, seen[2].ev_fault, level(after, 2));
+    } else {
+      checker.check(seen[2].fault == stamp_bit(2) && !seen[2].ev_fault && level(seen[2], 2) == 3 &&
+                        seen[3].fault == 0 && level(seen[3], 2) == 0,
+                    "clear in u + 1: fault %08X then %08X, ev %d, level %u then %u, expected the bit cleared "
+                    "and level 3 then 0",
+                    seen[2].fault, seen[3].fault, seen[2].ev_fault, level(seen[2], 2), level(seen[3], 2));
+    }
+  }
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+}
+
 // Random event streams in phases of random configuration
 void test_random(Bench& bench, std::mt19937_64& rng, uint64_t cycles) {
   qf::Checker& checker = bench.checker();
@@ -1255,6 +1476,7 @@ void test_random(Bench& bench, std::mt19937_64& rng, uint64_t cycles) {
       cfg.lock_limit = static_cast<uint8_t>(below(6));
       cfg.crc_limit = static_cast<uint8_t>(below(6));
       cfg.missing_limit = static_cast<uint8_t>(below(6));
+      cfg.stamp_limit = static_cast<uint8_t>(below(6));
       if (chance(0.05)) cfg.lock_limit = 255;
       cfg.leak_period = static_cast<uint16_t>(below(5));
       cfg.leak_telegrams = static_cast<uint8_t>(chance(0.4) ? 0 : 1 + below(3));
@@ -1266,7 +1488,7 @@ void test_random(Bench& bench, std::mt19937_64& rng, uint64_t cycles) {
       if (reset_now || cfg.overdue_time != 0 || overdue_time == 0) cfg.overdue_time = overdue_time;
       const uint32_t watchdog_time = chance(0.1) ? 0 : static_cast<uint32_t>(1 + below(3));
       if (reset_now || cfg.watchdog_time != 0 || watchdog_time == 0) cfg.watchdog_time = watchdog_time;
-      cfg.safe_mask = static_cast<uint32_t>(rng()) & (chance(0.5) ? 0x1F000000u : 0x1F7F7F7Fu);
+      cfg.safe_mask = static_cast<uint32_t>(rng()) & (chance(0.5) ? 0x1F000000u : mon::kDefinedBits);
       in.chan_enable = chance(0.7) ? 7 : static_cast<uint8_t>(below(8));
       density = std::uniform_real_distribution<double>(0.2, 3.0)(rng);
       bench.background_ = static_cast<uint32_t>(rng());
@@ -1286,9 +1508,10 @@ void test_random(Bench& bench, std::mt19937_64& rng, uint64_t cycles) {
         in.tlast = false;
       }
       checker.progress(
-          "phase of %llu cycles: limits %u %u %u %u leak %u per %u telegrams, watchdog %u spread %u overdue %u "
+          "phase of %llu cycles: limits %u %u %u %u %u leak %u per %u telegrams, watchdog %u spread %u overdue %u "
           "mask %08X enable %u",
-          ull(phase_end - done), cfg.adc_limit, cfg.lock_limit, cfg.crc_limit, cfg.missing_limit, cfg.leak_period,
+          ull(phase_end - done), cfg.adc_limit, cfg.lock_limit, cfg.crc_limit, cfg.missing_limit, cfg.stamp_limit,
+          cfg.leak_period,
           cfg.leak_telegrams, cfg.watchdog_time, cfg.spread_limit, cfg.overdue_time, cfg.safe_mask, in.chan_enable);
     }
 
@@ -1349,6 +1572,9 @@ void test_random(Bench& bench, std::mt19937_64& rng, uint64_t cycles) {
       r.agree = r.accepted ? (r.member & static_cast<uint8_t>(chance(0.8) ? 7 : below(8))) : 0;
       r.selftest = r.accepted && chance(0.1);
       r.expect_match = r.member & r.crc_ok & static_cast<uint8_t>(below(8));
+      // Apart stamps come from agreeing members, with some outside that set and on rejected groups
+      r.stamp_apart = static_cast<uint8_t>(r.member & r.agree & (chance(0.7) ? 0 : below(8)));
+      if (chance(0.03)) r.stamp_apart = static_cast<uint8_t>(below(8));
     }
 
     // Block inputs and self-test ends
@@ -1416,6 +1642,7 @@ int main(int argc, char** argv) {
       if (open_case == 3) test_watchdog_on(bench);
       if (open_case == 4) test_leak_passages(bench);
       if (open_case == 5) test_selftest_masked(bench);
+      if (open_case == 6) test_stamp(bench);
       return checker.finish();
     }
     test_reset(bench);

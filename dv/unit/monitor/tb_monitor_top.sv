@@ -9,6 +9,7 @@ module tb_monitor_top
     input  logic          [               7:0] lock_limit_i,
     input  logic          [               7:0] crc_limit_i,
     input  logic          [               7:0] missing_limit_i,
+    input  logic          [               7:0] stamp_limit_i,
     input  logic          [              15:0] leak_period_i,
     input  logic          [               7:0] leak_telegrams_i,
     input  logic          [              23:0] watchdog_time_i,
@@ -43,6 +44,8 @@ module tb_monitor_top
     input  qf_chan_mask_t                      result_crc_ok_i,
     input  qf_chan_mask_t                      result_agree_i,
     input  qf_chan_mask_t                      result_expect_match_i,
+    input  qf_chan_mask_t                      result_stamp_apart_i,
+    input  logic                               result_stamp_untrusted_i,
     input  logic                               selftest_outside_i,
     input  logic                               inj_active_i,
     input  logic                               inj_ev_done_i,
@@ -62,7 +65,8 @@ module tb_monitor_top
     output qf_chan_mask_t                      status_healthy_o,
     output logic                               status_safe_state_o,
     output logic                               status_ev_fault_o,
-    output logic          [32*NumChannels-1:0] level_o
+    output logic          [32*NumChannels-1:0] level_o,
+    output logic          [ 8*NumChannels-1:0] stamp_level_o
 );
 
   qf_mon_cfg_t cfg;
@@ -86,6 +90,7 @@ module tb_monitor_top
   assign cfg.spread_limit = spread_limit_i;
   assign cfg.overdue_time = overdue_time_i;
   assign cfg.safe_mask = safe_mask_i;
+  assign cfg.stamp_limit = stamp_limit_i;
 
   // Fill the per-channel status, unused counters at fixed values
   assign pass_stamp = {pass_stamp2_i, pass_stamp1_i, pass_stamp0_i};
@@ -112,6 +117,7 @@ module tb_monitor_top
     assign st_status[c].tracking = st_lock_i[c];
     assign st_status[c].quality = 16'h0100;
     assign st_status[c].lock_loss_count = 16'd0;
+    assign st_status[c].watch_count = 16'd3;
     assign st_status[c].ev_lock_loss = st_ev_lock_loss_i[c];
 
     assign pass_event[c].valid = pass_valid_i[c];
@@ -120,7 +126,10 @@ module tb_monitor_top
     assign pass_event[c].stamp = pass_stamp[c];
     assign pass_event[c].centre_before = 32'd0;
 
-    assign level_o[32*c+:32] = status.level[c];
+    assign level_o[32*c+:32] = {
+      status.level[c].adc, status.level[c].lock, status.level[c].crc, status.level[c].missing
+    };
+    assign stamp_level_o[8*c+:8] = status.level[c].stamp;
   end
 
   // Vote outcome and injector status
@@ -133,6 +142,8 @@ module tb_monitor_top
   assign result.crc_ok = result_crc_ok_i;
   assign result.agree = result_agree_i;
   assign result.expect_match = result_expect_match_i;
+  assign result.stamp_apart = result_stamp_apart_i;
+  assign result.stamp_untrusted = result_stamp_untrusted_i;
 
   assign inj_status.state = inj_active_i ? InjSend : InjIdle;
   assign inj_status.active = inj_active_i;

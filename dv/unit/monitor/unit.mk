@@ -6,7 +6,7 @@ monitor_ARGS := +seed=1 +cycles=2000000
 monitor_DEPS := dv/model/tlm/qf_tlm_monitor.h dv/unit/monitor/tb_monitor_top.sv
 
 # Directed cases that the random streams leave out
-UNIT_TESTS += monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked
+UNIT_TESTS += monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked monitor_stamp
 monitor_restart_BIN := monitor
 monitor_restart_ARGS := +open=1
 monitor_overdue_on_BIN := monitor
@@ -17,9 +17,11 @@ monitor_leak_passages_BIN := monitor
 monitor_leak_passages_ARGS := +open=4
 monitor_selftest_masked_BIN := monitor
 monitor_selftest_masked_ARGS := +open=5
+monitor_stamp_BIN := monitor
+monitor_stamp_ARGS := +open=6
 
 # The coverage build makes one binary per test, so each directed case names its sources too
-$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked,$(eval $(t)_TOP := $(monitor_TOP)))
-$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked,$(eval $(t)_FLIST := $(monitor_FLIST)))
-$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked,$(eval $(t)_CPP := $(monitor_CPP)))
-$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked,$(eval $(t)_DEPS := $(monitor_DEPS)))
+$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked monitor_stamp,$(eval $(t)_TOP := $(monitor_TOP)))
+$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked monitor_stamp,$(eval $(t)_FLIST := $(monitor_FLIST)))
+$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked monitor_stamp,$(eval $(t)_CPP := $(monitor_CPP)))
+$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked monitor_stamp,$(eval $(t)_DEPS := $(monitor_DEPS)))
