@@ -15,8 +15,8 @@
 
 namespace {
 
-constexpr int kCfgBits = 1015;
-constexpr int kStatusBits = 1242;
+constexpr int kCfgBits = 1043;
+constexpr int kStatusBits = 1346;
 constexpr int kStatusWords = (kStatusBits + 31) / 32;
 constexpr uint32_t kStatusTopMask = (1u << (kStatusBits - 32 * (kStatusWords - 1))) - 1u;
 constexpr int kChannels = 3;
@@ -92,8 +92,11 @@ std::vector<Field> cfg_fields() {
   list.push_back(QF_FIELD(ST_MOVE, CONFIRM_WINDOW_LOG2, QF_ST_MOVE_OFFSET, 4));
   list.push_back(QF_FIELD(ST_MOVE, MOVE_WINDOW_LOG2, QF_ST_MOVE_OFFSET, 4));
   list.push_back(QF_FIELD(ST_MOVE, MOVE_MARGIN, QF_ST_MOVE_OFFSET, 8));
+  list.push_back(QF_FIELD(ST_MOVE, WATCH_LOG2, QF_ST_MOVE_OFFSET, 4));
+  list.push_back(QF_FIELD(ST_MOVE, WATCH_MARGIN, QF_ST_MOVE_OFFSET, 8));
   list.push_back(QF_FIELD(VOTE_CFG, WINDOW_CYCLES, QF_VOTE_CFG_OFFSET, 16));
   list.push_back(QF_FIELD(VOTE_CFG, JOIN_TOLERANCE, QF_VOTE_CFG_OFFSET, 16));
+  list.push_back(QF_FIELD(VOTE_STAMP, TOLERANCE, QF_VOTE_STAMP_OFFSET, 8));
   list.push_back(QF_FIELD(PASS_ENTRY_THRESH, VALUE, QF_PASS_ENTRY_THRESH_OFFSET, 32));
   list.push_back(QF_FIELD(PASS_EXIT_THRESH, VALUE, QF_PASS_EXIT_THRESH_OFFSET, 32));
   list.push_back(QF_FIELD(PASS_HOLD, ENTRY_HOLD, QF_PASS_HOLD_OFFSET, 8));
@@ -122,6 +125,7 @@ std::vector<Field> cfg_fields() {
   list.push_back(QF_FIELD(MON_OVERDUE, TIME, QF_MON_OVERDUE_OFFSET, 32));
   list.push_back(QF_FIELD(MON_SAFE_MASK, MASK, QF_MON_SAFE_MASK_OFFSET, 32));
   list.push_back(QF_FIELD(MON_LEAK, TELEGRAMS, QF_MON_LEAK_OFFSET, 8));
+  list.push_back(QF_FIELD(MON_STAMP, LIMIT, QF_MON_STAMP_OFFSET, 8));
   return list;
 }
 
@@ -152,6 +156,7 @@ std::vector<Field> status_fields() {
     list.push_back(QF_LIVE(ST_STATUS, TRACKING, QF_ST_STATUS_OFFSET(c), 1));
     list.push_back(QF_LIVE(ST_STATUS, QUALITY, QF_ST_STATUS_OFFSET(c), 16));
     list.push_back(QF_LIVE(ST_COUNT, LOCK_LOSS, QF_ST_COUNT_OFFSET(c), 16));
+    list.push_back(QF_LIVE(ST_COUNT, WATCH, QF_ST_COUNT_OFFSET(c), 16));
     list.push_back(QF_LIVE(ST_STATUS, EV_LOCK_LOSS, QF_ST_STATUS_OFFSET(c), 1));
   }
   for (int c = kChannels - 1; c >= 0; --c) {
@@ -171,6 +176,8 @@ std::vector<Field> status_fields() {
     list.push_back(QF_LIVE(VOTE_DISAGREE, COUNT, QF_VOTE_DISAGREE_OFFSET(c), 16));
   }
   list.push_back(QF_LIVE(VOTE_LOST, COUNT, QF_VOTE_LOST_OFFSET, 16));
+  list.push_back(QF_LIVE(VOTE_STAMP_COUNT, APART, QF_VOTE_STAMP_COUNT_OFFSET, 16));
+  list.push_back(QF_LIVE(VOTE_STAMP_COUNT, UNTRUSTED, QF_VOTE_STAMP_COUNT_OFFSET, 16));
   list.push_back(QF_LIVE(VOTE_EVENTS, EV_REJECT, QF_VOTE_EVENTS_OFFSET, 1));
   list.push_back(QF_LIVE(VOTE_EVENTS, EV_SELFTEST_OUTSIDE, QF_VOTE_EVENTS_OFFSET, 1));
   list.push_back(QF_LIVE(PASS_STATUS, ACTIVE, QF_PASS_STATUS_OFFSET, 1));
@@ -209,6 +216,9 @@ std::vector<Field> status_fields() {
     list.push_back(QF_LIVE(MON_LEVEL, LOCK, QF_MON_LEVEL_OFFSET(c), 8));
     list.push_back(QF_LIVE(MON_LEVEL, CRC, QF_MON_LEVEL_OFFSET(c), 8));
     list.push_back(QF_LIVE(MON_LEVEL, MISSING, QF_MON_LEVEL_OFFSET(c), 8));
+    if (c == 2) list.push_back(QF_LIVE(MON_STAMP_LEVEL, CHAN2, QF_MON_STAMP_LEVEL_OFFSET, 8));
+    if (c == 1) list.push_back(QF_LIVE(MON_STAMP_LEVEL, CHAN1, QF_MON_STAMP_LEVEL_OFFSET, 8));
+    if (c == 0) list.push_back(QF_LIVE(MON_STAMP_LEVEL, CHAN0, QF_MON_STAMP_LEVEL_OFFSET, 8));
   }
   list.push_back(QF_LIVE(MON_STATUS, EV_FAULT, QF_MON_STATUS_OFFSET, 1));
   return list;
@@ -274,6 +284,14 @@ void set_bits(uint32_t* words, int lsb, int width, uint32_t value) {
       words[bit / 32] &= ~one;
     }
   }
+}
+
+// The n-th field of a name in a list, counted from the most significant, or null
+const Field* find_field(const std::vector<Field>& list, const char* name, int nth = 0) {
+  for (const auto& f : list) {
+    if (std::string(f.name) == name && nth-- == 0) return &f;
+  }
+  return nullptr;
 }
 
 uint32_t strobe_mask(uint32_t strb) {
@@ -557,6 +575,112 @@ int main(int argc, char** argv) {
   }
   model.active = model.shadow;
   expect_shadow(bench, model, "reset");
+
+  // Addresses and reset values of the stamp and watch fields as the specification gives them
+  check.progress("stamp and watch registers");
+  check.check(QF_ST_MOVE_OFFSET == 0x178 && QF_VOTE_STAMP_OFFSET == 0x198 && QF_MON_STAMP_OFFSET == 0x1D8 &&
+                  QF_VOTE_STAMP_COUNT_OFFSET == 0x51C && QF_MON_STAMP_LEVEL_OFFSET == 0x59C &&
+                  QF_ST_COUNT_OFFSET(0) == 0x41C && QF_ST_COUNT_OFFSET(2) == 0x49C,
+              "stamp and watch register offsets differ from the register map");
+  {
+    uint32_t value = bench.read(QF_ST_MOVE_OFFSET);
+    check.check(value == 0x00080745, "ST_MOVE reset 0x%08x, expected 0x00080745 (watch log2 4, margin 0)", value);
+    value = bench.read(QF_VOTE_STAMP_OFFSET);
+    check.check(value == 16, "VOTE_STAMP reset 0x%08x, expected a tolerance of 16", value);
+    value = bench.read(QF_MON_STAMP_OFFSET);
+    check.check(value == 4, "MON_STAMP reset 0x%08x, expected a limit of 4", value);
+    const char* names[] = {"ST_MOVE.WATCH_LOG2", "ST_MOVE.WATCH_MARGIN", "VOTE_STAMP.TOLERANCE", "MON_STAMP.LIMIT"};
+    const uint32_t resets[] = {4, 0, 16, 4};
+    for (int i = 0; i < 4; ++i) {
+      const Field* f = find_field(bench.cfg(), names[i]);
+      check.check(f && bench.cfg_field(*f) == resets[i], "%s at cfg_o 0x%x after reset, expected 0x%x", names[i],
+                  f ? bench.cfg_field(*f) : 0u, resets[i]);
+    }
+  }
+
+  // Write every bit of the new configuration registers, only the fields stick, and apply them
+  {
+    const uint32_t registers[] = {QF_ST_MOVE_OFFSET, QF_VOTE_STAMP_OFFSET, QF_MON_STAMP_OFFSET};
+    const uint32_t kept[] = {0xFFFF0FFF, 0x000000FF, 0x000000FF};
+    for (int i = 0; i < 3; ++i) {
+      bench.write(registers[i], 0xFFFFFFFFu);
+      uint32_t value = bench.read(registers[i]);
+      check.check(value == kept[i], "reg 0x%03x reads 0x%08x after writing ones, expected 0x%08x", registers[i],
+                  value, kept[i]);
+      bench.write(registers[i], 0x5AC3A5E1u, 0x1);
+      value = bench.read(registers[i]);
+      const uint32_t want = (kept[i] & 0xFFFFFF00u) | (0x5AC3A5E1u & kept[i] & 0xFFu);
+      check.check(value == want, "reg 0x%03x reads 0x%08x after a write of byte 0, expected 0x%08x", registers[i],
+                  value, want);
+    }
+    bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
+    bench.step();
+    const char* names[] = {"ST_MOVE.WATCH_LOG2", "ST_MOVE.WATCH_MARGIN", "VOTE_STAMP.TOLERANCE", "MON_STAMP.LIMIT"};
+    const uint32_t applied_values[] = {0xE, 0xFF, 0xE1, 0xE1};
+    for (int i = 0; i < 4; ++i) {
+      const Field* f = find_field(bench.cfg(), names[i]);
+      check.check(f && bench.cfg_field(*f) == applied_values[i], "%s at cfg_o 0x%x after the apply, expected 0x%x",
+                  names[i], f ? bench.cfg_field(*f) : 0u, applied_values[i]);
+    }
+
+    // Put the reset values back for the checks that follow
+    bench.write(QF_ST_MOVE_OFFSET, 0x00080745);
+    bench.write(QF_VOTE_STAMP_OFFSET, 16);
+    bench.write(QF_MON_STAMP_OFFSET, 4);
+    bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
+    bench.step();
+    expect_cfg_o(bench, model, "stamp registers back at reset values");
+  }
+
+  // The new status fields land where the register map puts them, and nowhere else
+  {
+    std::vector<uint32_t> words(kStatusWords, 0);
+    auto put = [&](const char* name, int nth, uint32_t value) {
+      const Field* f = find_field(bench.status(), name, nth);
+      check.check(f != nullptr, "status field %s not found", name);
+      if (f) set_bits(words.data(), f->struct_lsb, f->struct_width, value);
+    };
+    for (int c = 0; c < kChannels; ++c) put("ST_COUNT.WATCH", kChannels - 1 - c, 0x1100u * (c + 1) + 0x0C);
+    put("VOTE_STAMP_COUNT.APART", 0, 0xA5F0);
+    put("VOTE_STAMP_COUNT.UNTRUSTED", 0, 0x0F5A);
+    put("MON_STAMP_LEVEL.CHAN0", 0, 0x11);
+    put("MON_STAMP_LEVEL.CHAN1", 0, 0x22);
+    put("MON_STAMP_LEVEL.CHAN2", 0, 0x33);
+    bench.drive_status(words);
+    for (int c = 0; c < kChannels; ++c) {
+      const uint32_t value = bench.read(QF_ST_COUNT_OFFSET(c));
+      const uint32_t want = (0x1100u * (c + 1) + 0x0C) << 16;
+      check.check(value == want, "ST_COUNT of channel %d reads 0x%08x, expected 0x%08x", c, value, want);
+      check.check(bench.read(QF_MON_LEVEL_OFFSET(c)) == 0, "MON_LEVEL of channel %d shows a stamp level", c);
+    }
+    uint32_t value = bench.read(QF_VOTE_STAMP_COUNT_OFFSET);
+    check.check(value == 0x0F5AA5F0, "VOTE_STAMP_COUNT reads 0x%08x, expected 0x0F5AA5F0", value);
+    value = bench.read(QF_MON_STAMP_LEVEL_OFFSET);
+    check.check(value == 0x00332211, "MON_STAMP_LEVEL reads 0x%08x, expected 0x00332211", value);
+    check.check(bench.read(QF_VOTE_LOST_OFFSET) == 0 && bench.read(QF_MON_STATUS_OFFSET) == 0,
+                "VOTE_LOST or MON_STATUS shows a stamp field");
+
+    // Read-only: a write fails and changes nothing
+    const uint32_t read_only[] = {QF_ST_COUNT_OFFSET(0), QF_ST_COUNT_OFFSET(1), QF_ST_COUNT_OFFSET(2),
+                                  QF_VOTE_STAMP_COUNT_OFFSET, QF_MON_STAMP_LEVEL_OFFSET};
+    for (uint32_t offset : read_only) {
+      const uint32_t before = bench.read(offset);
+      bench.write(offset, 0, 0xF, true);
+      check.check(bench.read(offset) == before, "write to read-only 0x%03x changed it", offset);
+    }
+
+    // FaultStamp is bit 7 of each channel byte of FAULT
+    std::fill(words.begin(), words.end(), 0);
+    put("FAULT.CHAN0", 0, 0x80);
+    put("FAULT.CHAN1", 0, 0x80);
+    put("FAULT.CHAN2", 0, 0x80);
+    bench.drive_status(words);
+    value = bench.read(QF_FAULT_OFFSET);
+    check.check(value == 0x00808080, "FAULT reads 0x%08x with FaultStamp of every channel, expected 0x00808080",
+                value);
+    check.check(bench.read(QF_MON_STATUS_OFFSET) == 0, "MON_STATUS shows a fault bit");
+    bench.drive_status(std::vector<uint32_t>(kStatusWords, 0));
+  }
   for (const auto& f : bench.host()) {
     uint32_t value = (bench.read(f.offset) & field_mask(f)) >> f.lsb;
     check.check(value == f.reset, "%s reset 0x%x, header 0x%x", f.name, value, f.reset);
@@ -1009,6 +1133,14 @@ int main(int argc, char** argv) {
       check.check(!request && clear == expected, "FAULT write 0x%08x strobe 0x%x clears 0x%08x, expected 0x%08x",
                   data, strb, clear, expected);
     }
+
+    // Clears of FaultStamp: bit 7 of each channel byte, per strobed byte
+    watch(QF_FAULT_OFFSET, 0x00808080, 0xF, &request, &clear);
+    check.check(!request && clear == 0x00808080, "FAULT write of the stamp bits clears 0x%08x", clear);
+    watch(QF_FAULT_OFFSET, 0x80808080, 0x2, &request, &clear);
+    check.check(clear == 0x00008000, "FAULT stamp bits with byte 1 strobed clear 0x%08x, expected 0x00008000", clear);
+    watch(QF_FAULT_OFFSET, 0x00000080, 0xE, &request, &clear);
+    check.check(clear == 0, "FaultStamp of channel 0 in an unstrobed byte cleared 0x%08x", clear);
   }
 
   // 64-bit time read as a latched pair across a carry into the high word
