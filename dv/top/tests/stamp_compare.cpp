@@ -1,0 +1,416 @@
+// Stamp comparison against displaced strobes
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "targets_common.h"
+#include "tests/flow_common.h"
+#include "tlm/qf_tlm_monitor.h"
+
+using namespace qf;
+using namespace qf::targets;
+
+namespace {
+
+namespace mon = tlm::mon;
+
+// A stamp half a candidate or more from its boundary lies on another candidate. A channel stamp
+// may be one tick further off before it counts as displaced, as in the stamp truth tests.
+constexpr double kCandidateTicks = 40.0;
+constexpr double kFusedLimitTicks = kCandidateTicks / 2;
+constexpr double kChannelLimitTicks = kCandidateTicks / 2 + kNoiseFreeTicks;
+
+// Ramps of one channel's carrier end this many bits or more before the sync word
+constexpr int kRampGapBits = 2;
+
+struct Ramp {
+  int64_t telegram = 0;
+  int channel = 0;
+  double bits = 0.0;         // duration
+  double lead_bits = 0.0;    // from the ramp's middle, where the strobe lies half a sample off, to the sync word
+  double degrees = 0.0;
+};
+
+struct Scene {
+  const char* name = "";
+  double offset_hz = 5000.0;
+  bool noise = true;
+  int disabled = -1;
+  int telegrams = 20;
+  bool ramps = true;
+  double ramp_share = 0.9;    // even telegrams from the second on that follow a ramp
+  bool leak = false;          // reset leak per good telegram; otherwise no leak, so the stamp count can latch
+  uint64_t salt = 0;
+};
+
+// Outcome of the ramped channel in the record of the sync word after its ramp
+enum class Mark { Prelock, Apart, OnCandidate, Unmarked, Absent };
+
+const char* mark_name(Mark mark) {
+  switch (mark) {
+    case Mark::Prelock: return "prelock";
+    case Mark::Apart: return "apart";
+    case Mark::OnCandidate: return "locked on its candidate";
+    case Mark::Unmarked: return "locked a candidate off, not apart";
+    case Mark::Absent: return "no stamp";
+  }
+  return "";
+}
+
+struct Tally {
+  int records = 0;
+  int displaced_records = 0;       // records with a locked member stamp a candidate off
+  int displaced_unmarked = 0;
+  int fused_far_trusted = 0;
+  int untrusted = 0;
+  unsigned apart_channels = 0;
+  std::vector<double> fused_ns;         // every record with a locked agreeing member
+  std::vector<double> fused_trusted_ns;
+  std::array<int, 5> marks{};
+  std::vector<double> apart_lead_bits;  // lead of every ramp whose channel was still locked a candidate off
+  std::vector<double> prelock_lead_bits;
+};
+
+// Monitor's stamp count, kept by the model from the records' masks
+class StampLevels {
+ public:
+  explicit StampLevels(const tlm::MonitorConfig& cfg) { idle_.cfg = cfg; }
+
+  void record(const Record& record, unsigned enabled) {
+    tlm::MonitorInputs in = idle_;
+    in.chan_enable = static_cast<uint8_t>(enabled);
+    tlm::MonitorResult& r = in.result;
+    r.valid = true;
+    r.accepted = true;
+    r.selftest = record.type() == tlm::kRecSelfTest;
+    r.eligible = static_cast<uint8_t>(enabled);
+    r.joined = static_cast<uint8_t>(record.member() | record.outlier());
+    r.member = static_cast<uint8_t>(record.member());
+    r.crc_ok = static_cast<uint8_t>(record.crc_ok());
+    r.agree = static_cast<uint8_t>(record.agree());
+    r.stamp_apart = static_cast<uint8_t>(record.stamp_apart());
+    model_.clock(in);
+    settle();
+  }
+
+  void clear(uint32_t bits) {
+    tlm::MonitorInputs in = idle_;
+    in.fault_clear = bits;
+    model_.clock(in);
+    settle();
+  }
+
+  uint8_t level(int channel) const { return model_.outputs().level[channel][mon::kCountStamp]; }
+  bool fault(int channel) const { return model_.outputs().fault & mon::chan_bit(channel, mon::kStamp); }
+
+ private:
+  void settle() {
+    for (int i = 0; i < 3; ++i) model_.clock(idle_);
+  }
+
+  tlm::MonitorModel model_;
+  tlm::MonitorInputs idle_;
+};
+
+// Monitor settings: the crc and missing rules off, as in the loss measurement, so that a channel
+// that fails a CRC keeps its place in the vote
+tlm::MonitorConfig monitor_config(Harness& tb, const Scene& scene) {
+  tlm::MonitorConfig cfg;
+  cfg.crc_limit = 0;
+  cfg.missing_limit = 0;
+  cfg.stamp_limit = QF_MON_STAMP_LIMIT_RESET;
+  cfg.leak_telegrams = scene.leak ? QF_MON_LEAK_TELEGRAMS_RESET : 0;
+  cfg.leak_period = scene.leak ? QF_MON_LEAK_PERIOD_RESET : 0;
+  const uint32_t limits = uint32_t(cfg.adc_limit) << QF_MON_LIMIT_ADC_LSB | uint32_t(cfg.lock_limit) << QF_MON_LIMIT_LOCK_LSB;
+  Checker& checker = tb.checker();
+  checker.check(!tb.apb_write(QF_MON_LIMIT_OFFSET, limits), "MON_LIMIT write refused");
+  checker.check(!tb.apb_write(QF_MON_LEAK_OFFSET, uint32_t(cfg.leak_telegrams) << QF_MON_LEAK_TELEGRAMS_LSB |
+                                                       uint32_t(cfg.leak_period) << QF_MON_LEAK_PERIOD_LSB),
+                "MON_LEAK write refused");
+  checker.check(!tb.apb_write(QF_MON_STAMP_OFFSET, uint32_t(cfg.stamp_limit) << QF_MON_STAMP_LIMIT_LSB),
+                "MON_STAMP write refused");
+  return cfg;
+}
+
+// Draw the stimulus and place the ramps of single channels before sync words
+stim::Setup draw(const Scene& scene, std::mt19937_64& rng, std::vector<Ramp>& ramps) {
+  stim::Setup setup = base_setup(rng, 12.0, scene.offset_hz);
+  if (!scene.noise) {
+    for (int c = 0; c < kChannels; ++c) {
+      setup.channel[c].noise = false;
+      setup.channel[c].amplitude = 700.0 + 40.0 * c;
+    }
+  }
+  if (!scene.ramps) return setup;
+
+  stim::Generator timing(setup);
+  const double period = timing.bit_period_ns();
+  auto uniform = [&](double low, double high) { return std::uniform_real_distribution<double>(low, high)(rng); };
+  // Ramp before every other sync word only. A ramp costs its channel the copy that holds it, and
+  // that copy must not be missing from the record of the ramp before.
+  for (int64_t k = 2; k < scene.telegrams; k += 2) {
+    if (uniform(0.0, 1.0) >= scene.ramp_share) continue;
+    Ramp ramp;
+    ramp.telegram = k;
+    do {
+      ramp.channel = static_cast<int>(rng() % kChannels);
+    } while (ramp.channel == scene.disabled);
+    ramp.bits = uniform(12.0, 40.0);
+    ramp.lead_bits = ramp.bits / 2 + kRampGapBits + uniform(0.0, 48.0);
+    ramp.degrees = rng() % 2 ? 180.0 : -180.0;
+    const double middle = timing.sync_ns(k) - ramp.lead_bits * period;
+    setup.channel[ramp.channel].carrier_ramps.push_back(
+        {middle - ramp.bits * period / 2, ramp.bits * period, ramp.degrees});
+    ramps.push_back(ramp);
+  }
+  return setup;
+}
+
+// Judge one telegram record; returns its telegram index
+int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, const Record& record,
+              const std::vector<Ramp>& ramps, Tally& tally) {
+  Checker& checker = tb.checker();
+  int64_t telegram = 0;
+  const double fused = stamp_error_ns(generator, record.fused_stamp(), time_lag, &telegram) / kTickNs;
+  const unsigned member = record.member();
+  const unsigned prelock = record.prelock();
+  const unsigned locked = record.agree() & ~prelock & 7u;
+  const unsigned apart = record.stamp_apart();
+  const bool untrusted = record.stamp_untrusted();
+  ++tally.records;
+  tally.apart_channels += flow::popcount(apart);
+  tally.untrusted += untrusted ? 1 : 0;
+  checker.check(record.payload() == generator.payload_of(telegram), "record %u: payload differs from telegram %lld",
+                record.sequence(), static_cast<long long>(telegram));
+
+  // Find displaced locked stamps
+  std::array<double, kChannels> error{};
+  unsigned displaced = 0;
+  for (int c = 0; c < kChannels; ++c) {
+    if (!(member >> c & 1u)) continue;
+    error[c] = stamp_error_ns(generator, record.channel_stamp(c), time_lag, nullptr) / kTickNs;
+    if (!(prelock >> c & 1u) && std::abs(error[c]) > kChannelLimitTicks) displaced |= 1u << c;
+  }
+  if (displaced) ++tally.displaced_records;
+
+  // Expect every locked stamp a candidate off in the apart mask while another locked stamp can outvote it
+  const unsigned unmarked = displaced & ~apart & record.agree();
+  if (unmarked) ++tally.displaced_unmarked;
+  checker.check(unmarked == 0 || flow::popcount(locked) < 2,
+                "record %u telegram %lld: locked stamps %s a candidate off but stamp_apart %s (locked %s, channels "
+                "%+.1f/%+.1f/%+.1f ticks)",
+                record.sequence(), static_cast<long long>(telegram), flow::mask_text(displaced).c_str(),
+                flow::mask_text(apart).c_str(), flow::mask_text(locked).c_str(), error[0], error[1], error[2]);
+
+  // Expect the fused stamp on its candidate unless the record says it is not trusted
+  if (locked) {
+    tally.fused_ns.push_back(fused * kTickNs);
+    if (!untrusted) tally.fused_trusted_ns.push_back(fused * kTickNs);
+  }
+  const bool far = std::abs(fused) >= kFusedLimitTicks;
+  if (far && !untrusted) ++tally.fused_far_trusted;
+  checker.check(!far || untrusted,
+                "record %u telegram %lld: trusted fused stamp %+.1f ticks from the boundary (agree %s prelock %s "
+                "apart %s, channels %+.1f/%+.1f/%+.1f ticks)",
+                record.sequence(), static_cast<long long>(telegram), fused, flow::mask_text(record.agree()).c_str(),
+                flow::mask_text(prelock).c_str(), flow::mask_text(apart).c_str(), error[0], error[1], error[2]);
+
+  // Classify the ramped channel
+  std::string ramp_text;
+  for (const Ramp& ramp : ramps) {
+    if (ramp.telegram != telegram) continue;
+    const int c = ramp.channel;
+    Mark mark = Mark::Absent;
+    if (member >> c & 1u) {
+      if (prelock >> c & 1u)
+        mark = Mark::Prelock;
+      else if (!(displaced >> c & 1u))
+        mark = Mark::OnCandidate;
+      else
+        mark = (apart >> c & 1u) ? Mark::Apart : Mark::Unmarked;
+    }
+    ++tally.marks[static_cast<int>(mark)];
+    if (mark == Mark::Apart || mark == Mark::Unmarked) tally.apart_lead_bits.push_back(ramp.lead_bits);
+    if (mark == Mark::Prelock) tally.prelock_lead_bits.push_back(ramp.lead_bits);
+    char text[160];
+    std::snprintf(text, sizeof text, ", ramp of %+.0f degrees over %.1f bits on channel %d, middle %.1f bits before: %s",
+                  ramp.degrees, ramp.bits, c, ramp.lead_bits, mark_name(mark));
+    ramp_text = text;
+  }
+  checker.progress("record %u telegram %lld: fused %+.1f, channels %+.1f/%+.1f/%+.1f ticks, member %s agree %s prelock "
+                   "%s apart %s%s%s",
+                   record.sequence(), static_cast<long long>(telegram), fused, error[0], error[1], error[2],
+                   flow::mask_text(member).c_str(), flow::mask_text(record.agree()).c_str(),
+                   flow::mask_text(prelock).c_str(), flow::mask_text(apart).c_str(), untrusted ? " untrusted" : "",
+                   ramp_text.c_str());
+  return telegram;
+}
+
+// Compare the monitor's stamp levels and FaultStamp bits with the model, and clear a latched bit
+void check_monitor(Harness& tb, StampLevels& levels, const Record& record, unsigned enabled) {
+  Checker& checker = tb.checker();
+  levels.record(record, enabled);
+  const uint32_t got = tb.apb_read(QF_MON_STAMP_LEVEL_OFFSET);
+  const uint32_t fault = tb.apb_read(QF_FAULT_OFFSET);
+  uint32_t clear = 0;
+  for (int c = 0; c < kChannels; ++c) {
+    const unsigned level = got >> (8 * c) & 0xFFu;
+    const bool latched = fault & mon::chan_bit(c, mon::kStamp);
+    checker.check(level == levels.level(c) && latched == levels.fault(c),
+                  "record %u: channel %d stamp level %u FaultStamp %d, expected %u %d", record.sequence(), c, level,
+                  latched, levels.level(c), levels.fault(c));
+    if (levels.fault(c)) {
+      checker.progress("record %u: FaultStamp of channel %d latched, clearing it", record.sequence(), c);
+      clear |= mon::chan_bit(c, mon::kStamp);
+    }
+  }
+  if (clear) {
+    checker.check(!tb.apb_write(QF_FAULT_OFFSET, clear), "FAULT write refused");
+    levels.clear(clear);
+  }
+}
+
+void run(Harness& tb, const Scene& scene) {
+  Checker& checker = tb.checker();
+  tb.set_ready_probability(0.7);
+  std::mt19937_64 rng(tb.args().seed * 1000 + 5000 + scene.salt + 100 * static_cast<uint64_t>(tb.args().part));
+  std::vector<Ramp> ramps;
+  Scene run_scene = scene;
+  run_scene.telegrams = static_cast<int>(tb.args().value("telegrams", scene.telegrams));
+  const stim::Setup setup = draw(run_scene, rng, ramps);
+  const unsigned enabled = scene.disabled < 0 ? 0x7u : 0x7u & ~(1u << scene.disabled);
+  checker.progress("%s: %s, offset %+.0f Hz, %d telegrams, channels %s enabled, %zu carrier ramps of one channel, "
+                   "monitor %s",
+                   scene.name, scene.noise ? "12 dB" : "noise-free", scene.offset_hz, run_scene.telegrams,
+                   flow::mask_text(enabled).c_str(), ramps.size(), scene.leak ? "leak per good telegram" : "without leak");
+
+  // Configure the block
+  tb.reset();
+  const tlm::MonitorConfig cfg = monitor_config(tb, scene);
+  if (enabled != 0x7u)
+    checker.check(!tb.apb_write(QF_CHAN_ENABLE_OFFSET, enabled << QF_CHAN_ENABLE_MASK_LSB), "CHAN_ENABLE write refused");
+  configure_delays(tb, setup);
+  const int64_t time_lag = time_offset(tb);
+  stim::Generator generator(setup);
+  attach(tb, generator);
+
+  // Collect and judge the records
+  Tally tally;
+  StampLevels levels(cfg);
+  flow::Invariants invariants(tb);
+  std::map<int64_t, int> seen;
+  const uint64_t end = static_cast<uint64_t>((generator.sync_ns(run_scene.telegrams) + 40 * generator.bit_period_ns()) /
+                                             kTickNs);
+  tb.set_cycle_limit(tb.total_cycles() + end + 100000);
+  while (tb.cycle() < end) {
+    Record record;
+    if (!tb.wait_record(record, end - tb.cycle())) break;
+    invariants.check(record);
+    if (!record.is_telegram()) continue;
+    ++seen[score(tb, generator, time_lag, record, ramps, tally)];
+    check_monitor(tb, levels, record, enabled);
+  }
+
+  // Expect a record of every telegram from the second on, except one that holds a ramp
+  int required = 0;
+  for (int64_t k = 1; k < run_scene.telegrams; ++k) {
+    const bool ramped =
+        std::any_of(ramps.begin(), ramps.end(), [&](const Ramp& ramp) { return ramp.telegram == k + 1; });
+    if (ramped) continue;
+    ++required;
+    checker.check(seen.count(k) != 0, "telegram %lld gave no record", static_cast<long long>(k));
+  }
+  for (const auto& entry : seen)
+    checker.check(entry.first >= 0 && entry.first < run_scene.telegrams && entry.second == 1,
+                  "telegram %lld gave %d records", static_cast<long long>(entry.first), entry.second);
+
+  // Compare the voter's counts with the records
+  const uint32_t counts = tb.apb_read(QF_VOTE_STAMP_COUNT_OFFSET);
+  const unsigned apart = flow::field(counts, QF_VOTE_STAMP_COUNT_APART_MASK, QF_VOTE_STAMP_COUNT_APART_LSB);
+  const unsigned untrusted = flow::field(counts, QF_VOTE_STAMP_COUNT_UNTRUSTED_MASK, QF_VOTE_STAMP_COUNT_UNTRUSTED_LSB);
+  checker.check(invariants.gaps() == 0, "%llu gaps in the record sequence", static_cast<unsigned long long>(invariants.gaps()));
+  checker.check(apart == tally.apart_channels && untrusted == unsigned(tally.untrusted),
+                "VOTE_STAMP_COUNT apart %u untrusted %u, records give %u %d", apart, untrusted, tally.apart_channels,
+                tally.untrusted);
+
+  // Report the loops and the watch
+  for (int c = 0; c < kChannels; ++c) {
+    const ChannelStatus status = read_status(tb, c);
+    const unsigned watch = flow::field(tb.apb_read(QF_ST_COUNT_OFFSET(c)), QF_ST_COUNT_WATCH_MASK, QF_ST_COUNT_WATCH_LSB);
+    checker.progress("channel %d: carrier lock losses %u, slips %u, timing lock losses %u, watch withdrawals %u, syncs %u",
+                     c, status.carrier_losses, status.slips, status.timing_losses, watch, status.syncs);
+  }
+
+  // Report and judge the totals
+  auto span = [](std::vector<double> values) {
+    if (values.empty()) return std::string("none");
+    std::sort(values.begin(), values.end());
+    char text[64];
+    std::snprintf(text, sizeof text, "%.1f to %.1f bits", values.front(), values.back());
+    return std::string(text);
+  };
+  const double fused_rms = rms(tally.fused_ns);
+  const double trusted_rms = rms(tally.fused_trusted_ns);
+  checker.progress("%d records (%zu telegrams, %d required), %d with a locked stamp a candidate off, %d of them not "
+                   "in stamp_apart; %u apart channels, %d untrusted records, %d trusted fused stamps %.0f ticks or more off",
+                   tally.records, seen.size(), required, tally.displaced_records, tally.displaced_unmarked,
+                   tally.apart_channels, tally.untrusted, tally.fused_far_trusted, kFusedLimitTicks);
+  checker.progress("ramped channels: %d prelock, %d apart, %d locked on their candidate, %d locked a candidate off and "
+                   "not apart, %d without a stamp",
+                   tally.marks[0], tally.marks[1], tally.marks[2], tally.marks[3], tally.marks[4]);
+  checker.progress("ramp middle before the sync word: %s for a channel still locked a candidate off, %s for a prelock one",
+                   span(tally.apart_lead_bits).c_str(), span(tally.prelock_lead_bits).c_str());
+  checker.progress("fused stamp RMS %.2f ns over %zu records, %.2f ns over the %zu trusted ones", fused_rms,
+                   tally.fused_ns.size(), trusted_rms, tally.fused_trusted_ns.size());
+  checker.check(required > 0 && !tally.fused_trusted_ns.empty(), "no telegram was required or no fused stamp checked");
+  checker.check(trusted_rms <= kStampRmsNs, "trusted fused stamp RMS %.2f ns above %.0f ns", trusted_rms, kStampRmsNs);
+  if (scene.disabled < 0)
+    checker.check(fused_rms <= kStampRmsNs, "fused stamp RMS %.2f ns above %.0f ns", fused_rms, kStampRmsNs);
+  if (scene.ramps) checker.check(!ramps.empty(), "no ramp was placed");
+
+  // Expect nothing apart, untrusted or counted without a displaced strobe
+  if (!scene.ramps) {
+    checker.check(tally.apart_channels == 0 && tally.untrusted == 0, "%u apart channels and %d untrusted records",
+                  tally.apart_channels, tally.untrusted);
+    const uint32_t level = tb.apb_read(QF_MON_STAMP_LEVEL_OFFSET);
+    const uint32_t fault = tb.apb_read(QF_FAULT_OFFSET);
+    checker.check(level == 0 && (fault & 0x808080u) == 0, "MON_STAMP_LEVEL 0x%06X FAULT 0x%08X", level, fault);
+  }
+}
+
+}  // namespace
+
+// Three channels at 12 dB, ramps of one channel's carrier by half a turn before sync words
+QF_TEST(stamp_compare) {
+  Scene scene;
+  scene.name = "carrier ramps of one channel";
+  scene.offset_hz = tb.args().value("offset_hz", 5000);
+  scene.salt = scene.offset_hz > 0 ? 0 : 1;
+  run(tb, scene);
+}
+
+// The same with one channel disabled, so that a displaced stamp faces a single other one
+QF_TEST(stamp_compare_masked) {
+  Scene scene;
+  scene.name = "carrier ramps of one channel, one channel disabled";
+  scene.offset_hz = tb.args().value("offset_hz", -5000);
+  scene.disabled = static_cast<int>(tb.args().value("disabled", 1));
+  scene.salt = 10 + static_cast<uint64_t>(scene.disabled);
+  run(tb, scene);
+}
+
+// Noise-free channels with no ramp: nothing may be apart or counted, at the reset leak
+QF_TEST(stamp_compare_clean) {
+  Scene scene;
+  scene.name = "noise-free, no ramp";
+  scene.offset_hz = tb.args().value("offset_hz", 5000);
+  scene.noise = false;
+  scene.ramps = false;
+  scene.leak = true;
+  scene.telegrams = 6;
+  scene.salt = 20;
+  run(tb, scene);
+}
