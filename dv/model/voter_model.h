@@ -26,6 +26,7 @@ struct VoteCompletion {
   uint16_t quality = 0;
   uint64_t stamp = 0;
   bool stamp_locked = true;
+  bool stamp_held = true;
   std::array<uint64_t, kVoteBankWords> words{};
 };
 
@@ -51,11 +52,11 @@ struct VoteOutcome {
   unsigned outlier = 0;
   unsigned crc_ok = 0;
   unsigned agree = 0;
-  unsigned prelock = 0;         // members whose stamp was formed before timing lock
+  unsigned prelock = 0;         // members whose stamp is not held locked
   unsigned joined_prelock = 0;  // the same for every joined channel, outliers included
   unsigned fused_from = 0;
   unsigned expect_match = 0;
-  unsigned stamp_apart = 0;  // locked members left out of the fused stamp or undecided
+  unsigned stamp_apart = 0;  // locked members that the comparison leaves out
   bool stamp_untrusted = false;
   bool selftest_outside = false;
   std::vector<uint64_t> record;
@@ -107,12 +108,12 @@ struct StampComparison {
 };
 
 // Compare the locked stamps in pairs and choose the stamps of the fused stamp
-inline StampComparison compare_stamps(unsigned agree, unsigned locked, const std::array<uint64_t, kChannels>& stamps,
-                                      unsigned tolerance) {
+inline StampComparison compare_stamps(unsigned agree, unsigned locked, unsigned held,
+                                      const std::array<uint64_t, kChannels>& stamps, unsigned tolerance) {
   StampComparison out;
   locked &= agree;
-  int count = 0;
-  for (int c = 0; c < kChannels; ++c) count += (locked >> c) & 1u;
+  held &= locked;
+  const int count = __builtin_popcount(locked);
 
   // Pairs within the tolerance, by the signed 64-bit difference
   unsigned paired = 0;
@@ -129,15 +130,19 @@ inline StampComparison compare_stamps(unsigned agree, unsigned locked, const std
     }
   }
 
-  // Apart members and trust by the number of agreeing pairs
+  // Apart members by the number of agreeing pairs, and by the hold between two
   if (count == 3 && pairs == 1) {
     out.apart = locked & ~paired;
-  } else if (count >= 2 && pairs == 0) {
+  } else if (count == 3 && pairs == 0) {
     out.apart = locked;
-    out.untrusted = true;
+  } else if (count == 2 && pairs == 0) {
+    out.apart = __builtin_popcount(held) == 1 ? locked & ~held : locked;
   }
-  const unsigned kept = locked & ~out.apart;
-  out.fused_from = kept ? kept : locked ? locked : agree;
+
+  // Fuse the held members that are kept, else every agreeing one untrusted
+  const unsigned kept = held & ~out.apart;
+  out.untrusted = kept == 0;
+  out.fused_from = kept ? kept : agree;
   return out;
 }
 
@@ -192,10 +197,11 @@ class VoterModel {
     out.joined = group.joined;
     std::array<uint64_t, kChannels> stamps{};
 
-    // Collect the stamps and the joined pre-lock mask
+    // Collect the stamps and the joined channels not held locked
+    auto held_locked = [&](int c) { return group.completion[c].stamp_locked && group.completion[c].stamp_held; };
     for (int c = 0; c < kChannels; ++c) {
       stamps[c] = group.completion[c].stamp;
-      if (((group.joined >> c) & 1u) && !group.completion[c].stamp_locked) out.joined_prelock |= 1u << c;
+      if (((group.joined >> c) & 1u) && !held_locked(c)) out.joined_prelock |= 1u << c;
     }
 
     // Drop members too far from the centre
@@ -273,16 +279,19 @@ class VoterModel {
     // Header masks of the members
     unsigned crc_mask = 0;
     unsigned repeat_mask = 0;
+    unsigned locked = 0;
     for (int c = 0; c < kChannels; ++c) {
       if ((out.member >> c) & 1u) {
         if (group.completion[c].crc_ok) crc_mask |= 1u << c;
         if (group.completion[c].repeat_match) repeat_mask |= 1u << c;
-        if (!group.completion[c].stamp_locked) out.prelock |= 1u << c;
+        if (group.completion[c].stamp_locked) locked |= 1u << c;
+        if (!held_locked(c)) out.prelock |= 1u << c;
       }
     }
 
-    // Compare the locked agreeing stamps and fuse the ones kept
-    const StampComparison comparison = compare_stamps(out.agree, out.agree & ~out.prelock, stamps, stamp_tolerance);
+    // Compare the locked agreeing stamps and fuse the held ones kept
+    const StampComparison comparison =
+        compare_stamps(out.agree, out.agree & locked, out.agree & ~out.prelock, stamps, stamp_tolerance);
     out.fused_from = comparison.fused_from;
     out.stamp_apart = comparison.apart;
     out.stamp_untrusted = comparison.untrusted;

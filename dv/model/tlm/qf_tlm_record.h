@@ -142,11 +142,44 @@ inline uint64_t fuse(const std::array<uint64_t, kChannels>& values, uint8_t mask
   return median_stamp(chosen);
 }
 
-// Fused stamp of a telegram: the locked agreeing channels that the stamp comparison keeps, all locked
-// ones when it keeps none, or every agreeing one when none is locked
+// Stamps of the fused stamp by a telegram record's own masks: the held locked agreeing members
+// that are not apart, or every agreeing one when there is none
+inline uint8_t record_fused_from(uint8_t agree, uint8_t prelock, uint8_t apart) {
+  const uint8_t kept = agree & ~prelock & ~apart & 7u;
+  return kept ? kept : uint8_t(agree & 7u);
+}
+
 inline uint64_t fuse_telegram(const std::array<uint64_t, kChannels>& stamps, uint8_t agree, uint8_t prelock,
-                              uint64_t tolerance = VoteRules{}.stamp_tolerance) {
-  return fuse(stamps, check_stamps(stamps, agree, agree & ~prelock & 7u, tolerance).fused_from);
+                              uint8_t apart) {
+  return fuse(stamps, record_fused_from(agree, prelock, apart));
+}
+
+// Outcomes of the stamp comparison that a record's masks allow. A member outside the prelock mask is
+// held locked, and one inside it is either not locked or locked and not held, which the record
+// does not tell apart.
+struct StampOutcomes {
+  std::vector<StampCheck> outcomes;
+
+  bool contains(uint8_t apart, bool untrusted) const {
+    for (const StampCheck& check : outcomes)
+      if (check.apart == apart && check.untrusted == untrusted) return true;
+    return false;
+  }
+  bool unique() const { return outcomes.size() == 1; }
+};
+
+inline StampOutcomes stamp_outcomes(const std::array<uint64_t, kChannels>& stamps, uint8_t agree, uint8_t prelock,
+                                    uint64_t tolerance) {
+  StampOutcomes out;
+  agree &= 7u;
+  const uint8_t held = agree & ~prelock;
+  const uint8_t open = agree & prelock;
+  for (uint8_t extra = 0; extra < 8; ++extra) {
+    if (extra & ~open) continue;
+    const StampCheck check = check_stamps(stamps, agree, uint8_t(held | extra), held, tolerance);
+    if (!out.contains(check.apart, check.untrusted)) out.outcomes.push_back(check);
+  }
+  return out;
 }
 
 // Eight-slot buffer: a record that finds every slot full is dropped but keeps its number

@@ -36,11 +36,15 @@ struct VoteResult {
   uint8_t agree = 0;
   uint8_t repeat = 0;
   uint8_t outlier = 0;
-  uint8_t prelock = 0;         // members whose sync stamp was formed before timing lock
+  uint8_t prelock = 0;         // members whose sync stamp is not held locked
   uint8_t joined_prelock = 0;  // joined channels, outliers included, with such a stamp
-  bool prelock_known = true;   // false when a joined channel's lock flag was not given to the model
-  uint8_t stamp_apart = 0;      // locked agreeing members whose stamp the comparison leaves out
+  bool prelock_known = true;   // false when a joined channel's lock or hold flag was not given to the model
+  uint8_t locked = 0;          // agreeing members with stamp_locked
+  uint8_t held = 0;            // locked ones that are also held
+  bool stamp_known = true;     // false when the comparison needs a flag the model was not given
+  uint8_t stamp_apart = 0;     // locked agreeing members whose stamp the comparison leaves out
   bool stamp_untrusted = false;
+  uint8_t fused_from = 0;      // channels whose stamps form the fused stamp
   uint64_t start_cycle = 0;
   uint64_t fused = 0;
   Telegram copy;
@@ -73,11 +77,13 @@ struct StampCheck {
   uint8_t fused_from = 0;  // channels whose stamps form the fused stamp
 };
 
-// Stamp comparison of the locked agreeing members
+// Stamp comparison of the locked agreeing members, with the hold deciding between two
 inline StampCheck check_stamps(const std::array<uint64_t, kChannels>& stamps, uint8_t agree, uint8_t locked,
-                               uint64_t tolerance) {
+                               uint8_t held, uint64_t tolerance) {
   StampCheck out;
-  locked &= agree & 7u;
+  agree &= 7u;
+  locked &= agree;
+  held &= locked;
   std::vector<int> channels;
   for (int c = 0; c < kChannels; ++c)
     if (locked >> c & 1u) channels.push_back(c);
@@ -93,15 +99,17 @@ inline StampCheck check_stamps(const std::array<uint64_t, kChannels>& stamps, ui
         ++partners[channels[j]];
       }
 
-  if (channels.size() >= 2 && pairs == 0) {
-    out.apart = locked;
-    out.untrusted = true;
-  } else if (channels.size() == 3 && pairs == 1) {
+  if (channels.size() == 3) {
     for (int c : channels)
-      if (partners[c] == 0) out.apart |= uint8_t(1u << c);
+      if (pairs == 0 || (pairs == 1 && partners[c] == 0)) out.apart |= uint8_t(1u << c);
+  } else if (channels.size() == 2 && pairs == 0) {
+    const bool one_held = held && !(held & (held - 1));
+    out.apart = one_held ? uint8_t(locked ^ held) : locked;
   }
-  const uint8_t kept = locked & ~out.apart;
-  out.fused_from = kept ? kept : (locked ? locked : agree);
+
+  const uint8_t kept = held & ~out.apart;
+  out.untrusted = !kept;
+  out.fused_from = kept ? kept : agree;
   return out;
 }
 
@@ -136,14 +144,20 @@ inline VoteResult vote_group(const std::vector<Arrival>& group, const VoteRules&
     result.index[arrival.done.channel] = arrival.done.index;
   }
 
-  // Record what every joined channel reported
+  // Record what every joined channel reported, and whether its stamp is held locked
+  std::array<std::optional<bool>, kChannels> held_locked{};
   for (const Arrival& arrival : group) {
-    const int c = arrival.done.channel;
-    result.sync_errors[c] = arrival.done.sync_errors;
-    result.coasted[c] = arrival.done.coasted;
-    if (!arrival.done.stamp_locked)
+    const FrameDone& done = arrival.done;
+    const int c = done.channel;
+    result.sync_errors[c] = done.sync_errors;
+    result.coasted[c] = done.coasted;
+    if (done.stamp_locked == false || done.stamp_held == false)
+      held_locked[c] = false;
+    else if (done.stamp_locked == true && done.stamp_held == true)
+      held_locked[c] = true;
+    if (!held_locked[c])
       result.prelock_known = false;
-    else if (!*arrival.done.stamp_locked)
+    else if (!*held_locked[c])
       result.joined_prelock |= uint8_t(1u << c);
   }
 
@@ -167,7 +181,7 @@ inline VoteResult vote_group(const std::vector<Arrival>& group, const VoteRules&
     copies.push_back(&done.copy);
     if (done.crc_ok) result.crc_ok |= uint8_t(1u << c);
     if (done.repeat) result.repeat |= uint8_t(1u << c);
-    if (done.stamp_locked && !*done.stamp_locked) result.prelock |= uint8_t(1u << c);
+    if (held_locked[c] == false) result.prelock |= uint8_t(1u << c);
   }
   if (copies.empty()) return result;
   const Telegram majority = majority_of(copies);
@@ -188,30 +202,34 @@ inline VoteResult vote_group(const std::vector<Arrival>& group, const VoteRules&
   }
   if (!result.accepted) return result;
 
-  // Compare the locked agreeing stamps and fuse the ones kept; with a lock flag unknown fuse them all
-  uint8_t locked = 0;
-  bool agree_known = true;
+  // Compare the locked agreeing stamps and fuse the held ones kept. With a flag unknown the model
+  // fuses every agreeing stamp, which only places the record.
   for (int c = 0; c < kChannels; ++c) {
-    if ((result.member >> c & 1u) && by_channel[c]->copy == result.copy) {
-      const std::optional<bool>& flag = by_channel[c]->stamp_locked;
-      result.agree |= uint8_t(1u << c);
-      if (!flag)
-        agree_known = false;
-      else if (*flag)
-        locked |= uint8_t(1u << c);
+    if (!(result.member >> c & 1u) || !(by_channel[c]->copy == result.copy)) continue;
+    const FrameDone& done = *by_channel[c];
+    const uint8_t bit = uint8_t(1u << c);
+    result.agree |= bit;
+    if (!done.stamp_locked) {
+      result.stamp_known = false;
+    } else if (*done.stamp_locked) {
+      result.locked |= bit;
+      if (!done.stamp_held)
+        result.stamp_known = false;
+      else if (*done.stamp_held)
+        result.held |= bit;
     }
   }
-  std::vector<uint64_t> fused_stamps;
-  if (agree_known) {
-    const StampCheck check = check_stamps(result.stamp, result.agree, locked, rules.stamp_tolerance);
+  if (result.stamp_known) {
+    const StampCheck check = check_stamps(result.stamp, result.agree, result.locked, result.held, rules.stamp_tolerance);
     result.stamp_apart = check.apart;
     result.stamp_untrusted = check.untrusted;
-    for (int c = 0; c < kChannels; ++c)
-      if (check.fused_from >> c & 1u) fused_stamps.push_back(result.stamp[c]);
+    result.fused_from = check.fused_from;
   } else {
-    for (int c = 0; c < kChannels; ++c)
-      if (result.agree >> c & 1u) fused_stamps.push_back(result.stamp[c]);
+    result.fused_from = result.agree;
   }
+  std::vector<uint64_t> fused_stamps;
+  for (int c = 0; c < kChannels; ++c)
+    if (result.fused_from >> c & 1u) fused_stamps.push_back(result.stamp[c]);
   result.fused = median_stamp(fused_stamps);
   return result;
 }

@@ -193,9 +193,11 @@ FrameDone done_of(int channel, const Telegram& copy, uint64_t stamp) {
   return done;
 }
 
-FrameDone locked_done(int channel, const Telegram& copy, uint64_t stamp, bool locked) {
+// A completion whose stamp is held whenever it is locked, unless told otherwise
+FrameDone locked_done(int channel, const Telegram& copy, uint64_t stamp, bool locked, bool held = true) {
   FrameDone done = done_of(channel, copy, stamp);
   done.stamp_locked = locked;
+  done.stamp_held = locked && held;
   return done;
 }
 
@@ -275,8 +277,9 @@ void test_voter(qf::Checker& checker) {
   auto all_pre = vote_group({{locked_done(0, good, 1000, false), 0}, {locked_done(1, good, 1040, false), 0},
                              {locked_done(2, good, 1010, false), 0}},
                             rules);
-  checker.check(all_pre.prelock == 7 && all_pre.fused == 1010, "all pre-lock: median %llu",
-                static_cast<unsigned long long>(all_pre.fused));
+  checker.check(all_pre.prelock == 7 && all_pre.fused == 1010 && all_pre.stamp_untrusted && all_pre.stamp_apart == 0,
+                "all pre-lock: median %llu untrusted %d", static_cast<unsigned long long>(all_pre.fused),
+                all_pre.stamp_untrusted);
   auto none_pre = vote_group({{locked_done(0, good, 1000, true), 0}, {locked_done(1, good, 1040, true), 0},
                               {locked_done(2, good, 1010, true), 0}},
                              rules);
@@ -285,7 +288,8 @@ void test_voter(qf::Checker& checker) {
                 "none pre-lock, channel 1 a candidate off: fused %llu apart %u",
                 static_cast<unsigned long long>(none_pre.fused), none_pre.stamp_apart);
   auto unknown = vote_group({{locked_done(0, good, 1000, true), 0}, {done_of(1, good, 1040), 0}}, rules);
-  checker.check(!unknown.prelock_known && unknown.fused == 1020, "unknown lock flag fuses every agreeing stamp");
+  checker.check(!unknown.prelock_known && !unknown.stamp_known && unknown.fused == 1020,
+                "unknown lock flag fuses every agreeing stamp");
   auto pre_outlier = vote_group({{locked_done(0, good, 1000, true), 0}, {locked_done(1, good, 1010, false), 0},
                                  {locked_done(2, good, 3891, false), 0}},
                                 rules);
@@ -307,14 +311,14 @@ void test_voter(qf::Checker& checker) {
   checker.check(vote_all(late, rules).size() == 1, "completion during the vote is ignored");
 }
 
-// One accepted group of three equal copies with the given stamps and lock flags
-VoteResult vote_stamps(const std::array<uint64_t, kChannels>& stamps, uint8_t locked, uint8_t joined = 7,
+// One accepted group of three equal copies with the given stamps, lock and hold flags
+VoteResult vote_stamps(const std::array<uint64_t, kChannels>& stamps, uint8_t locked, uint8_t held, uint8_t joined = 7,
                        uint64_t tolerance = 16) {
   std::mt19937_64 rng(23);
   const Telegram good = make_telegram(0x0100, rng);
   std::vector<Arrival> group;
   for (int c = 0; c < kChannels; ++c)
-    if (joined >> c & 1u) group.push_back({locked_done(c, good, stamps[c], locked >> c & 1u), 0});
+    if (joined >> c & 1u) group.push_back({locked_done(c, good, stamps[c], locked >> c & 1u, held >> c & 1u), 0});
   VoteRules rules;
   rules.stamp_tolerance = tolerance;
   return vote_group(group, rules);
@@ -325,49 +329,81 @@ void test_stamp_comparison(qf::Checker& checker) {
     const char* what;
     std::array<uint64_t, kChannels> stamps;
     uint8_t locked;
+    uint8_t held;
     uint8_t joined;
     uint8_t apart;
     bool untrusted;
     uint64_t fused;
   };
   const uint64_t base = 500000;
+  const uint64_t b = base;
+  // Worked by hand from the apart and fused-stamp tables at a tolerance of 16 ticks
   const std::vector<Row> rows = {
-      {"three locked, three pairs", {base, base + 4, base + 9}, 7, 7, 0, false, base + 4},
-      {"three locked, two pairs", {base, base + 16, base + 32}, 7, 7, 0, false, base + 16},
-      {"three locked, one pair, channel 2 a candidate late", {base, base + 3, base + 43}, 7, 7, 4, false, base + 1},
-      {"three locked, one pair, channel 0 a candidate early", {base - 40, base + 3, base}, 7, 7, 1, false, base + 1},
-      {"three locked, no pair", {base, base + 40, base + 80}, 7, 7, 7, true, base + 40},
-      {"three locked, tolerance edge", {base, base + 16, base + 33}, 7, 7, 4, false, base + 8},
-      {"two locked agreeing, one pre-lock", {base, base + 40, base + 10}, 5, 7, 0, false, base + 5},
-      {"two locked apart, one pre-lock", {base, base + 5, base + 40}, 5, 7, 5, true, base + 20},
-      {"two locked apart, two members", {base + 40, 0, base}, 5, 5, 5, true, base + 20},
-      {"two locked agreeing, two members", {base + 16, 0, base}, 5, 5, 0, false, base + 8},
-      {"one locked", {base, base + 40, base + 80}, 2, 7, 0, false, base + 40},
-      {"none locked", {base, base + 40, base + 81}, 0, 7, 0, false, base + 40},
-      {"none locked, two members", {base, base + 41, 0}, 0, 3, 0, false, base + 20},
+      {"three locked held, three pairs", {b, b + 4, b + 9}, 7, 7, 7, 0, false, b + 4},
+      {"three locked held, two pairs", {b, b + 16, b + 32}, 7, 7, 7, 0, false, b + 16},
+      {"three locked held, one pair, channel 2 a candidate late", {b, b + 3, b + 43}, 7, 7, 7, 4, false, b + 1},
+      {"three locked held, one pair, channel 0 a candidate early", {b - 40, b + 3, b}, 7, 7, 7, 1, false, b + 1},
+      {"three locked held, no pair", {b, b + 40, b + 80}, 7, 7, 7, 7, true, b + 40},
+      {"three locked held, tolerance edge", {b, b + 16, b + 33}, 7, 7, 7, 4, false, b + 8},
+      {"three locked, one pair, one of the pair held", {b, b + 3, b + 43}, 7, 1, 7, 4, false, b},
+      {"three locked, one pair, both of the pair held", {b, b + 3, b + 43}, 7, 3, 7, 4, false, b + 1},
+      {"three locked, one pair, only the apart one held", {b, b + 3, b + 43}, 7, 4, 7, 4, true, b + 3},
+      {"three locked, three pairs, two held", {b, b + 4, b + 9}, 7, 5, 7, 0, false, b + 4},
+      {"three locked, none held, agreeing", {b, b + 4, b + 9}, 7, 0, 7, 0, true, b + 4},
+      {"three locked, none held, a candidate off together", {b + 40, b + 43, b + 41}, 7, 0, 7, 0, true, b + 41},
+      {"three locked, none held, no pair", {b, b + 40, b + 80}, 7, 0, 7, 7, true, b + 40},
+      {"two locked held agreeing, one not locked", {b, b + 40, b + 10}, 5, 5, 7, 0, false, b + 5},
+      {"two locked agreeing, one held", {b, b + 10, b + 40}, 3, 1, 7, 0, false, b},
+      {"two locked agreeing, none held", {b, b + 10, b + 40}, 3, 0, 7, 0, true, b + 10},
+      {"two locked apart, channel 0 held", {b, b + 40, b + 5}, 3, 1, 7, 2, false, b},
+      {"two locked apart, channel 1 held", {b, b + 40, b + 5}, 3, 2, 7, 1, false, b + 40},
+      {"two locked apart, both held", {b, b + 40, b + 5}, 3, 3, 7, 3, true, b + 5},
+      {"two locked apart, none held", {b, b + 40, b + 5}, 3, 0, 7, 3, true, b + 5},
+      {"two members locked apart, both held", {b + 40, 0, b}, 5, 5, 5, 5, true, b + 20},
+      {"two members locked apart, channel 2 held", {b + 40, 0, b}, 5, 4, 5, 1, false, b},
+      {"two members locked agreeing, both held", {b + 16, 0, b}, 5, 5, 5, 0, false, b + 8},
+      {"one locked held", {b, b + 40, b + 80}, 2, 2, 7, 0, false, b + 40},
+      {"one locked not held", {b, b + 40, b + 80}, 2, 0, 7, 0, true, b + 40},
+      {"none locked", {b, b + 40, b + 81}, 0, 0, 7, 0, true, b + 40},
+      {"none locked, two members", {b, b + 41, 0}, 0, 0, 3, 0, true, b + 20},
   };
   for (const Row& row : rows) {
-    const VoteResult vote = vote_stamps(row.stamps, row.locked, row.joined);
-    checker.check(vote.accepted && vote.stamp_apart == row.apart && vote.stamp_untrusted == row.untrusted &&
-                      vote.fused == row.fused,
+    const VoteResult vote = vote_stamps(row.stamps, row.locked, row.held, row.joined);
+    checker.check(vote.accepted && vote.stamp_known && vote.stamp_apart == row.apart &&
+                      vote.stamp_untrusted == row.untrusted && vote.fused == row.fused,
                   "%s: apart %u untrusted %d fused %+lld, expected %u %d %+lld", row.what, vote.stamp_apart,
                   vote.stamp_untrusted, static_cast<long long>(vote.fused - base), row.apart, row.untrusted,
                   static_cast<long long>(row.fused - base));
-    const Header header = Header::unpack(telegram_record(vote, 0, {})[0]);
+
+    // Header and W1 mark every channel that is not held locked
+    const uint8_t not_held = row.joined & ~(row.locked & row.held) & 7u;
+    const std::vector<uint64_t> words = telegram_record(vote, 0, {});
+    const Header header = Header::unpack(words[0]);
     checker.check(header.stamp_apart == row.apart && bool(header.flags >> kFlagStampUntrusted & 1u) == row.untrusted &&
-                      header.reserved == 0,
-                  "%s: header apart %u flags %u", row.what, header.stamp_apart, header.flags);
-    checker.check(fuse_telegram(vote.stamp, vote.agree, vote.prelock) == row.fused, "%s: fused from the record",
-                  row.what);
+                      header.prelock == not_held && (words[1] >> 8 & 7) == not_held && header.reserved == 0,
+                  "%s: header apart %u flags %u prelock %u W1 %u, expected prelock %u", row.what, header.stamp_apart,
+                  header.flags, header.prelock, static_cast<unsigned>(words[1] >> 8 & 7), not_held);
+
+    // The record's own masks give the same fused stamp and allow the comparison's outcome
+    checker.check(fuse_telegram(vote.stamp, vote.agree, header.prelock, header.stamp_apart) == row.fused &&
+                      stamp_outcomes(vote.stamp, vote.agree, header.prelock, 16).contains(row.apart, row.untrusted),
+                  "%s: fused stamp or outcome not found from the record's masks", row.what);
   }
 
+  // A record's masks leave the comparison open only while a member may be locked and not held
+  const StampOutcomes open = stamp_outcomes({b, b + 40, b + 5}, 7, 6, 16);
+  checker.check(open.outcomes.size() == 2 && open.contains(0, false) && open.contains(2, false),
+                "channel 1 in prelock 40 ticks off: %zu outcomes", open.outcomes.size());
+  checker.check(stamp_outcomes({b, b + 4, b + 9}, 7, 7, 16).unique() && stamp_outcomes({b, b + 4, b + 9}, 7, 7, 16).contains(0, true),
+                "agreeing stamps, none held: one outcome");
+
   // A wider tolerance joins the candidate-off stamp again
-  const VoteResult wide = vote_stamps({base, base + 3, base + 43}, 7, 7, 40);
+  const VoteResult wide = vote_stamps({base, base + 3, base + 43}, 7, 7, 7, 40);
   checker.check(wide.stamp_apart == 0 && wide.fused == base + 3, "tolerance 40: apart %u", wide.stamp_apart);
 
   // Distances across the wrap of the time base
   const uint64_t wrap = ~uint64_t(0) - 5;
-  const VoteResult wrapped = vote_stamps({wrap, wrap + 10, wrap + 50}, 7);
+  const VoteResult wrapped = vote_stamps({wrap, wrap + 10, wrap + 50}, 7, 7);
   checker.check(wrapped.stamp_apart == 4 && !wrapped.stamp_untrusted && wrapped.fused == wrap + 5,
                 "stamps across the wrap: apart %u fused %+lld", wrapped.stamp_apart,
                 static_cast<long long>(wrapped.fused - wrap));
@@ -393,9 +429,10 @@ void test_stamp_comparison(qf::Checker& checker) {
     for (int c = 0; c < kChannels; ++c) stamps[c] = start + draw() % 100 - 50;
     const uint8_t agree = static_cast<uint8_t>(draw() % 8);
     const uint8_t locked = static_cast<uint8_t>(draw() % 8);
+    const uint8_t held = static_cast<uint8_t>(draw() % 8);
     const unsigned tolerance = static_cast<unsigned>(draw() % 48);
-    const StampCheck model = check_stamps(stamps, agree, locked, tolerance);
-    const qf::StampComparison unit = qf::compare_stamps(agree, locked, stamps, tolerance);
+    const StampCheck model = check_stamps(stamps, agree, locked, held, tolerance);
+    const qf::StampComparison unit = qf::compare_stamps(agree, locked, held, stamps, tolerance);
     if (model.apart != unit.apart || model.untrusted != unit.untrusted || model.fused_from != unit.fused_from)
       ++differences;
   }
@@ -424,7 +461,28 @@ void test_stamp_comparison(qf::Checker& checker) {
                     (one_off.record[0] >> 32 & 0x3F) == 0,
                 "unit model, channel 2 apart: apart %u fused %+lld", one_off.stamp_apart,
                 static_cast<long long>(one_off.record[2] - base));
-  checker.check(unit.status().stamp_apart_count == 4 && unit.status().stamp_untrusted_count == 1,
+
+  // Unit model: one pair, none held, so the apart member counts and nothing is trusted
+  for (int c = 0; c < kChannels; ++c) group.completion[c].stamp_held = false;
+  const qf::VoteOutcome none_held = unit.vote(group, 2880, false, 0, 0);
+  checker.check(none_held.stamp_apart == 4 && none_held.stamp_untrusted && none_held.record[2] == base + 3 &&
+                    (none_held.record[0] >> 14 & 7) == 7 && (none_held.record[1] >> 8 & 7) == 7 &&
+                    (none_held.record[0] >> 33 & 1) == 1,
+                "unit model, none held: apart %u untrusted %d fused %+lld header 0x%016llx", none_held.stamp_apart,
+                none_held.stamp_untrusted, static_cast<long long>(none_held.record[2] - base),
+                static_cast<unsigned long long>(none_held.record[0]));
+
+  // Unit model: two locked a candidate apart, the held one decides
+  group.completion[0].stamp_held = true;
+  group.completion[1].stamp = base + 40;
+  group.completion[2].stamp_locked = false;
+  const qf::VoteOutcome decided = unit.vote(group, 2880, false, 0, 0);
+  checker.check(decided.stamp_apart == 2 && !decided.stamp_untrusted && decided.record[2] == base &&
+                    (decided.record[0] >> 14 & 7) == 6 && (decided.record[1] >> 8 & 7) == 6 &&
+                    (decided.record[0] >> 11 & 7) == 2,
+                "unit model, channel 0 held against channel 1: apart %u untrusted %d fused %+lld", decided.stamp_apart,
+                decided.stamp_untrusted, static_cast<long long>(decided.record[2] - base));
+  checker.check(unit.status().stamp_apart_count == 6 && unit.status().stamp_untrusted_count == 2,
                 "unit model counts %u apart %u untrusted", unit.status().stamp_apart_count,
                 unit.status().stamp_untrusted_count);
 }
@@ -452,15 +510,34 @@ void test_monitor_stamp(qf::Checker& checker) {
   auto level = [&](int channel) { return model.outputs().level[channel][mon::kCountStamp]; };
   model.clock(idle);
 
-  // An apart member agrees, so its own good telegram leaks the count in the same update cycle
-  for (int n = 1; n <= 6; ++n) model.clock(result(4, true));
-  settle();
-  checker.check(level(2) == 1 && model.outputs().fault == 0,
-                "leak per good telegram: level %u fault %08X after six apart records", level(2),
-                model.outputs().fault);
+  // At the reset values an apart stamp is no good telegram of its channel, so nothing leaks it
+  for (int n = 1; n <= 6; ++n) {
+    model.clock(result(4, true));
+    model.clock(idle);
+    const uint32_t fire = model.last_fire();
+    const bool event = model.outputs().ev_fault;
+    model.clock(idle);
+    model.clock(idle);
+    const bool latched = n >= 4;
+    checker.check(level(2) == n && bool(model.outputs().fault & mon::chan_bit(2, mon::kStamp)) == latched &&
+                      (model.outputs().fault & ~mon::chan_bit(2, mon::kStamp)) == 0 &&
+                      model.outputs().healthy == (latched ? 3 : 7) && level(0) == 0 && level(1) == 0,
+                  "apart record %d at the reset values: level %u fault %08X healthy %u", n, level(2),
+                  model.outputs().fault, model.outputs().healthy);
+    checker.check(bool(fire & mon::chan_bit(2, mon::kStamp)) == latched && event == (n == 4),
+                  "apart record %d: fired %08X ev_fault %d", n, fire, event);
+  }
+
+  // A record with channel 2 kept is its good telegram again and leaks one
   model.clock(result(0, true));
   settle();
-  checker.check(level(2) == 0, "a record with channel 2 kept leaks its level to %u", level(2));
+  checker.check(level(2) == 5, "a record with channel 2 kept leaks its level to %u", level(2));
+  MonitorInputs restart = idle;
+  restart.fault_clear = 0xFFFFFFFFu;
+  model.clock(restart);
+  settle();
+  checker.check(model.outputs().fault == 0 && level(2) == 0, "clear after the reset-value run: fault %08X level %u",
+                model.outputs().fault, level(2));
 
   // Without the telegram leak the count reaches the limit
   idle.cfg.leak_telegrams = 0;
@@ -553,9 +630,10 @@ void test_records(qf::Checker& checker) {
   // Fused values
   checker.check(fuse({10, 30, 20}, 7) == 20 && fuse({10, 31, 20}, 3) == 20 && fuse({5, 0, 9}, 5) == 7,
                 "median of three and mean of two");
-  checker.check(fuse_telegram({10, 50, 20}, 7, 2) == 15 && fuse_telegram({10, 50, 20}, 7, 6) == 10 &&
-                    fuse_telegram({10, 50, 20}, 7, 7) == 20 && fuse_telegram({10, 50, 20}, 3, 4) == 30,
-                "telegram fusion over the locked agreeing stamps");
+  checker.check(fuse_telegram({10, 50, 20}, 7, 2, 0) == 15 && fuse_telegram({10, 50, 20}, 7, 6, 0) == 10 &&
+                    fuse_telegram({10, 50, 20}, 7, 7, 0) == 20 && fuse_telegram({10, 50, 20}, 3, 4, 0) == 30 &&
+                    fuse_telegram({10, 50, 20}, 7, 0, 2) == 15 && fuse_telegram({10, 50, 20}, 7, 2, 5) == 20,
+                "telegram fusion over the held locked agreeing stamps that are kept");
 
   // Stream rule on a stall
   StreamMonitor monitor;
@@ -1068,24 +1146,55 @@ void test_predict(qf::Checker& checker) {
     checker.check(!vote.prelock_known, "telegram %zu lock unknown without flags", i);
   }
 
-  // Timing lock on channel 2 only from its second telegram's sync word on
-  channels[1] = grid(air, 50000 + kBitTicks);
-  for (int c = 0; c < kChannels; ++c) channels[c].locked.assign(air.size(), 1);
+  // Stamps a few ticks apart, timing lock on channel 2 only after the second telegram's sync word,
+  // and a lock loss on channel 1 soon after the third one's, before its hold ends
+  const std::array<uint64_t, kChannels> skew = {0, 3, 8};
+  for (int c = 0; c < kChannels; ++c) {
+    channels[c] = grid(air, 50000 + skew[c]);
+    channels[c].locked.assign(air.size(), 1);
+  }
   for (size_t k = 0; k <= kPreambleBits + kTelegramBits; ++k) channels[2].locked[k] = 0;
+  for (size_t k = 40; k < 42; ++k) channels[1].locked[kPreambleBits + 2 * kTelegramBits + k] = 0;
   const Prediction with_lock = predict(channels);
   const auto locked = with_lock.accepted();
   checker.check(locked.size() == 3, "%zu telegrams accepted with lock flags", locked.size());
   for (size_t i = 0; i < locked.size(); ++i) {
     const VoteResult& vote = *locked[i];
     const uint64_t first = 50000 + (kPreambleBits + i * kTelegramBits) * kBitTicks;
-    const uint8_t want_prelock = i < 2 ? 4 : 0;
-    const uint64_t want_fused = i < 2 ? first + kBitTicks / 2 : first + kBitTicks;
-    checker.check(vote.prelock_known && vote.prelock == want_prelock && vote.joined_prelock == want_prelock &&
-                      vote.fused == want_fused,
-                  "telegram %zu prelock %u fused %llu, expected %u %llu", i, vote.prelock,
-                  static_cast<unsigned long long>(vote.fused), want_prelock,
-                  static_cast<unsigned long long>(want_fused));
+    const uint8_t want_prelock = i < 2 ? 4 : 2;
+    const uint8_t want_locked = i < 2 ? 3 : 7;
+    const uint64_t want_fused = i < 2 ? first + 1 : first + 4;
+    checker.check(vote.prelock_known && vote.stamp_known && vote.prelock == want_prelock &&
+                      vote.joined_prelock == want_prelock && vote.locked == want_locked && vote.stamp_apart == 0 &&
+                      !vote.stamp_untrusted && vote.fused == want_fused,
+                  "telegram %zu prelock %u locked %u apart %u untrusted %d fused %+lld, expected %u %u 0 0 %+lld", i,
+                  vote.prelock, vote.locked, vote.stamp_apart, vote.stamp_untrusted,
+                  static_cast<long long>(vote.fused - first), want_prelock, want_locked,
+                  static_cast<long long>(want_fused - first));
   }
+
+  // The same lock loss on channel 0 too leaves two locked members agreeing and channel 2 held alone
+  for (size_t k = 40; k < 42; ++k) channels[0].locked[kPreambleBits + 2 * kTelegramBits + k] = 0;
+  const Prediction late_loss = predict(channels);
+  const auto one_held = late_loss.accepted();
+  checker.check(one_held.size() == 3 && one_held[2]->prelock == 3 && one_held[2]->stamp_apart == 0 &&
+                    !one_held[2]->stamp_untrusted &&
+                    one_held[2]->fused == 50000 + (kPreambleBits + 2 * kTelegramBits) * kBitTicks + 8,
+                "third telegram with channel 2 held alone: prelock %u apart %u untrusted %d",
+                one_held.size() == 3 ? one_held[2]->prelock : 0, one_held.size() == 3 ? one_held[2]->stamp_apart : 0,
+                one_held.size() == 3 && one_held[2]->stamp_untrusted);
+
+  // Lock on every channel from the first bit after the preamble's sync word, so nothing is held
+  for (int c = 0; c < kChannels; ++c) {
+    channels[c].locked.assign(air.size(), 1);
+    for (size_t k = 0; k <= kPreambleBits + 40; ++k) channels[c].locked[k] = 0;
+  }
+  const Prediction before_lock = predict(channels);
+  const auto onset = before_lock.accepted();
+  checker.check(onset.size() == 3 && onset[0]->prelock == 7 && onset[0]->stamp_untrusted &&
+                    onset[0]->fused == 50000 + kPreambleBits * kBitTicks + 3 && !onset[1]->stamp_untrusted,
+                "first telegram before lock: %zu accepted, prelock %u untrusted %d", onset.size(),
+                onset.empty() ? 0u : unsigned(onset[0]->prelock), int(!onset.empty() && onset[0]->stamp_untrusted));
 }
 
 }  // namespace
