@@ -148,6 +148,13 @@ inline std::string mask_text(unsigned mask) {
 
 inline unsigned popcount(unsigned value) { return static_cast<unsigned>(__builtin_popcount(value)); }
 
+inline std::string outcome_text(const tlm::StampOutcomes& outcomes) {
+  std::string text;
+  for (const tlm::StampCheck& check : outcomes.outcomes)
+    text += (text.empty() ? "" : " or ") + mask_text(check.apart) + (check.untrusted ? " untrusted" : "");
+  return text;
+}
+
 // Record invariants, checked on every record in arrival order
 
 class Invariants {
@@ -210,14 +217,21 @@ class Invariants {
                       sequence, static_cast<unsigned long long>(record.fused_stamp()),
                       static_cast<unsigned long long>(fused_of(record)));
 
-        // Repeat the stamp comparison on the record's own stamps and masks
-        const tlm::StampCheck own = stamp_check_of(record);
-        checker.check(record.stamp_apart() == own.apart && record.stamp_untrusted() == own.untrusted,
+        // Trust the fused stamp exactly when a held locked member is kept
+        const unsigned kept = record.agree() & ~record.prelock() & ~record.stamp_apart() & 7u;
+        checker.check((record.stamp_apart() & ~record.agree()) == 0 && record.stamp_untrusted() == (kept == 0),
+                      "record %u: stamp_apart %s untrusted %d with agree %s prelock %s", sequence,
+                      mask_text(record.stamp_apart()).c_str(), record.stamp_untrusted(),
+                      mask_text(record.agree()).c_str(), mask_text(record.prelock()).c_str());
+
+        // Expect an apart mask that the comparison gives under some lock flags the prelock mask allows
+        const tlm::StampOutcomes outcomes = outcomes_of(record);
+        checker.check(outcomes.contains(static_cast<uint8_t>(record.stamp_apart()), record.stamp_untrusted()),
                       "record %u: stamp_apart %s untrusted %d, its stamps %+lld/%+lld/%+lld from W2 with agree %s "
-                      "prelock %s give %s %d",
+                      "prelock %s allow %s",
                       sequence, mask_text(record.stamp_apart()).c_str(), record.stamp_untrusted(),
                       relative(record, 0), relative(record, 1), relative(record, 2), mask_text(record.agree()).c_str(),
-                      mask_text(record.prelock()).c_str(), mask_text(own.apart).c_str(), own.untrusted);
+                      mask_text(record.prelock()).c_str(), outcome_text(outcomes).c_str());
         for (int c = 0; c < kChannels; ++c)
           if (!((record.member() | record.outlier()) >> c & 1u))
             checker.check(record.channel_stamp(c) == 0 && record.disagree(c) == 0,
@@ -271,18 +285,19 @@ class Invariants {
     }
   }
 
-  // Stamp comparison and fused stamp of a telegram record from its own channel stamps and masks
-  tlm::StampCheck stamp_check_of(const Record& record) const {
+  // Stamp comparison outcomes and fused stamp of a telegram record from its own channel stamps and masks
+  tlm::StampOutcomes outcomes_of(const Record& record) const {
     std::array<uint64_t, tlm::kChannels> stamps{};
     for (int c = 0; c < kChannels; ++c) stamps[c] = record.channel_stamp(c);
-    const uint8_t agree = static_cast<uint8_t>(record.agree());
-    return tlm::check_stamps(stamps, agree, agree & ~record.prelock() & 7u, stamp_tolerance_);
+    return tlm::stamp_outcomes(stamps, static_cast<uint8_t>(record.agree()), static_cast<uint8_t>(record.prelock()),
+                               stamp_tolerance_);
   }
 
-  uint64_t fused_of(const Record& record) const {
+  static uint64_t fused_of(const Record& record) {
     std::array<uint64_t, tlm::kChannels> stamps{};
     for (int c = 0; c < kChannels; ++c) stamps[c] = record.channel_stamp(c);
-    return tlm::fuse(stamps, stamp_check_of(record).fused_from);
+    return tlm::fuse_telegram(stamps, static_cast<uint8_t>(record.agree()), static_cast<uint8_t>(record.prelock()),
+                              static_cast<uint8_t>(record.stamp_apart()));
   }
 
   static long long relative(const Record& record, int channel) {
@@ -309,6 +324,7 @@ struct Compare {
   std::vector<double> stamp_errors;
   std::vector<int> matched;  // record index per prediction, -1 when missing
   uint64_t prelock_unchecked = 0;  // records whose prelock mask the model could not predict
+  uint64_t stamp_open = 0;         // records whose comparison the model and the record's masks leave open
   uint64_t vote_stamp_tolerance = QF_VOTE_STAMP_TOLERANCE_RESET;
   unsigned apart_expected = 0;      // apart channels over the matched records
   unsigned untrusted_expected = 0;
@@ -340,10 +356,26 @@ inline void compare_telegrams(Harness& tb, const Scene& scene, const std::vector
                                                        odometers.empty() ? tlm::Odometer{} : odometers[found]);
     const unsigned seq = record.sequence();
 
-    // Stamp comparison of the model, under the record's own prelock mask where the model has no lock flags
-    const unsigned lock_mask = vote.prelock_known ? vote.prelock : record.prelock();
-    const tlm::StampCheck stamps_want =
-        tlm::check_stamps(vote.stamp, vote.agree, vote.agree & ~lock_mask & 7u, compare.vote_stamp_tolerance);
+    // Stamp comparison of the model. Without its lock and hold flags, take the outcomes that the
+    // prelock mask allows, and the record's own one only where they differ.
+    tlm::StampCheck stamps_want;
+    if (vote.stamp_known) {
+      stamps_want = tlm::check_stamps(vote.stamp, vote.agree, vote.locked, vote.held, compare.vote_stamp_tolerance);
+    } else {
+      const uint8_t lock_mask = static_cast<uint8_t>(vote.prelock_known ? vote.prelock : record.prelock());
+      const tlm::StampOutcomes outcomes =
+          tlm::stamp_outcomes(vote.stamp, vote.agree, lock_mask, compare.vote_stamp_tolerance);
+      const uint8_t apart = static_cast<uint8_t>(record.stamp_apart());
+      stamps_want = outcomes.outcomes.front();
+      if (!outcomes.unique() && outcomes.contains(apart, record.stamp_untrusted())) {
+        stamps_want.apart = apart;
+        stamps_want.untrusted = record.stamp_untrusted();
+        stamps_want.fused_from = tlm::record_fused_from(vote.agree, lock_mask, apart);
+        checker.progress("record %u: stamp comparison left open by the prelock mask (%s), record gives %s", seq,
+                         outcome_text(outcomes).c_str(), mask_text(apart).c_str());
+        ++compare.stamp_open;
+      }
+    }
     compare.apart_expected += popcount(stamps_want.apart);
     compare.untrusted_expected += stamps_want.untrusted ? 1 : 0;
     checker.check(record.stamp_apart() == stamps_want.apart && record.stamp_untrusted() == stamps_want.untrusted,
