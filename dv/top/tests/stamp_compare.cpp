@@ -47,14 +47,14 @@ struct Scene {
 };
 
 // Outcome of the ramped channel in the record of the sync word after its ramp
-enum class Mark { Prelock, Apart, OnCandidate, Unmarked, Absent };
+enum class Mark { Prelock, Apart, OnCandidate, HeldOff, Absent };
 
 const char* mark_name(Mark mark) {
   switch (mark) {
-    case Mark::Prelock: return "prelock";
+    case Mark::Prelock: return "not held locked";
     case Mark::Apart: return "apart";
-    case Mark::OnCandidate: return "locked on its candidate";
-    case Mark::Unmarked: return "locked a candidate off, not apart";
+    case Mark::OnCandidate: return "held locked on its candidate";
+    case Mark::HeldOff: return "held locked a candidate off";
     case Mark::Absent: return "no stamp";
   }
   return "";
@@ -62,15 +62,16 @@ const char* mark_name(Mark mark) {
 
 struct Tally {
   int records = 0;
-  int displaced_records = 0;       // records with a locked member stamp a candidate off
-  int displaced_unmarked = 0;
+  int displaced_records = 0;  // records with a member stamp a candidate off
+  int displaced_held = 0;     // of them, records where such a stamp is held locked
   int fused_far_trusted = 0;
   int untrusted = 0;
+  int untrusted_held = 0;     // untrusted records with a held locked agreeing member
   unsigned apart_channels = 0;
-  std::vector<double> fused_ns;         // every record with a locked agreeing member
+  std::vector<double> fused_ns;         // every record with a held locked agreeing member
   std::vector<double> fused_trusted_ns;
   std::array<int, 5> marks{};
-  std::vector<double> apart_lead_bits;  // lead of every ramp whose channel was still locked a candidate off
+  std::vector<double> apart_lead_bits;  // lead of every ramp whose channel was apart
   std::vector<double> prelock_lead_bits;
 };
 
@@ -177,36 +178,37 @@ int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, c
   const double fused = stamp_error_ns(generator, record.fused_stamp(), time_lag, &telegram) / kTickNs;
   const unsigned member = record.member();
   const unsigned prelock = record.prelock();
-  const unsigned locked = record.agree() & ~prelock & 7u;
+  const unsigned held = record.agree() & ~prelock & 7u;
   const unsigned apart = record.stamp_apart();
   const bool untrusted = record.stamp_untrusted();
   ++tally.records;
   tally.apart_channels += flow::popcount(apart);
   tally.untrusted += untrusted ? 1 : 0;
+  if (untrusted && held) ++tally.untrusted_held;
   checker.check(record.payload() == generator.payload_of(telegram), "record %u: payload differs from telegram %lld",
                 record.sequence(), static_cast<long long>(telegram));
 
-  // Find displaced locked stamps
+  // Find displaced member stamps
   std::array<double, kChannels> error{};
   unsigned displaced = 0;
   for (int c = 0; c < kChannels; ++c) {
     if (!(member >> c & 1u)) continue;
     error[c] = stamp_error_ns(generator, record.channel_stamp(c), time_lag, nullptr) / kTickNs;
-    if (!(prelock >> c & 1u) && std::abs(error[c]) > kChannelLimitTicks) displaced |= 1u << c;
+    if (std::abs(error[c]) > kChannelLimitTicks) displaced |= 1u << c;
   }
   if (displaced) ++tally.displaced_records;
 
-  // Expect every locked stamp a candidate off in the apart mask while another locked stamp can outvote it
-  const unsigned unmarked = displaced & ~apart & record.agree();
-  if (unmarked) ++tally.displaced_unmarked;
-  checker.check(unmarked == 0 || flow::popcount(locked) < 2,
-                "record %u telegram %lld: locked stamps %s a candidate off but stamp_apart %s (locked %s, channels "
+  // Expect no stamp a candidate off to be held locked, because the watch clears a displaced strobe's
+  // mark within the hold
+  if (displaced & ~prelock) ++tally.displaced_held;
+  checker.check((displaced & ~prelock) == 0,
+                "record %u telegram %lld: stamps %s a candidate off but held locked (prelock %s apart %s, channels "
                 "%+.1f/%+.1f/%+.1f ticks)",
                 record.sequence(), static_cast<long long>(telegram), flow::mask_text(displaced).c_str(),
-                flow::mask_text(apart).c_str(), flow::mask_text(locked).c_str(), error[0], error[1], error[2]);
+                flow::mask_text(prelock).c_str(), flow::mask_text(apart).c_str(), error[0], error[1], error[2]);
 
   // Expect the fused stamp on its candidate unless the record says it is not trusted
-  if (locked) {
+  if (held) {
     tally.fused_ns.push_back(fused * kTickNs);
     if (!untrusted) tally.fused_trusted_ns.push_back(fused * kTickNs);
   }
@@ -225,15 +227,15 @@ int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, c
     const int c = ramp.channel;
     Mark mark = Mark::Absent;
     if (member >> c & 1u) {
-      if (prelock >> c & 1u)
+      if (apart >> c & 1u)
+        mark = Mark::Apart;
+      else if (prelock >> c & 1u)
         mark = Mark::Prelock;
-      else if (!(displaced >> c & 1u))
-        mark = Mark::OnCandidate;
       else
-        mark = (apart >> c & 1u) ? Mark::Apart : Mark::Unmarked;
+        mark = (displaced >> c & 1u) ? Mark::HeldOff : Mark::OnCandidate;
     }
     ++tally.marks[static_cast<int>(mark)];
-    if (mark == Mark::Apart || mark == Mark::Unmarked) tally.apart_lead_bits.push_back(ramp.lead_bits);
+    if (mark == Mark::Apart) tally.apart_lead_bits.push_back(ramp.lead_bits);
     if (mark == Mark::Prelock) tally.prelock_lead_bits.push_back(ramp.lead_bits);
     char text[160];
     std::snprintf(text, sizeof text, ", ramp of %+.0f degrees over %.1f bits on channel %d, middle %.1f bits before: %s",
@@ -354,14 +356,16 @@ void run(Harness& tb, const Scene& scene) {
   };
   const double fused_rms = rms(tally.fused_ns);
   const double trusted_rms = rms(tally.fused_trusted_ns);
-  checker.progress("%d records (%zu telegrams, %d required), %d with a locked stamp a candidate off, %d of them not "
-                   "in stamp_apart; %u apart channels, %d untrusted records, %d trusted fused stamps %.0f ticks or more off",
-                   tally.records, seen.size(), required, tally.displaced_records, tally.displaced_unmarked,
-                   tally.apart_channels, tally.untrusted, tally.fused_far_trusted, kFusedLimitTicks);
-  checker.progress("ramped channels: %d prelock, %d apart, %d locked on their candidate, %d locked a candidate off and "
-                   "not apart, %d without a stamp",
+  checker.progress("%d records (%zu telegrams, %d required), %d with a stamp a candidate off, %d of them held locked; "
+                   "%u apart channels, %d untrusted records (%d with a held locked member), %d trusted fused stamps "
+                   "%.0f ticks or more off",
+                   tally.records, seen.size(), required, tally.displaced_records, tally.displaced_held,
+                   tally.apart_channels, tally.untrusted, tally.untrusted_held, tally.fused_far_trusted,
+                   kFusedLimitTicks);
+  checker.progress("ramped channels: %d not held locked, %d apart, %d held locked on their candidate, %d held locked a "
+                   "candidate off, %d without a stamp",
                    tally.marks[0], tally.marks[1], tally.marks[2], tally.marks[3], tally.marks[4]);
-  checker.progress("ramp middle before the sync word: %s for a channel still locked a candidate off, %s for a prelock one",
+  checker.progress("ramp middle before the sync word: %s for an apart channel, %s for one not held locked",
                    span(tally.apart_lead_bits).c_str(), span(tally.prelock_lead_bits).c_str());
   checker.progress("fused stamp RMS %.2f ns over %zu records, %.2f ns over the %zu trusted ones", fused_rms,
                    tally.fused_ns.size(), trusted_rms, tally.fused_trusted_ns.size());
@@ -371,10 +375,13 @@ void run(Harness& tb, const Scene& scene) {
     checker.check(fused_rms <= kStampRmsNs, "fused stamp RMS %.2f ns above %.0f ns", fused_rms, kStampRmsNs);
   if (scene.ramps) checker.check(!ramps.empty(), "no ramp was placed");
 
-  // Expect nothing apart, untrusted or counted without a displaced strobe
+  // Expect nothing apart or counted without a displaced strobe, and an untrusted fused stamp only
+  // where no member is held locked, as on the first sync word after field onset
   if (!scene.ramps) {
-    checker.check(tally.apart_channels == 0 && tally.untrusted == 0, "%u apart channels and %d untrusted records",
-                  tally.apart_channels, tally.untrusted);
+    checker.check(tally.apart_channels == 0 && apart == 0, "%u apart channels in the records, VOTE_STAMP_COUNT apart %u",
+                  tally.apart_channels, apart);
+    checker.check(tally.untrusted_held == 0, "%d of %d untrusted records have a held locked member",
+                  tally.untrusted_held, tally.untrusted);
     const uint32_t level = tb.apb_read(QF_MON_STAMP_LEVEL_OFFSET);
     const uint32_t fault = tb.apb_read(QF_FAULT_OFFSET);
     checker.check(level == 0 && (fault & 0x808080u) == 0, "MON_STAMP_LEVEL 0x%06X FAULT 0x%08X", level, fault);

@@ -13,8 +13,9 @@ using namespace qf::targets;
 
 namespace {
 
-// A stamp outside the prelock mask must lie on its true candidate: within half a candidate of the
-// boundary, plus the one tick that a noise-free stamp may be off
+// A held locked stamp, one outside the prelock mask, and a trusted fused stamp must lie on their true
+// candidate: within half a candidate of the boundary, plus the one tick that a noise-free stamp may
+// be off
 constexpr double kCandidateTicks = 40.0;
 constexpr double kLimitTicks = kCandidateTicks / 2 + kNoiseFreeTicks;
 
@@ -49,6 +50,7 @@ struct Tally {
   int channel_checked = 0;
   int channel_prelock = 0;
   int fused_checked = 0;
+  int untrusted = 0;
   int channel_wrong = 0;
   int fused_wrong = 0;
   double worst_ticks = 0.0;
@@ -94,16 +96,26 @@ int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, c
     if (!(joined >> c & 1u))
       checker.check(stamps[c] == 0, "record %u: channel %d did not join but has a stamp", record.sequence(), c);
   }
+  // Fuse the held locked agreeing stamps that are not apart, and trust the result, when there is one
+  const unsigned apart = record.stamp_apart();
+  const bool trusted = !record.stamp_untrusted();
+  const unsigned kept = record.agree() & ~prelock & ~apart & 0x7u;
   checker.check(record.fused_stamp() == tlm::fuse_telegram(stamps, static_cast<uint8_t>(record.agree()),
-                                                            static_cast<uint8_t>(prelock)),
-                "record %u: fused stamp %llu is not the centre of the locked agreeing stamps", record.sequence(),
-                static_cast<unsigned long long>(record.fused_stamp()));
+                                                            static_cast<uint8_t>(prelock), static_cast<uint8_t>(apart)),
+                "record %u: fused stamp %llu is not the centre of the held locked agreeing stamps kept (agree %u "
+                "prelock %u apart %u)",
+                record.sequence(), static_cast<unsigned long long>(record.fused_stamp()), record.agree(), prelock,
+                apart);
+  checker.check(trusted == (kept != 0), "record %u: untrusted flag %d with held locked members %u kept",
+                record.sequence(), record.stamp_untrusted(), kept);
 
-  // Expect no locked stamp on a sync word that starts too soon after onset
+  // Expect no locked stamp, so no trusted fused stamp, on a sync word that starts too soon after onset
   const double onset_bits = (generator.sync_ns(telegram) - generator.field_on_ns()) / generator.bit_period_ns();
   if (onset_bits < kFirstLockableBit) {
-    checker.check(prelock == member, "record %u: sync %.0f bits after field onset, but header prelock %u for members %u",
-                  record.sequence(), onset_bits, prelock, member);
+    checker.check(prelock == member && apart == 0 && !trusted,
+                  "record %u: sync %.0f bits after field onset, but header prelock %u for members %u, apart %u, "
+                  "untrusted %d",
+                  record.sequence(), onset_bits, prelock, member, apart, record.stamp_untrusted());
     if (check_word1)
       checker.check(channel_prelock == joined,
                     "record %u: sync %.0f bits after field onset, but W1 prelock bits %u for joined channels %u",
@@ -125,26 +137,28 @@ int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, c
     tally.worst_ticks = std::max(tally.worst_ticks, std::abs(error[c]));
     if (std::abs(error[c]) > kLimitTicks) ++tally.channel_wrong;
     checker.check(std::abs(error[c]) <= kLimitTicks,
-                  "record %u telegram %lld channel %d: locked stamp %+.1f ticks from the boundary (prelock %u)",
+                  "record %u telegram %lld channel %d: held locked stamp %+.1f ticks from the boundary (prelock %u)",
                   record.sequence(), static_cast<long long>(telegram), c, error[c], prelock);
   }
 
-  // Check the fused stamp when a locked member agrees
-  const bool fused_locked = (record.agree() & ~prelock & 0x7u) != 0;
-  if (fused_locked) {
+  // Check the fused stamp when the record trusts it
+  if (trusted) {
     ++tally.fused_checked;
     tally.fused_ns.push_back(fused * kTickNs);
     tally.worst_ticks = std::max(tally.worst_ticks, std::abs(fused));
     if (std::abs(fused) > kLimitTicks) ++tally.fused_wrong;
     checker.check(std::abs(fused) <= kLimitTicks,
-                  "record %u telegram %lld: fused stamp %+.1f ticks from the boundary (agree %u prelock %u)",
-                  record.sequence(), static_cast<long long>(telegram), fused, record.agree(), prelock);
+                  "record %u telegram %lld: trusted fused stamp %+.1f ticks from the boundary (agree %u prelock %u "
+                  "apart %u)",
+                  record.sequence(), static_cast<long long>(telegram), fused, record.agree(), prelock, apart);
+  } else {
+    ++tally.untrusted;
   }
   checker.progress("record %u telegram %lld: fused %+.1f%s, channels %+.1f/%+.1f/%+.1f ticks, member %u agree %u "
-                   "crc_ok %u outlier %u prelock %u (W1 %u)",
-                   record.sequence(), static_cast<long long>(telegram), fused, fused_locked ? "" : " (unchecked)",
+                   "crc_ok %u outlier %u prelock %u apart %u (W1 %u)",
+                   record.sequence(), static_cast<long long>(telegram), fused, trusted ? "" : " (untrusted, unchecked)",
                    error[0], error[1], error[2], member, record.agree(), record.crc_ok(), record.outlier(), prelock,
-                   channel_prelock);
+                   apart, channel_prelock);
   return telegram;
 }
 
@@ -263,13 +277,14 @@ void run(Harness& tb, const Scene& scene) {
 
   // Report and judge the totals
   const double fused_rms = rms(tally.fused_ns);
-  checker.progress("%d passages, %d records (%d of %zu required telegrams), %d locked channel stamps checked, "
-                   "%d prelock, %d fused stamps checked", passages - first, tally.records, counts.present, counts.required,
-                   tally.channel_checked, tally.channel_prelock, tally.fused_checked);
+  checker.progress("%d passages, %d records (%d of %zu required telegrams), %d held locked channel stamps checked, "
+                   "%d not held locked, %d trusted fused stamps checked, %d untrusted",
+                   passages - first, tally.records, counts.present, counts.required, tally.channel_checked,
+                   tally.channel_prelock, tally.fused_checked, tally.untrusted);
   checker.progress("stamps beyond %.0f ticks: %d channel, %d fused; worst %.1f ticks; fused RMS %.2f ns", kLimitTicks,
                    tally.channel_wrong, tally.fused_wrong, tally.worst_ticks, fused_rms);
   checker.check(counts.required > 0, "no telegram was required to give a record");
-  checker.check(tally.fused_checked > 0, "no fused stamp was formed from a locked member");
+  checker.check(tally.fused_checked > 0, "no trusted fused stamp");
   checker.check(fused_rms <= kStampRmsNs, "fused stamp error RMS %.2f ns above %.0f ns", fused_rms, kStampRmsNs);
 }
 
@@ -315,12 +330,14 @@ QF_TEST(stamp_truth_weak) {
 }
 
 // Fast carrier phase ramps of 135 degrees, which the carrier loop follows by slipping to the
-// nearer of its two points. The bit boundaries move with the carrier, so the stamps must too.
+// nearer of its two points. The bit boundaries move with the carrier, so the stamps must too. A
+// ramp common to all channels may leave no stamp of the next sync word held, so a third telegram
+// gives a trusted fused stamp after it.
 QF_TEST(stamp_truth_ramp) {
   Scene scene;
   scene.name = "carrier phase ramps";
   scene.offset_hz = tb.args().value("offset_hz", 5000);
-  scene.telegrams = 2;
+  scene.telegrams = 3;
   scene.ramp_before = {1};
   scene.ramp_sign = tb.args().value("ramp_sign", 1) < 0 ? -1.0 : 1.0;
   scene.salt = scene.ramp_sign > 0 ? 40 : 41;
@@ -356,7 +373,7 @@ QF_TEST(stamp_truth_word1) {
 
 // A transponder arrives while a self-test sends, half a copy in. The abort restarts the channels,
 // which releases a strobe slaved to the injected carrier, so the first sync word after onset must
-// be in the prelock mask and every later locked stamp on the transponder's own boundaries.
+// be in the prelock mask and every later held locked stamp on the transponder's own boundaries.
 QF_TEST(stamp_truth_selftest) {
   Checker& checker = tb.checker();
   const int telegrams = 2;
@@ -411,9 +428,10 @@ QF_TEST(stamp_truth_selftest) {
   for (const auto& entry : seen)
     checker.check(entry.first >= 0 && entry.first < telegrams && entry.second == 1, "telegram %lld gave %d records",
                   static_cast<long long>(entry.first), entry.second);
-  checker.progress("%d records, %d locked channel stamps checked, %d prelock, %d fused stamps checked; "
+  checker.progress("%d records, %d held locked channel stamps checked, %d not held locked, %d trusted fused stamps "
+                   "checked; "
                    "stamps beyond %.0f ticks: %d channel, %d fused; worst %.1f ticks",
                    tally.records, tally.channel_checked, tally.channel_prelock, tally.fused_checked, kLimitTicks,
                    tally.channel_wrong, tally.fused_wrong, tally.worst_ticks);
-  checker.check(tally.fused_checked > 0, "no fused stamp was formed from a locked member");
+  checker.check(tally.fused_checked > 0, "no trusted fused stamp");
 }
