@@ -80,6 +80,7 @@ module qf_voter #(
   logic                                                      stamp_untrusted_q;
   qf_time_t       [      NumChannels-1:0]                    stamp_q;
   qf_chan_mask_t                                             stamp_locked_q;
+  qf_chan_mask_t                                             stamp_held_q;
   logic           [      NumChannels-1:0]                    bank_q;
   qf_chan_mask_t                                             crc_ok_q;
   qf_chan_mask_t                                             repeat_q;
@@ -145,7 +146,6 @@ module qf_voter #(
   logic                                                      source;
   qf_chan_mask_t                                             agree;
   logic                                                      stamps_valid;
-  logic           [                  2:0]                    stamps_near;
   qf_chan_mask_t                                             stamp_apart;
   logic                                                      stamp_untrusted;
   qf_chan_mask_t                                             stamp_fuse;
@@ -251,15 +251,15 @@ module qf_voter #(
       .stamps_i      (centre_stamps),
       .agree_i       (agree),
       .stamp_locked_i(stamp_locked_q),
+      .stamp_held_i  (stamp_held_q),
       .valid_o       (stamps_valid),
-      .near_o        (stamps_near),
       .apart_o       (stamp_apart),
       .untrusted_o   (stamp_untrusted),
       .fuse_o        (stamp_fuse)
   );
 
-  // Flag every joined stamp formed before timing lock, outliers included
-  assign joined_prelock = joined_q & ~stamp_locked_q;
+  // Flag every joined stamp that is not held locked, outliers included
+  assign joined_prelock = joined_q & ~(stamp_locked_q & stamp_held_q);
 
   // Record words ahead of the payload
   always_comb begin
@@ -548,6 +548,7 @@ module qf_voter #(
       if (arrivals[c]) begin
         stamp_q[c] <= done_i[c].stamp;
         stamp_locked_q[c] <= done_i[c].stamp_locked;
+        stamp_held_q[c] <= done_i[c].stamp_held;
         bank_q[c] <= done_i[c].bank;
         crc_ok_q[c] <= done_i[c].crc_ok;
         repeat_q[c] <= done_i[c].repeat_match;
@@ -670,11 +671,11 @@ module qf_voter #(
         below_q[c] == centre_q - stamp_q[c]);
   end
 
-  // The fused stamp leaves out pre-lock members whenever an agreeing member is locked
+  // The fused stamp leaves out members that are not held locked whenever the record is trusted
   a_fuse_locked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == VoteFuse |-> fuse_q != '0 && (fuse_q & ~agree_q) == '0 &&
-      ((agree_q & stamp_locked_q) == '0 || (fuse_q & ~stamp_locked_q) == '0));
+      (stamp_untrusted_q || (fuse_q & ~(stamp_locked_q & stamp_held_q)) == '0));
 
   // One result per decided group
   a_result_per_decision :
@@ -736,11 +737,6 @@ module qf_voter #(
   // Pick the prelock bits of the outgoing W1
   assign sent_prelock = rec_o.data[PrelockLsb+:NumChannels];
 
-  // Pairs of channels that are both in a mask, in the order {1-2, 0-2, 0-1}
-  function automatic logic [2:0] mask_pairs(qf_chan_mask_t mask);
-    return {mask[1] && mask[2], mask[0] && mask[2], mask[0] && mask[1]};
-  endfunction
-
   // Centre of the stamps of a mask on full 64-bit arithmetic
   function automatic qf_time_t reference_centre(qf_chan_mask_t mask,
                                                 qf_time_t [NumChannels-1:0] stamps);
@@ -781,17 +777,11 @@ module qf_voter #(
     return chosen[0];
   endfunction
 
-  // Locked members of the decision and of the fused stamp
-  qf_chan_mask_t       result_locked;
-  logic          [2:0] result_pairs;
-  logic                result_unpaired;
-  qf_chan_mask_t       kept;
-  qf_time_t            kept_centre;
+  // Held locked members of the fused stamp
+  qf_chan_mask_t kept;
+  qf_time_t      kept_centre;
 
-  assign result_locked = result_o.agree & stamp_locked_q;
-  assign result_pairs = mask_pairs(result_locked);
-  assign result_unpaired = (result_pairs != '0) && ((stamps_near & result_pairs) == '0);
-  assign kept = agree_q & stamp_locked_q & ~stamp_apart_q;
+  assign kept = agree_q & stamp_locked_q & stamp_held_q & ~stamp_apart_q;
   assign kept_centre = reference_centre(kept, stamp_q);
 
   // Counters, in the order of the status struct, and their values one cycle back
@@ -829,12 +819,13 @@ module qf_voter #(
       rec_o.valid && sent_index_q == RecIndexWidth'(WordCrc) |->
       (sent_prelock & ~joined_q) == '0 && sent_header_prelock_q == (sent_prelock & member_q));
 
-  // Untrusted exactly when two or more locked agreeing members have no pair within the tolerance
-  a_untrusted_unpaired :
+  // Untrusted exactly when no held locked member is kept
+  a_untrusted_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      result_o.valid |-> result_o.stamp_untrusted == (result_o.accepted && result_unpaired));
+      result_o.valid && result_o.accepted |-> result_o.stamp_untrusted == (
+      (result_o.agree & stamp_locked_q & stamp_held_q & ~result_o.stamp_apart) == '0));
 
-  // With a locked member that is not apart, the fused stamp is the centre of those members
+  // With a held locked member that is not apart, the fused stamp is the centre of those members
   a_fused_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == VoteFuse && centre_valid && kept != '0 |-> centre == kept_centre);

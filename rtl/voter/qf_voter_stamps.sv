@@ -10,8 +10,8 @@ module qf_voter_stamps #(
     input  qf_pkg::qf_time_t      [qf_pkg::NumChannels-1:0] stamps_i,
     input  qf_pkg::qf_chan_mask_t                           agree_i,
     input  qf_pkg::qf_chan_mask_t                           stamp_locked_i,
+    input  qf_pkg::qf_chan_mask_t                           stamp_held_i,
     output logic                                            valid_o,
-    output logic                  [                    2:0] near_o,
     output qf_pkg::qf_chan_mask_t                           apart_o,
     output logic                                            untrusted_o,
     output qf_pkg::qf_chan_mask_t                           fuse_o
@@ -40,6 +40,8 @@ module qf_voter_stamps #(
   logic          [HalfWidth-1:0] forward_high        [Pairs];
   logic          [HalfWidth-1:0] backward_high       [Pairs];
   qf_chan_mask_t                 locked;
+  qf_chan_mask_t                 held;
+  logic                          held_decides;
   logic          [    Pairs-1:0] pair_locked;
   logic          [    Pairs-1:0] agreeing;
   qf_chan_mask_t                 paired;
@@ -126,24 +128,27 @@ module qf_voter_stamps #(
     agreeing[Pair01] || agreeing[Pair02]
   };
   assign compared = (pair_locked != '0);
-  assign apart_o = compared ? (locked & ~paired) : '0;
-  assign untrusted_o = compared && (agreeing == '0);
+  assign held = locked & stamp_held_i;
 
-  // Fuse the kept locked stamps, else every locked one, else every agreeing one
-  assign kept = locked & ~apart_o;
+  // Let the held one of two disagreeing locked members decide
+  assign held_decides = $countones(locked) == 2 && agreeing == '0 && $countones(held) == 1;
 
   always_comb begin
-    if (kept != '0) begin
-      fuse_o = kept;
-    end else if (locked != '0) begin
-      fuse_o = locked;
+    if (!compared) begin
+      apart_o = '0;
+    end else if (held_decides) begin
+      apart_o = locked & ~held;
     end else begin
-      fuse_o = agree_i;
+      apart_o = locked & ~paired;
     end
   end
 
+  // Fuse the held stamps that are not apart, else every agreeing one untrusted
+  assign kept = held & ~apart_o;
+  assign untrusted_o = (kept == '0);
+  assign fuse_o = (kept != '0) ? kept : agree_i;
+
   assign valid_o = valid_q;
-  assign near_o  = near_q;
 
 `ifndef SYNTHESIS
   // Reference test of each pair on the full signed difference
@@ -167,13 +172,11 @@ module qf_voter_stamps #(
   ));
 `endif
 
-  // Apart members are locked agreeing ones, and untrusted means no locked pair agrees
+  // Apart members are locked agreeing ones, and a held member outside them is always kept
   a_apart_locked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (apart_o & ~locked) == '0);
 
-  a_untrusted_pairs :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) untrusted_o |-> $countones(
-      locked
-  ) >= 2 && agreeing == '0);
+  a_untrusted_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) untrusted_o == ((held & ~apart_o) == '0));
 
 endmodule
