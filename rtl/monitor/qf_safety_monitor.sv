@@ -447,6 +447,7 @@ module qf_safety_monitor #(
         result_i.valid && result_i.accepted && result_i.member[c] && result_i.crc_ok[c] &&
         !result_i.agree[c] |-> ##2 !healthy_o[c] && fault_q[FaultChanBits*c+FaultContent]);
 
+    // A stamp event at limit 1 latches its bit and masks the channel two cycles later
     a_stamp_latency :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         result_i.valid && result_i.accepted && result_i.stamp_apart[c] ##1
@@ -455,15 +456,8 @@ module qf_safety_monitor #(
     a_adc_latency :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         window_fault[c] ##1 cfg_i.adc_limit == 8'd1 |=> fault_q[FaultChanBits*c+FaultAdc]);
-  end
 
-  // A masked fault reaches the safe state three cycles after its input
-  a_masked_overflow_safe :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ev_drop_i && cfg_i.safe_mask[FaultOverflow] ##1 cfg_i.safe_mask[FaultOverflow] ##1
-      cfg_i.safe_mask[FaultOverflow] |=> safe_state_o);
-
-  for (genvar c = 0; c < NumChannels; c++) begin : g_stamp_safe
+    // A masked stamp fault reaches the safe state three cycles after its result
     a_masked_stamp_safe :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         result_i.valid && result_i.accepted && result_i.stamp_apart[c] ##1
@@ -475,6 +469,12 @@ module qf_safety_monitor #(
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         fault_q[FaultChanBits*c+FaultStamp] |-> !healthy_o[c]);
   end
+
+  // A masked fault reaches the safe state three cycles after its input
+  a_masked_overflow_safe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ev_drop_i && cfg_i.safe_mask[FaultOverflow] ##1 cfg_i.safe_mask[FaultOverflow] ##1
+      cfg_i.safe_mask[FaultOverflow] |=> safe_state_o);
 
   // A good telegram of a channel never counts as one of its failures
   for (genvar c = 0; c < NumChannels; c++) begin : g_good
