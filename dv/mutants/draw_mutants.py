@@ -59,6 +59,22 @@ def candidate_lines(units):
     return rows
 
 
+def added_lines(revision):
+    # Lines that the working tree adds over a revision, as (path, line number)
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl"], capture_output=True, text=True,
+                          check=True).stdout
+    added = set()
+    path = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            span = re.search(r"\+(\d+)(?:,(\d+))?", line)
+            first, length = int(span.group(1)), int(span.group(2) or 1)
+            added.update((path, n) for n in range(first, first + length))
+    return added
+
+
 def pick_operator(line):
     for old, new in OPERATORS:
         if old in line:
@@ -82,6 +98,8 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--since", help="draw only from lines added since this revision")
+    parser.add_argument("--file", action="append", help="draw only from this file, may be repeated")
     parser.add_argument("units", nargs="+", help="unit=folder=test,test")
     args = parser.parse_args()
 
@@ -95,6 +113,12 @@ def main():
     taken = {(r.split("\t")[2], r.split("\t")[3]) for r in rows_present}
 
     rows = [r for r in candidate_lines(units) if (r[1], str(r[2])) not in taken]
+    if args.since:
+        added = added_lines(args.since)
+        rows = [r for r in rows if (r[1], r[2]) in added]
+    if args.file:
+        rows = [r for r in rows if r[1] in args.file]
+    print(f"{len(rows)} candidate lines", file=sys.stderr)
     control = shuffled([r for r in rows if r[3] == "control"], args.seed)
     data = shuffled([r for r in rows if r[3] == "data"], args.seed + 1)
     half = args.count // 2
