@@ -4346,7 +4346,8 @@ count does not wait for the channel's open state, because a locked stamp comes o
 that decodes. Lock loss
 and CRC events outside the channel's own open state are never counted, because a channel that
 couples more weakly than the others loses lock at every field edge (design review DR-9). A
-self-test holds no channel open, so self-test telegrams never add to crc or missing.
+self-test holds no channel open, so self-test telegrams never add to crc or missing. A self-test
+record with apart stamps does add to the stamp count, which takes every accepted result.
 
 A channel that fails to noise above its entry threshold opens and never closes, and it adds 1 to
 missing for every accepted telegram. It delivers no good telegram, so its counts do not leak, and
