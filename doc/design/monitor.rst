@@ -19,7 +19,7 @@ Structure
      - Input registers and event qualifiers, record tracking on the stream, leak timing, fault
        word, health, safe state, status
    * - ``qf_mon_health``
-     - The rules of one channel: four leaky counts, the content fault and the self-test run
+     - The rules of one channel: five leaky counts, the content fault and the self-test run
    * - ``qf_mon_count``
      - One leaky count with its limit
    * - ``qf_mon_passage``
@@ -32,7 +32,8 @@ Event path
 
 Every input is registered once at the boundary, together with the condition that qualifies it,
 so a lock loss is stored already gated by ``chan_open_i`` and a vote result already reduced to one
-bit per channel and rule. The counts and the fault word update in the next cycle, and
+bit per channel and rule. The stamp count takes ``stamp_apart`` of an accepted result as it comes
+from the voter, with no open-state gate. The counts and the fault word update in the next cycle, and
 ``safe_state_o`` is registered from the fault word one cycle after that. The paths are short, so
 every rule has a fixed latency, and an assertion at the end of ``qf_safety_monitor`` checks the
 latency of the single-event rules and of the safe state.
@@ -112,6 +113,10 @@ interface specification alone. It checks the fault word, health, safe state, lev
 ``ev_fault`` in every cycle against the model, with directed sections for reset, each rule and its
 latency, the self-test runs, the watchdog, the passage checks, a clear meeting a set and a clear
 while the cause persists, followed by random event streams under changing configurations.
+``make unit-monitor_stamp`` runs the stamp count alone, with expected values worked out from the
+specification and compared with the model as well: the limit and FaultStamp, the health and safe
+state latencies, rejected groups, two channels blamed at once, limit 0 with a saturated level,
+self-test records, the leak on good telegrams and a clear swept across the update cycle.
 
 Synthesis
 ---------
