@@ -121,7 +121,7 @@ self-test records, the leak on good telegrams and a clear swept across the updat
 Synthesis
 ---------
 
-Synthesis of the monitor alone (``make synth-unit UNIT=qf_safety_monitor``) gives 5,866 cells,
-1,231 registers and a setup slack of +315 ps at the slow corner with ideal clocks (+472 ps with the
+Synthesis of the monitor alone (``make synth-unit UNIT=qf_safety_monitor``) gives 6,120 cells,
+1,261 registers and a setup slack of +320 ps at the slow corner with ideal clocks (+416 ps with the
 layout estimate). Each timer registers its limit compare on the next count, so the configured
 limit no longer sits in front of the count's increment.
