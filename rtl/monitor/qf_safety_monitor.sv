@@ -170,7 +170,8 @@ module qf_safety_monitor #(
         content_q[c] <= result_i.valid && result_i.accepted && result_i.member[c] &&
             result_i.crc_ok[c] && !result_i.agree[c];
         good_q[c] <= result_i.valid && result_i.accepted && !result_i.selftest &&
-            result_i.member[c] && result_i.crc_ok[c] && result_i.agree[c];
+            result_i.member[c] && result_i.crc_ok[c] && result_i.agree[c] &&
+            !result_i.stamp_apart[c];
       end
       selftest_pass_q <= (inj_status_i.ev_done && !inj_status_i.ev_abort) ?
           inj_status_i.last_pass & ~inj_status_i.last_fail : '0;
@@ -480,7 +481,7 @@ module qf_safety_monitor #(
   for (genvar c = 0; c < NumChannels; c++) begin : g_good
     a_good_not_failed :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        good_q[c] |-> !crc_q[c] && !missing_q[c] && !content_q[c]);
+        good_q[c] |-> !crc_q[c] && !missing_q[c] && !content_q[c] && !stamp_q[c]);
   end
 
   // A passed self-test has two judged channels that passed

@@ -1373,20 +1373,20 @@ void test_stamp(Bench& bench) {
   checker.check(level(bench.read(), 2) == 1, "good telegram after level 2: level %u, expected 1",
                 level(bench.read(), 2));
 
-  // A good telegram of channel 2 that also blames it adds 1 and leaks 1 in one update cycle
+  // A telegram that blames channel 2 is not one of its good telegrams, so it adds 1 and never leaks
   result(4, true, false);
   bench.run(3);
-  checker.check(level(bench.read(), 2) == 1, "good telegram blaming channel 2 at level 1: level %u, expected 1",
+  checker.check(level(bench.read(), 2) == 2, "telegram blaming channel 2 at level 1: level %u, expected 2",
                 level(bench.read(), 2));
   result(0, true, false);
   bench.run(3);
   result(0, true, false);
   bench.run(3);
-  checker.check(level(bench.read(), 2) == 0, "two good telegrams from level 1: level %u, expected 0",
+  checker.check(level(bench.read(), 2) == 0, "two good telegrams from level 2: level %u, expected 0",
                 level(bench.read(), 2));
   result(4, true, false);
   bench.run(3);
-  checker.check(level(bench.read(), 2) == 1, "good telegram blaming channel 2 at level 0: level %u, expected 1",
+  checker.check(level(bench.read(), 2) == 1, "telegram blaming channel 2 at level 0: level %u, expected 1",
                 level(bench.read(), 2));
 
   // With a leak every second good telegram, the first keeps the level and the second leaks it
