@@ -1302,10 +1302,10 @@ are valid in that cycle.
      - ``bit_i.locked`` of bit s-31, so 1 when ``stamp`` was formed under timing lock
    * - ``stamp_held``
      - 1 when ``bit_i.locked`` was 1 on every bit from s-31 up to and including the bit that
-       carries the H-th hard 1 counted from bit s-31 (h(s-31) included), with H = 3 ·
-       2^``watch_log2_i``, limited to 1,023, and ``watch_log2_i`` taken in the cycle of the
-       ``bit_i.valid`` of the sync position s. It is 0 when the capture completes or ends before
-       that bit. See Hold of the locked mark below.
+       carries the H-th hard 1 counted from bit s-31 (h(s-31) included), with H = 4 ·
+       2^``watch_log2_i``, limited to 1,023 (so H is 1,023 for ``watch_log2_i`` of 8 and above),
+       and ``watch_log2_i`` taken in the cycle of the ``bit_i.valid`` of the sync position s. It
+       is 0 when the capture completes or ends before that bit. See Hold of the locked mark below.
 
 Hold of the locked mark
 ~~~~~~~~~~~~~~~~~~~~~~~
