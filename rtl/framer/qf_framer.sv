@@ -31,9 +31,9 @@ module qf_framer #(
   localparam int unsigned IdleWidth = $clog2(FramerIdleCycles + 1);
   localparam int unsigned QuietCycles = 9;
   localparam int unsigned ReversalWidth = 10;
-  localparam logic [ReversalWidth-1:0] HoldBaseReversals = ReversalWidth'(3);
+  localparam logic [ReversalWidth-1:0] HoldBaseReversals = ReversalWidth'(4);
   localparam logic [ReversalWidth-1:0] HoldMaxReversals = ReversalWidth'(1023);
-  localparam logic [3:0] HoldMaxShift = 4'd8;
+  localparam logic [3:0] HoldMaxShift = 4'd7;
 
   logic                                    det_valid;
   logic                                    det_hard;
@@ -496,6 +496,10 @@ module qf_framer #(
   a_held_locked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       done_o.valid && done_o.stamp_held |-> done_o.stamp_locked);
+
+  // H is at least four, because 4 << 8 wraps to zero in ten bits
+  a_hold_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_limit_q >= HoldBaseReversals);
 
   // The hold counts no reversal past H
   a_hold_count :
