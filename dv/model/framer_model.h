@@ -25,7 +25,7 @@ constexpr int kWatchLog2Reset = 4;
 constexpr int kHoldReversalLimit = 1023;
 
 // Hard 1s, counted from the sync word's first bit, over which the locked mark must hold
-inline int hold_reversals(int watch_log2) { return std::min(3 << (watch_log2 & 0xF), kHoldReversalLimit); }
+inline int hold_reversals(int watch_log2) { return std::min(4 << (watch_log2 & 0xF), kHoldReversalLimit); }
 
 // CRC-32 over bits given first on air, MSB-first, init all ones, final inversion
 inline uint32_t crc32_bits(const uint8_t* bits, int count) {

@@ -31,7 +31,7 @@ struct FramerRules {
 
 constexpr int kHeldReversalLimit = 1023;
 
-inline int held_reversals(int watch_log2) { return std::min(3 << (watch_log2 & 0xF), kHeldReversalLimit); }
+inline int held_reversals(int watch_log2) { return std::min(4 << (watch_log2 & 0xF), kHeldReversalLimit); }
 
 constexpr int kFadeBits = 32;
 constexpr int kMagnitudeUnknown = -1;
