@@ -897,17 +897,17 @@ void held_case(qf::Checker& checker, const char* name, const HeldStream& stream,
 }
 
 void test_framer_held(qf::Checker& checker) {
-  // H = 3 x 2^watch_log2, limited to 1,023
-  const int table[16] = {3, 6, 12, 24, 48, 96, 192, 384, 768, 1023, 1023, 1023, 1023, 1023, 1023, 1023};
+  // H = 4 x 2^watch_log2, limited to 1,023
+  const int table[16] = {4, 8, 16, 32, 64, 128, 256, 512, 1023, 1023, 1023, 1023, 1023, 1023, 1023, 1023};
   for (int w = 0; w < 16; ++w)
     checker.check(held_reversals(w) == table[w] && qf::hold_reversals(w) == table[w],
                   "watch_log2 %d: H %d and %d, expected %d", w, held_reversals(w), qf::hold_reversals(w), table[w]);
   checker.check(FramerRules{}.watch_log2 == 4 && qf::kWatchLog2Reset == 4 && qf::FramerModel().watch_log2() == 4,
                 "watch_log2 defaults to its reset value 4");
 
-  // The sync word holds 17 hard 1s, the 3rd at s-27, the 6th at s-24 and the 12th at s-11. The
-  // spaced data adds a 1 at every s+4m, so the 24th is at s+28, the 48th at s+124, the 96th at
-  // s+316 and the 192nd at s+700, and only 17 + 248 = 265 come before the completion.
+  // The sync word holds 17 hard 1s, the 4th at s-26, the 8th at s-21 and the 16th at s-1. The
+  // spaced data adds a 1 at every s+4m, so the 32nd is at s+60, the 64th at s+188, the 128th at
+  // s+444 and the 256th at s+956, and only 17 + 248 = 265 come before the completion.
   HeldStream spaced;
   spaced.preamble();
   spaced.append(spaced_block(4));
@@ -925,33 +925,34 @@ void test_framer_held(qf::Checker& checker) {
     const char* name;
   };
   const Drop drops[] = {
-      {4, 124, false, "drop at the 48th hard 1"},
-      {4, 125, true, "drop after the 48th hard 1"},
-      {4, 123, false, "drop before the 48th hard 1"},
+      {4, 188, false, "drop at the 64th hard 1"},
+      {4, 189, true, "drop after the 64th hard 1"},
+      {4, 187, false, "drop before the 64th hard 1"},
       {4, -31, false, "drop at the sync word's first bit"},
       {4, -32, true, "drop on the bit before the sync word"},
       {4, 992, true, "drop at the last CRC bit after the hold"},
-      {3, 28, false, "watch_log2 3, drop at the 24th hard 1"},
-      {3, 29, true, "watch_log2 3, drop after the 24th hard 1"},
-      {0, -27, false, "watch_log2 0, drop at the 3rd hard 1"},
-      {0, -26, true, "watch_log2 0, drop after the 3rd hard 1"},
-      {1, -24, false, "watch_log2 1, drop at the 6th hard 1"},
-      {1, -23, true, "watch_log2 1, drop after the 6th hard 1"},
-      {2, -11, false, "watch_log2 2, drop at the 12th hard 1"},
-      {2, -10, true, "watch_log2 2, drop after the 12th hard 1"},
-      {5, 316, false, "watch_log2 5, drop at the 96th hard 1"},
-      {5, 317, true, "watch_log2 5, drop after the 96th hard 1"},
-      {6, 700, false, "watch_log2 6, drop at the 192nd hard 1"},
-      {6, 701, true, "watch_log2 6, drop after the 192nd hard 1"},
+      {3, 60, false, "watch_log2 3, drop at the 32nd hard 1"},
+      {3, 61, true, "watch_log2 3, drop after the 32nd hard 1"},
+      {0, -26, false, "watch_log2 0, drop at the 4th hard 1"},
+      {0, -25, true, "watch_log2 0, drop after the 4th hard 1"},
+      {1, -21, false, "watch_log2 1, drop at the 8th hard 1"},
+      {1, -20, true, "watch_log2 1, drop after the 8th hard 1"},
+      {2, -1, false, "watch_log2 2, drop at the 16th hard 1"},
+      {2, 0, true, "watch_log2 2, drop at the sync position after the 16th hard 1"},
+      {5, 444, false, "watch_log2 5, drop at the 128th hard 1"},
+      {5, 445, true, "watch_log2 5, drop after the 128th hard 1"},
+      {6, 956, false, "watch_log2 6, drop at the 256th hard 1"},
+      {6, 957, true, "watch_log2 6, drop after the 256th hard 1"},
   };
   held_case(checker, "all locked", spaced, 4, {{first, true}});
   for (const Drop& drop : drops)
     held_case(checker, drop.name, dropped({drop.offset}), drop.watch_log2, {{first, drop.held}});
   held_case(checker, "watch_log2 6, all locked", spaced, 6, {{first, true}});
   held_case(checker, "watch_log2 7, too few hard 1s", spaced, 7, {{first, false}});
+  held_case(checker, "watch_log2 8, too few hard 1s", spaced, 8, {{first, false}});
   held_case(checker, "watch_log2 15, too few hard 1s", spaced, 15, {{first, false}});
 
-  // Two sync errors move the 3rd hard 1 to s-29 (bits s-29 and s-28 set) or to s-25 (bits s-31
+  // Two sync errors move the 4th hard 1 to s-28 (bits s-29 and s-28 set) or to s-24 (bits s-31
   // and s-30 cleared)
   HeldStream early = spaced;
   early.bits[s - 29] = 1;
@@ -963,10 +964,11 @@ void test_framer_held(qf::Checker& checker) {
     stream.locked[bit] = 0;
     return stream;
   };
-  held_case(checker, "errored sync, 3rd hard 1 at s-29, drop at s-28", with_drop(early, s - 28), 0, {{first, true}});
-  held_case(checker, "errored sync, 3rd hard 1 at s-29, drop at s-29", with_drop(early, s - 29), 0, {{first, false}});
-  held_case(checker, "errored sync, 3rd hard 1 at s-25, drop at s-26", with_drop(late, s - 26), 0, {{first, false}});
-  held_case(checker, "errored sync, 3rd hard 1 at s-25, drop at s-24", with_drop(late, s - 24), 0, {{first, true}});
+  held_case(checker, "errored sync, 4th hard 1 at s-28, drop at s-27", with_drop(early, s - 27), 0, {{first, true}});
+  held_case(checker, "errored sync, 4th hard 1 at s-28, drop at s-28", with_drop(early, s - 28), 0, {{first, false}});
+  held_case(checker, "errored sync, 4th hard 1 at s-24, drop at s-25", with_drop(late, s - 25), 0, {{first, false}});
+  held_case(checker, "errored sync, 4th hard 1 at s-24, drop at s-24", with_drop(late, s - 24), 0, {{first, false}});
+  held_case(checker, "errored sync, 4th hard 1 at s-24, drop at s-23", with_drop(late, s - 23), 0, {{first, true}});
 
   // A coasted capture of 1,024 hard 1s less the cleared bits, after a CRC-valid telegram. With one
   // cleared bit the 1,023rd hard 1 is the last CRC bit, s+992, and with none it is s+991.
@@ -984,16 +986,18 @@ void test_framer_held(qf::Checker& checker) {
   const uint64_t coast_first = first + kTelegramBits;
   const uint64_t coast_s = coast_first + kSyncBits - 1;
   auto coasted = [&](bool held) { return std::vector<HeldWant>{{first, std::nullopt}, {coast_first, held, true}}; };
-  held_case(checker, "coasted, 1,023 hard 1s, watch_log2 9", coasting({500}), 9, coasted(true));
+  held_case(checker, "coasted, 1,023 hard 1s, watch_log2 8", coasting({500}), 8, coasted(true));
   held_case(checker, "coasted, 1,023 hard 1s, watch_log2 15", coasting({500}), 15, coasted(true));
-  held_case(checker, "coasted, 1,022 hard 1s, watch_log2 9", coasting({500, 600}), 9, coasted(false));
-  held_case(checker, "coasted, 1,023 hard 1s, drop at the last CRC bit", with_drop(coasting({500}), coast_s + 992), 9,
+  held_case(checker, "coasted, 1,022 hard 1s, watch_log2 8", coasting({500, 600}), 8, coasted(false));
+  held_case(checker, "coasted, 1,023 hard 1s, drop at the last CRC bit", with_drop(coasting({500}), coast_s + 992), 8,
             coasted(false));
-  held_case(checker, "coasted, 1,024 hard 1s, drop at the last CRC bit", with_drop(coasting({}), coast_s + 992), 9,
+  held_case(checker, "coasted, 1,024 hard 1s, drop at the last CRC bit", with_drop(coasting({}), coast_s + 992), 8,
             coasted(true));
-  held_case(checker, "coasted, watch_log2 8, drop at the 768th hard 1", with_drop(coasting({}), coast_s + 736), 8,
+  held_case(checker, "coasted, 1,024 hard 1s, drop at the 1,023rd", with_drop(coasting({}), coast_s + 991), 8,
             coasted(false));
-  held_case(checker, "coasted, watch_log2 8, drop after the 768th hard 1", with_drop(coasting({}), coast_s + 737), 8,
+  held_case(checker, "coasted, watch_log2 7, drop at the 512th hard 1", with_drop(coasting({}), coast_s + 480), 7,
+            coasted(false));
+  held_case(checker, "coasted, watch_log2 7, drop after the 512th hard 1", with_drop(coasting({}), coast_s + 481), 7,
             coasted(true));
 
   // A capture ended by a gap, a restart or a fade leaves nothing to the next one
@@ -1018,7 +1022,7 @@ void test_framer_held(qf::Checker& checker) {
     const uint64_t next = before_hold.size() + kPreambleBits;
     before_hold.preamble();
     before_hold.append(spaced_block(4));
-    const std::string before_name = std::string(end_name) + " before the 48th hard 1, then a locked capture";
+    const std::string before_name = std::string(end_name) + " before the 64th hard 1, then a locked capture";
     held_case(checker, before_name.c_str(), before_hold, 4, {{next, true}});
 
     HeldStream after_hold = ended(how, 300, 0);
@@ -1049,7 +1053,7 @@ void test_framer_held(qf::Checker& checker) {
 
 // stamp_held from its definition, over the bits that the models were given
 bool held_by_definition(const HeldStream& stream, uint64_t index, int watch_log2) {
-  const int limit = std::min(3 << watch_log2, 1023);
+  const int limit = std::min(4 << watch_log2, 1023);
   int count = 0;
   for (uint64_t k = index; k < index + kTelegramBits && k < stream.size(); ++k) {
     if (!stream.locked[k]) return false;
