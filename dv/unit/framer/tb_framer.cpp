@@ -19,7 +19,7 @@ constexpr int kDoneLatency = 9;
 constexpr int kMinSpacing = 10;
 constexpr int kPreambleBits = 56;
 constexpr int kPortFreePeriod = 300;
-constexpr std::array<int, 4> kTrafficWatchLog2 = {1, 0, 9, 4};
+constexpr std::array<int, 4> kTrafficWatchLog2 = {1, 0, 8, 4};
 
 struct Telegram {
   std::vector<uint8_t> bits;  // sync, payload and CRC in air order
@@ -729,8 +729,8 @@ int main(int argc, char** argv) {
   bench.set_locked(true);
 
   // Hold of the sync stamp's locked mark: expected values from the bit index of the H-th hard 1,
-  // counted from the first sync bit. The sync word holds its 3rd, 6th and 12th hard 1 at bits 4, 7
-  // and 20, and 17 hard 1s in all.
+  // counted from the first sync bit. The sync word holds its 4th, 8th and 16th hard 1 at bits 5, 10
+  // and 30, and 17 hard 1s in all.
   checker.progress("hold of the locked mark");
   auto hold_case = [&](const char* name, int watch_log2, const std::vector<uint8_t>& bits,
                        const std::vector<uint8_t>& marks, bool held) {
@@ -750,50 +750,51 @@ int main(int argc, char** argv) {
   };
   {
     Telegram t = make_telegram(rng);
-    checker.check(reversal_index(t.bits, 3) == 4 && reversal_index(t.bits, 6) == 7 &&
-                      reversal_index(t.bits, 12) == 20 && reversal_index(t.bits, 18) >= qf::kSyncBits,
+    checker.check(reversal_index(t.bits, 4) == 5 && reversal_index(t.bits, 8) == 10 &&
+                      reversal_index(t.bits, 16) == 30 && reversal_index(t.bits, 18) >= qf::kSyncBits,
                   "hard 1s of the sync word at the expected bits");
 
     // Hold decided inside the sync word
-    hold_case("H 3, unlocked at bit 2", 0, t.bits, unlocked_at(2), false);
-    hold_case("H 3, unlocked at its bit 4", 0, t.bits, unlocked_at(4), false);
-    hold_case("H 3, unlocked at bit 5", 0, t.bits, unlocked_at(5), true);
-    hold_case("H 3, unlocked from bit 5 on", 0, t.bits, unlocked_span(5, qf::kTelegramBits - 1), true);
-    hold_case("H 6, unlocked at its bit 7", 1, t.bits, unlocked_at(7), false);
-    hold_case("H 6, unlocked at bit 8", 1, t.bits, unlocked_at(8), true);
-    hold_case("H 12, unlocked at bit 19", 2, t.bits, unlocked_at(19), false);
-    hold_case("H 12, unlocked at its bit 20", 2, t.bits, unlocked_at(20), false);
-    hold_case("H 12, unlocked at bit 21", 2, t.bits, unlocked_at(21), true);
-    hold_case("H 12, unlocked at bit 31", 2, t.bits, unlocked_at(31), true);
+    hold_case("H 4, unlocked at bit 2", 0, t.bits, unlocked_at(2), false);
+    hold_case("H 4, unlocked at its bit 5", 0, t.bits, unlocked_at(5), false);
+    hold_case("H 4, unlocked at bit 6", 0, t.bits, unlocked_at(6), true);
+    hold_case("H 4, unlocked from bit 6 on", 0, t.bits, unlocked_span(6, qf::kTelegramBits - 1), true);
+    hold_case("H 8, unlocked at its bit 10", 1, t.bits, unlocked_at(10), false);
+    hold_case("H 8, unlocked at bit 11", 1, t.bits, unlocked_at(11), true);
+    hold_case("H 16, unlocked at bit 29", 2, t.bits, unlocked_at(29), false);
+    hold_case("H 16, unlocked at its bit 30", 2, t.bits, unlocked_at(30), false);
+    hold_case("H 16, unlocked at bit 31", 2, t.bits, unlocked_at(31), true);
+    hold_case("H 16, unlocked at bit 32", 2, t.bits, unlocked_at(32), true);
     hold_case("first sync bit unlocked", 0, t.bits, unlocked_at(0), false);
 
     // Hold running on into the data, the sync word's 17 hard 1s counted
-    int h24 = reversal_index(t.bits, 24);
-    int data24 = reversal_index(t.bits, 24 + 17);
-    checker.check(h24 > qf::kSyncBits && data24 > h24 + 1, "24th hard 1 at bit %d after the sync word", h24);
-    hold_case("H 24, unlocked at its bit", 3, t.bits, unlocked_at(h24), false);
-    hold_case("H 24, unlocked at the bit after it", 3, t.bits, unlocked_at(h24 + 1), true);
-    int h48 = reversal_index(t.bits, 48);
-    checker.check(h48 > 40, "48th hard 1 at bit %d", h48);
-    checker.progress("hold: 24th hard 1 at bit %d, 48th at bit %d", h24, h48);
-    hold_case("H 48, locked throughout", 4, t.bits, unlocked_at(-1), true);
-    hold_case("H 48, unlocked at bit 40", 4, t.bits, unlocked_at(40), false);
-    hold_case("H 48, unlocked at its bit", 4, t.bits, unlocked_at(h48), false);
-    hold_case("H 48, unlocked at the bit after it", 4, t.bits, unlocked_at(h48 + 1), true);
-    hold_case("H 48, unlocked from the bit after it on", 4, t.bits, unlocked_span(h48 + 1, qf::kTelegramBits - 1),
+    int h32 = reversal_index(t.bits, 32);
+    checker.check(h32 > qf::kSyncBits && h32 + 1 < qf::kTelegramBits, "32nd hard 1 at bit %d after the sync word",
+                  h32);
+    hold_case("H 32, unlocked at its bit", 3, t.bits, unlocked_at(h32), false);
+    hold_case("H 32, unlocked at the bit after it", 3, t.bits, unlocked_at(h32 + 1), true);
+    int h64 = reversal_index(t.bits, 64);
+    checker.check(h64 > 40, "64th hard 1 at bit %d", h64);
+    checker.progress("hold: 32nd hard 1 at bit %d, 64th at bit %d", h32, h64);
+    hold_case("H 64, locked throughout", 4, t.bits, unlocked_at(-1), true);
+    hold_case("H 64, unlocked at bit 40", 4, t.bits, unlocked_at(40), false);
+    hold_case("H 64, unlocked at its bit", 4, t.bits, unlocked_at(h64), false);
+    hold_case("H 64, unlocked at the bit after it", 4, t.bits, unlocked_at(h64 + 1), true);
+    hold_case("H 64, unlocked from the bit after it on", 4, t.bits, unlocked_span(h64 + 1, qf::kTelegramBits - 1),
               true);
-    hold_case("H 48, last CRC bit unlocked", 4, t.bits, unlocked_at(qf::kTelegramBits - 1), true);
+    hold_case("H 64, last CRC bit unlocked", 4, t.bits, unlocked_at(qf::kTelegramBits - 1), true);
   }
 
   checker.progress("hold: data of ones, data of zeros, sync errors, coasting");
 
-  // A data field of ones reaches H 768 at bit 32 + 768 - 17 - 1 = 782, and never reaches 1,023
+  // A data field of ones reaches H 512 at bit 32 + 512 - 17 - 1 = 526, and never reaches 1,023
   {
     Telegram ones = frame_payload(std::vector<uint8_t>(qf::kPayloadBits, 1));
-    checker.check(reversal_index(ones.bits, 768) == 782 && reversal_index(ones.bits, 1023) < 0,
-                  "telegram of ones: 768th hard 1 at bit %d", reversal_index(ones.bits, 768));
-    hold_case("H 768, unlocked at its bit 782", 8, ones.bits, unlocked_at(782), false);
-    hold_case("H 768, unlocked at bit 783", 8, ones.bits, unlocked_at(783), true);
+    checker.check(reversal_index(ones.bits, 512) == 526 && reversal_index(ones.bits, 1023) < 0,
+                  "telegram of ones: 512th hard 1 at bit %d", reversal_index(ones.bits, 512));
+    hold_case("H 512, unlocked at its bit 526", 7, ones.bits, unlocked_at(526), false);
+    hold_case("H 512, unlocked at bit 527", 7, ones.bits, unlocked_at(527), true);
+    hold_case("H limited to 1,023 at watch_log2 8", 8, ones.bits, unlocked_at(-1), false);
     hold_case("H limited to 1,023 at watch_log2 9", 9, ones.bits, unlocked_at(-1), false);
     hold_case("H limited to 1,023 at watch_log2 12", 12, ones.bits, unlocked_at(-1), false);
     hold_case("H limited to 1,023 at watch_log2 15", 15, ones.bits, unlocked_at(-1), false);
@@ -801,10 +802,10 @@ int main(int argc, char** argv) {
 
   // Only a coasted capture can reach H 1,023: 1,024 hard 1s in place of a telegram put the
   // 1,023rd at bit 1,022, which is the last CRC bit but one
-  {
+  for (int watch_log2 : {8, 15}) {
     bench.reset(3);
     bench.clear_log();
-    bench.set_watch_log2(9);
+    bench.set_watch_log2(watch_log2);
     bench.send_preamble();
     Telegram t = make_telegram(rng);
     std::vector<uint8_t> ones(qf::kTelegramBits, 1);
@@ -818,16 +819,17 @@ int main(int argc, char** argv) {
     bool ok = seen.size() == 6 && log.size() == 6 && seen[1].stamp_held && !seen[3].stamp_held &&
               seen[5].stamp_held && log[1].sync_errors == 3 && !log[1].crc_ok;
     for (size_t i = 0; ok && i < 6; i += 2) ok = !seen[i].stamp_held && log[i].crc_ok;
-    checker.check(ok, "H 1,023 on coasted ones: held %d %d %d (%zu dones)", seen.size() > 1 && seen[1].stamp_held,
-                  seen.size() > 3 && seen[3].stamp_held, seen.size() > 5 && seen[5].stamp_held, seen.size());
+    checker.check(ok, "H 1,023 on coasted ones at watch_log2 %d: held %d %d %d (%zu dones)", watch_log2,
+                  seen.size() > 1 && seen[1].stamp_held, seen.size() > 3 && seen[3].stamp_held,
+                  seen.size() > 5 && seen[5].stamp_held, seen.size());
   }
 
   // Too few reversals in the data: the capture completes before the H-th hard 1, which the next
   // telegram would bring
   {
     Telegram zeros = frame_payload(std::vector<uint8_t>(qf::kPayloadBits, 0));
-    checker.check(reversal_index(zeros.bits, 48) < 0, "telegram of zeros holds fewer than 48 hard 1s");
-    hold_case("H 48, too few reversals", 4, zeros.bits, unlocked_at(-1), false);
+    checker.check(reversal_index(zeros.bits, 64) < 0, "telegram of zeros holds fewer than 64 hard 1s");
+    hold_case("H 64, too few reversals", 4, zeros.bits, unlocked_at(-1), false);
     bench.reset(3);
     bench.clear_log();
     bench.set_watch_log2(4);
@@ -842,27 +844,27 @@ int main(int argc, char** argv) {
                   !seen.empty() && seen[0].stamp_held, seen.size() > 1 && seen[1].stamp_held, seen.size());
   }
 
-  // Sync errors: the window's own hard bits are counted, here the 6th at bit 9
+  // Sync errors: the window's own hard bits are counted, here the 8th at bit 11
   {
     Telegram t = make_telegram(rng);
     std::vector<uint8_t> bits = with_sync_errors(t, 2);
-    checker.check(reversal_index(bits, 6) == 9, "two sync errors move the 6th hard 1 to bit 9");
-    hold_case("two sync errors, H 6, unlocked at bit 8", 1, bits, unlocked_at(8), false);
-    hold_case("two sync errors, H 6, unlocked at bit 10", 1, bits, unlocked_at(10), true);
+    checker.check(reversal_index(bits, 8) == 11, "two sync errors move the 8th hard 1 to bit 11");
+    hold_case("two sync errors, H 8, unlocked at bit 11", 1, bits, unlocked_at(11), false);
+    hold_case("two sync errors, H 8, unlocked at bit 12", 1, bits, unlocked_at(12), true);
   }
 
-  // Coasted captures count the hard bits at the expected sync position, the 12th at bit 25
+  // Coasted captures count the hard bits at the expected sync position, the 8th at bit 13
   {
     bench.reset(3);
     bench.clear_log();
-    bench.set_watch_log2(2);
+    bench.set_watch_log2(1);
     bench.send_preamble();
     Telegram t = make_telegram(rng);
     std::vector<uint8_t> coasted = with_sync_errors(t, 4);
-    checker.check(reversal_index(coasted, 12) == 25, "four sync errors move the 12th hard 1 to bit 25");
-    bench.send_marked(t.bits, unlocked_at(22));
-    bench.send_marked(coasted, unlocked_at(25));
-    bench.send_marked(coasted, unlocked_at(26));
+    checker.check(reversal_index(coasted, 8) == 13, "four sync errors move the 8th hard 1 to bit 13");
+    bench.send_marked(t.bits, unlocked_at(11));
+    bench.send_marked(coasted, unlocked_at(13));
+    bench.send_marked(coasted, unlocked_at(14));
     bench.flush();
     const auto& seen = bench.seen();
     const auto& log = bench.log();
@@ -880,8 +882,8 @@ int main(int argc, char** argv) {
     bench.set_watch_log2(0);
     bench.send_preamble();
     Telegram t = make_telegram(rng);
-    int h48 = reversal_index(t.bits, 48);
-    checker.check(h48 > 40, "48th hard 1 at bit %d", h48);
+    int h64 = reversal_index(t.bits, 64);
+    checker.check(h64 > 40, "64th hard 1 at bit %d", h64);
     auto send_split = [&](int sync_watch, int data_watch, int unlocked) {
       std::vector<uint8_t> marks = unlocked_at(unlocked);
       bench.set_watch_log2(sync_watch);
@@ -891,8 +893,8 @@ int main(int argc, char** argv) {
       bench.send_marked(std::vector<uint8_t>(t.bits.begin() + qf::kSyncBits, t.bits.end()),
                         std::vector<uint8_t>(marks.begin() + qf::kSyncBits, marks.end()));
     };
-    send_split(0, 0, 5);
-    send_split(4, 4, 5);
+    send_split(0, 0, 6);
+    send_split(4, 4, 6);
     send_split(0, 4, 40);
     send_split(4, 0, 40);
     bench.flush();
@@ -911,8 +913,8 @@ int main(int argc, char** argv) {
     bench.set_watch_log2(4);
     bench.send_preamble();
     Telegram t = make_telegram(rng);
-    int h48 = reversal_index(t.bits, 48);
-    int cut = std::max(h48 + 8, 100);
+    int h64 = reversal_index(t.bits, 64);
+    int cut = std::max(h64 + 8, 100);
     bench.send_bits(t.bits);
     bench.send_bits(std::vector<uint8_t>(t.bits.begin(), t.bits.begin() + cut));
     if (gap) {
@@ -922,8 +924,8 @@ int main(int argc, char** argv) {
     }
     bench.send_noise(40);
     bench.send_preamble();
-    bench.send_marked(t.bits, unlocked_at(h48));
-    bench.send_marked(t.bits, unlocked_at(h48 + 1));
+    bench.send_marked(t.bits, unlocked_at(h64));
+    bench.send_marked(t.bits, unlocked_at(h64 + 1));
     bench.flush();
     const auto& seen = bench.seen();
     bool ok = seen.size() == 3 && seen[0].stamp_held && !seen[1].stamp_held && seen[1].stamp_locked &&
