@@ -315,7 +315,7 @@ Where that test does not yet pass, the known-issues list says so.
    * - TR-18
      - A transponder phase ramp displaces all three strobes together, so three locked stamps 40 ticks off agree and the fused stamp is trusted. A false clear of two channels could also leave a displaced third channel as the only locked member.
      - high
-     - The framer reports ``stamp_held`` only when the mark holds from the sync word's first bit to the 3·2^``watch_log2``-th reversal after it, and the voter fuses and trusts only held locked stamps. A record with none says that its fused stamp is not trusted. A held displaced stamp needs the watch to miss beyond its bound, so the check of a single locked member against pre-lock stamps that the review also proposed was not taken, because pre-lock stamps may lie a candidate off.
+     - The framer reports ``stamp_held`` only when the mark holds from the sync word's first bit to the 4·2^``watch_log2``-th reversal after it, and the voter fuses and trusts only held locked stamps. A record with none says that its fused stamp is not trusted. A held displaced stamp needs the watch to miss beyond its bound, so the check of a single locked member against pre-lock stamps that the review also proposed was not taken, because pre-lock stamps may lie a candidate off.
      - ``top-stamp_truth_ramp.plus``, ``.minus``, ``unit-framer``, ``unit-voter``, ``make timing-strobe-study`` (hold runs)
    * - TR-19
      - At a late displacement the watch withdraws at a reversal at which the move window still meets the confirmation rule, and the order of the two was not given, so the displaced strobe could be confirmed again at once. The order against a gate withdrawal and a move at the same strobe was also open.
