@@ -44,8 +44,15 @@ Words corrupt(std::mt19937_64& rng, Words w, int flips) {
   return w;
 }
 
+// Clear the hold too, because a framer never holds a stamp formed before lock
 qf::VoteArrival prelock(qf::VoteArrival a) {
   a.completion.stamp_locked = false;
+  a.completion.stamp_held = false;
+  return a;
+}
+
+qf::VoteArrival unheld(qf::VoteArrival a) {
+  a.completion.stamp_held = false;
   return a;
 }
 
@@ -263,6 +270,7 @@ class Bench {
     set_bit(dut_->done_crc_ok_i, c, d.crc_ok);
     set_bit(dut_->done_repeat_match_i, c, d.repeat_match);
     set_bit(dut_->done_stamp_locked_i, c, d.stamp_locked);
+    set_bit(dut_->done_stamp_held_i, c, d.stamp_held);
     dut_->done_sync_errors_i = (dut_->done_sync_errors_i & ~(3u << (2 * c))) | (d.sync_errors << (2 * c));
     dut_->done_quality_i = (dut_->done_quality_i & ~(0xFFFFull << (16 * c))) |
                            (static_cast<uint64_t>(d.quality) << (16 * c));
@@ -455,10 +463,12 @@ struct StampCase {
   unsigned enable;
   std::array<uint64_t, qf::kChannels> stamps;
   unsigned locked;
+  unsigned held;
   unsigned tolerance;
   unsigned apart;
   bool untrusted;
   uint64_t fused;
+  unsigned prelock;  // W0 16:14 and W1 10:8 alike, since every joined channel is a member
 };
 
 void check_stamp_case(Bench& bench, const Words& telegram, const StampCase& k) {
@@ -470,6 +480,7 @@ void check_stamp_case(Bench& bench, const Words& telegram, const StampCase& k) {
     if (!((k.enable >> c) & 1u)) continue;
     p.arrivals.push_back(bench.arrival(c, 10 * c, telegram, true, k.stamps[c]));
     p.arrivals.back().completion.stamp_locked = (k.locked >> c) & 1u;
+    p.arrivals.back().completion.stamp_held = (k.held >> c) & 1u;
   }
   uint16_t apart_before = bench.stamp_apart_count();
   uint16_t untrusted_before = bench.stamp_untrusted_count();
@@ -486,6 +497,10 @@ void check_stamp_case(Bench& bench, const Words& telegram, const StampCase& k) {
                 "%s: untrusted W0 %d result %d expected %d", k.name, header_untrusted(w[0]), r.stamp_untrusted,
                 k.untrusted);
   checker.check(w[2] == k.fused, "%s: fused %016llx expected %016llx", k.name, ull(w[2]), ull(k.fused));
+  unsigned header_prelock = static_cast<unsigned>(w[0] >> 14) & 7u;
+  unsigned crc_word_prelock = static_cast<unsigned>(w[1] >> 8) & 7u;
+  checker.check(header_prelock == k.prelock && crc_word_prelock == k.prelock, "%s: prelock W0 %u W1 %u expected %u",
+                k.name, header_prelock, crc_word_prelock, k.prelock);
   unsigned apart_step = static_cast<unsigned>(bench.stamp_apart_count() - apart_before);
   unsigned untrusted_step = static_cast<unsigned>(bench.stamp_untrusted_count() - untrusted_before);
   checker.check(apart_step == static_cast<unsigned>(__builtin_popcount(k.apart)) &&
@@ -653,16 +668,17 @@ int main(int argc, char** argv) {
     v.arrivals = {prelock(bench.arrival(0, 0, t, true, base)), prelock(bench.arrival(1, 10, t, true, base + candidate)),
                   prelock(bench.arrival(2, 30, t, true, base + 10))};
     o = bench.run(v);
-    checker.check(o.accepted && o.record[2] == base + 10 && prelock_mask(o) == 7,
-                  "three members, all pre-lock: median base%+lld, mask %u",
+    checker.check(o.accepted && o.record[2] == base + 10 && prelock_mask(o) == 7 && header_untrusted(o.record[0]),
+                  "three members, all pre-lock: untrusted median base%+lld, mask %u",
                   static_cast<long long>(o.record[2] - base), prelock_mask(o));
 
     Plan w;
     w.enable = 5;
     w.arrivals = {prelock(bench.arrival(0, 0, t, true, base)), prelock(bench.arrival(2, 10, t, true, base + candidate))};
     o = bench.run(w);
-    checker.check(o.accepted && o.record[2] == base + candidate / 2 && prelock_mask(o) == 5 && word1_prelock(o) == 5,
-                  "two members, both pre-lock: mean base%+lld, mask %u, W1 %u",
+    checker.check(o.accepted && o.record[2] == base + candidate / 2 && prelock_mask(o) == 5 && word1_prelock(o) == 5 &&
+                      header_untrusted(o.record[0]),
+                  "two members, both pre-lock: untrusted mean base%+lld, mask %u, W1 %u",
                   static_cast<long long>(o.record[2] - base), prelock_mask(o), word1_prelock(o));
 
     Plan x;
@@ -681,8 +697,9 @@ int main(int argc, char** argv) {
                   prelock(bench.arrival(1, 10, t, true, base + candidate)),
                   prelock(bench.arrival(2, 30, t, true, base + 10))};
     o = bench.run(y);
-    checker.check(o.accepted && o.agree == 6 && o.record[2] == base + 25 && prelock_mask(o) == 6,
-                  "locked member outside the agree mask: fused base%+lld, mask %u",
+    checker.check(o.accepted && o.agree == 6 && o.record[2] == base + 25 && prelock_mask(o) == 6 &&
+                      header_untrusted(o.record[0]),
+                  "locked member outside the agree mask: untrusted, fused base%+lld, mask %u",
                   static_cast<long long>(o.record[2] - base), prelock_mask(o));
 
     // Membership still takes the centre of every joined stamp, and an outlier stays out of the mask
@@ -716,6 +733,24 @@ int main(int argc, char** argv) {
     o = bench.run(zl);
     checker.check(o.accepted && o.outlier == 4 && prelock_mask(o) == 3 && word1_prelock(o) == 3,
                   "locked outlier: outlier %u, mask %u, W1 %u", o.outlier, prelock_mask(o), word1_prelock(o));
+
+    // A locked outlier that is not held shows in W1 only, and so does nothing of a channel that never joined
+    Plan zh;
+    zh.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 2, t, true, base + 10),
+                   unheld(bench.arrival(2, 30, t, true, base + 10 + kTolerance + 1))};
+    o = bench.run(zh);
+    checker.check(o.accepted && o.outlier == 4 && o.record[2] == base + 5 && prelock_mask(o) == 0 &&
+                      word1_prelock(o) == 4 && !header_untrusted(o.record[0]),
+                  "locked outlier not held: outlier %u, mask %u, W1 %u", o.outlier, prelock_mask(o), word1_prelock(o));
+    Plan zn;
+    zn.enable = 3;
+    zn.arrivals = {bench.arrival(0, 0, t, true, base), unheld(bench.arrival(1, 2, t, true, base + 10)),
+                   unheld(bench.arrival(2, 30, t, true, base + 20))};
+    o = bench.run(zn);
+    checker.check(o.accepted && o.joined == 3 && o.record[2] == base && prelock_mask(o) == 2 && word1_prelock(o) == 2 &&
+                      header_apart(o.record[0]) == 0 && !header_untrusted(o.record[0]),
+                  "channel 2 not enabled, channel 1 not held: joined %u, fused base%+lld, mask %u, W1 %u", o.joined,
+                  static_cast<long long>(o.record[2] - base), prelock_mask(o), word1_prelock(o));
   }
 
   // Stamp comparison of the locked members, table rows and edges
@@ -725,28 +760,54 @@ int main(int argc, char** argv) {
     const uint64_t top = 0;  // stamps below wrap as top - n
     const uint64_t carry = base + (1ull << 32);
     const std::vector<StampCase> cases = {
-        {"three locked, three pairs", 7, {base, base + 5, base + 9}, 7, 16, 0, false, base + 5},
-        {"three locked, chain of two pairs", 7, {base + 30, base + 15, base}, 7, 16, 0, false, base + 15},
-        {"three locked, one pair, channel 2 off", 7, {base, base + 4, base + 44}, 7, 16, 4, false, base + 2},
-        {"three locked, one pair, channel 0 off", 7, {base + 43, base, base + 3}, 7, 16, 1, false, base + 1},
-        {"three locked, one pair, channel 1 off below", 7, {base + 7, base - 40, base}, 7, 16, 2, false, base + 3},
-        {"three locked, no pair", 7, {base, base + 40, base + 80}, 7, 16, 7, true, base + 40},
-        {"three locked, pair at the tolerance", 7, {base, base + 16, base + 33}, 7, 16, 4, false, base + 8},
-        {"two locked at the tolerance", 3, {base, base + 16, 0}, 3, 16, 0, false, base + 8},
-        {"two locked one tick beyond", 3, {base, base + 17, 0}, 3, 16, 3, true, base + 8},
-        {"two locked across the wrap", 5, {top - 5, 0, top + 5}, 5, 16, 0, false, 0},
-        {"two locked apart across the wrap", 6, {0, top - 10, top + 10}, 6, 16, 6, true, 0},
-        {"three locked, one pair across the wrap", 7, {top - 3, top + 2, top - 50}, 7, 16, 4, false, ~0ull},
-        {"two locked across bit 32", 3, {carry - 3, carry + 4, 0}, 3, 16, 0, false, carry},
-        {"two locked apart across bit 32", 3, {carry - 13, carry + 17, 0}, 3, 16, 3, true, carry + 2},
-        {"two of three locked, apart", 7, {base, base + 40, base + 30}, 5, 16, 5, true, base + 15},
-        {"two of three locked, agreeing", 7, {base + 40, base, base + 10}, 6, 16, 0, false, base + 5},
-        {"one locked", 7, {base + 3, base + 40, base + 80}, 1, 16, 0, false, base + 3},
-        {"none locked", 7, {base, base + 40, base + 80}, 0, 16, 0, false, base + 40},
-        {"tolerance 0, equal stamps", 3, {base, base, 0}, 3, 0, 0, false, base},
-        {"tolerance 0, one tick", 3, {base, base + 1, 0}, 3, 0, 3, true, base},
-        {"tolerance 255 at 255", 5, {base, 0, base + 255}, 5, 255, 0, false, base + 127},
-        {"tolerance 255 at 256", 5, {base, 0, base + 256}, 5, 255, 5, true, base + 128},
+        {"three locked, three pairs", 7, {base, base + 5, base + 9}, 7, 7, 16, 0, false, base + 5, 0},
+        {"three locked, chain of two pairs", 7, {base + 30, base + 15, base}, 7, 7, 16, 0, false, base + 15, 0},
+        {"three locked, one pair, channel 2 off", 7, {base, base + 4, base + 44}, 7, 7, 16, 4, false, base + 2, 0},
+        {"three locked, one pair, channel 0 off", 7, {base + 43, base, base + 3}, 7, 7, 16, 1, false, base + 1, 0},
+        {"three locked, one pair, channel 1 off below", 7, {base + 7, base - 40, base}, 7, 7, 16, 2, false, base + 3, 0},
+        {"three locked, no pair", 7, {base, base + 40, base + 80}, 7, 7, 16, 7, true, base + 40, 0},
+        {"three locked, pair at the tolerance", 7, {base, base + 16, base + 33}, 7, 7, 16, 4, false, base + 8, 0},
+        {"two locked at the tolerance", 3, {base, base + 16, 0}, 3, 3, 16, 0, false, base + 8, 0},
+        {"two locked one tick beyond, both held", 3, {base, base + 17, 0}, 3, 3, 16, 3, true, base + 8, 0},
+        {"two locked across the wrap", 5, {top - 5, 0, top + 5}, 5, 5, 16, 0, false, 0, 0},
+        {"two locked apart across the wrap", 6, {0, top - 10, top + 10}, 6, 6, 16, 6, true, 0, 0},
+        {"three locked, one pair across the wrap", 7, {top - 3, top + 2, top - 50}, 7, 7, 16, 4, false, ~0ull, 0},
+        {"two locked across bit 32", 3, {carry - 3, carry + 4, 0}, 3, 3, 16, 0, false, carry, 0},
+        {"two locked apart across bit 32", 3, {carry - 13, carry + 17, 0}, 3, 3, 16, 3, true, carry + 2, 0},
+        {"two of three locked, apart, both held", 7, {base, base + 40, base + 30}, 5, 5, 16, 5, true, base + 30, 2},
+        {"two of three locked, agreeing", 7, {base + 40, base, base + 10}, 6, 6, 16, 0, false, base + 5, 1},
+        {"one locked", 7, {base + 3, base + 40, base + 80}, 1, 1, 16, 0, false, base + 3, 6},
+        {"none locked", 7, {base, base + 40, base + 80}, 0, 0, 16, 0, true, base + 40, 7},
+        {"tolerance 0, equal stamps", 3, {base, base, 0}, 3, 3, 0, 0, false, base, 0},
+        {"tolerance 0, one tick", 3, {base, base + 1, 0}, 3, 3, 0, 3, true, base, 0},
+        {"tolerance 255 at 255", 5, {base, 0, base + 255}, 5, 5, 255, 0, false, base + 127, 0},
+        {"tolerance 255 at 256", 5, {base, 0, base + 256}, 5, 5, 255, 5, true, base + 128, 0},
+
+        // Two locked members that disagree, decided by the hold
+        {"two locked apart, channel 0 held", 3, {base, base + 40, 0}, 3, 1, 16, 2, false, base, 2},
+        {"two locked apart, channel 1 held", 3, {base, base + 40, 0}, 3, 2, 16, 1, false, base + 40, 1},
+        {"two locked apart, both held", 3, {base, base + 40, 0}, 3, 3, 16, 3, true, base + 20, 0},
+        {"two locked apart, none held", 3, {base, base + 40, 0}, 3, 0, 16, 3, true, base + 20, 3},
+        {"two of three locked apart, channel 0 held", 7, {base, base + 40, base + 5}, 3, 1, 16, 2, false, base, 6},
+        {"two of three locked apart, none held", 7, {base, base + 40, base + 5}, 3, 0, 16, 3, true, base + 5, 7},
+        {"two locked, one held, one tick beyond", 3, {base, base + 17, 0}, 3, 2, 16, 1, false, base + 17, 1},
+        {"two locked, one held, at the tolerance", 3, {base, base + 16, 0}, 3, 2, 16, 0, false, base + 16, 1},
+        {"two locked, one held, apart across the wrap", 5, {top - 10, 0, top + 10}, 5, 4, 16, 1, false, 10, 1},
+        {"two locked, one held, apart across bit 32", 3, {carry - 13, carry + 17, 0}, 3, 1, 16, 2, false, carry - 13,
+         2},
+        {"two locked agreeing, one held", 3, {base, base + 6, 0}, 3, 2, 16, 0, false, base + 6, 1},
+        {"two locked agreeing, none held", 3, {base, base + 6, 0}, 3, 0, 16, 0, true, base + 3, 3},
+
+        // Three locked members with part of them held
+        {"three locked agreeing, none held", 7, {base, base + 3, base + 7}, 7, 0, 16, 0, true, base + 3, 7},
+        {"three locked agreeing, two held", 7, {base, base + 5, base + 9}, 7, 5, 16, 0, false, base + 4, 2},
+        {"three locked agreeing, one held", 7, {base, base + 5, base + 9}, 7, 2, 16, 0, false, base + 5, 5},
+        {"three locked, one pair, none held", 7, {base, base + 4, base + 44}, 7, 0, 16, 4, true, base + 4, 7},
+        {"three locked, one pair, one of it held", 7, {base, base + 3, base + 43}, 7, 1, 16, 4, false, base, 6},
+        {"three locked, only the apart member held", 7, {base, base + 3, base + 43}, 7, 4, 16, 4, true, base + 3, 3},
+        {"three locked, no pair, one held", 7, {base, base + 40, base + 80}, 7, 2, 16, 7, true, base + 40, 5},
+        {"one locked, not held", 7, {base + 3, base + 40, base + 80}, 1, 0, 16, 0, true, base + 40, 7},
+        {"hold mark without lock", 7, {base + 3, base + 40, base + 80}, 1, 3, 16, 0, false, base + 3, 6},
     };
     for (const StampCase& k : cases) check_stamp_case(bench, t, k);
 
@@ -761,6 +822,17 @@ int main(int argc, char** argv) {
                       r.stamp_apart == 6 && r.stamp_untrusted && w[2] == base + 20,
                   "disagreeing locked member: agree %u, apart %u, fused base%+lld", r.agree, r.stamp_apart,
                   static_cast<long long>(w.empty() ? 0 : w[2] - base));
+
+    // The same with the far agreeing member not held, so the held one decides
+    Plan n;
+    n.arrivals = {bench.arrival(0, 0, make_telegram(rng, false), true, base + 2), bench.arrival(1, 10, t, true, base),
+                  unheld(bench.arrival(2, 20, t, true, base + 40))};
+    bench.run(n);
+    r = bench.result();
+    checker.check(w.size() == qf::kRecordWords && r.agree == 6 && header_apart(w[0]) == 4 && !header_untrusted(w[0]) &&
+                      r.stamp_apart == 4 && !r.stamp_untrusted && w[2] == base && ((w[0] >> 14) & 7u) == 4,
+                  "disagreeing locked member, channel 2 not held: agree %u, apart %u, fused base%+lld", r.agree,
+                  r.stamp_apart, static_cast<long long>(w.empty() ? 0 : w[2] - base));
 
     // Self-test records carry the marks beside the outside flag
     Words s = make_telegram(rng, true);
@@ -786,6 +858,17 @@ int main(int argc, char** argv) {
                       !r.stamp_untrusted,
                   "self-test inside, one pair: W0 %016llx, W2 base%+lld", ull(w.empty() ? 0 : w[0]),
                   static_cast<long long>(w.empty() ? 0 : w[2] - base));
+    Plan h;
+    h.selftest_active = false;
+    h.arrivals = {unheld(bench.arrival(0, 0, s, true, base)), unheld(bench.arrival(1, 10, s, true, base + 3)),
+                  unheld(bench.arrival(2, 20, s, true, base + 7))};
+    bench.run(h);
+    r = bench.result();
+    checker.check(w.size() == qf::kRecordWords && (w[0] >> 60) == qf::kRecSelfTest && header_outside(w[0]) &&
+                      header_untrusted(w[0]) && header_apart(w[0]) == 0 && ((w[0] >> 14) & 7u) == 7 &&
+                      w[2] == base + 3 && r.stamp_apart == 0 && r.stamp_untrusted,
+                  "self-test outside, agreeing and none held: W0 %016llx, W2 base%+lld", ull(w.empty() ? 0 : w[0]),
+                  static_cast<long long>(w.empty() ? 0 : w[2] - base));
 
     // A rejected group marks nothing and counts nothing
     uint16_t apart_before = bench.stamp_apart_count();
@@ -805,6 +888,13 @@ int main(int argc, char** argv) {
     r = bench.result();
     checker.check(!r.accepted && r.stamp_apart == 0 && !r.stamp_untrusted,
                   "rejected group of three: apart %u, untrusted %d", r.stamp_apart, r.stamp_untrusted);
+    Plan y;
+    y.enable = 3;
+    y.arrivals = {bench.arrival(0, 0, t, true, base), unheld(bench.arrival(1, 10, t, false, base + 40))};
+    bench.run(y);
+    r = bench.result();
+    checker.check(!r.accepted && r.stamp_apart == 0 && !r.stamp_untrusted,
+                  "rejected group with a member not held: apart %u, untrusted %d", r.stamp_apart, r.stamp_untrusted);
     checker.check(bench.stamp_apart_count() == apart_before && bench.stamp_untrusted_count() == untrusted_before,
                   "rejected groups left the stamp counts at %u and %u", bench.stamp_apart_count(),
                   bench.stamp_untrusted_count());
@@ -916,6 +1006,7 @@ int main(int argc, char** argv) {
   // Random groups with backpressure
   checker.progress("random groups");
   std::mt19937_64 lock_rng(qf::plusarg(argc, argv, "seed", 1) + 0x10C6);
+  std::mt19937_64 hold_rng(qf::plusarg(argc, argv, "seed", 1) + 0x4E1D);
   unsigned prelock_records = 0;
   unsigned prelock_outlier_records = 0;
   for (int round = 0; round < 300; ++round) {
@@ -942,6 +1033,7 @@ int main(int argc, char** argv) {
       uint64_t jitter = rng() % 200;
       p.arrivals.push_back(bench.arrival(c, skew, w, ok, stamp + skew + jitter));
       p.arrivals.back().completion.stamp_locked = lock_rng() % 3 != 0;
+      p.arrivals.back().completion.stamp_held = hold_rng() % 4 != 0;
     }
     int pick = static_cast<int>(rng() % 3);
     p.expected = pick == 0 ? t : (pick == 1 ? make_telegram(rng, true) : corrupt(rng, t, 1));
@@ -964,6 +1056,7 @@ int main(int argc, char** argv) {
       uint64_t offset = (c == far) ? kTolerance + 300 + rng() % 2000 : rng() % 100;
       p.arrivals.push_back(bench.arrival(c, skew, t, true, stamp + offset));
       p.arrivals.back().completion.stamp_locked = lock_rng() % 2 != 0;
+      p.arrivals.back().completion.stamp_held = hold_rng() % 4 != 0;
     }
     qf::VoteOutcome o = bench.run(p);
     if (o.accepted && (word1_prelock(o) & ~prelock_mask(o)) != 0) ++prelock_outlier_records;
@@ -971,18 +1064,24 @@ int main(int argc, char** argv) {
   checker.progress("%u records with a pre-lock outlier in W1", prelock_outlier_records);
   checker.check(prelock_outlier_records > 10, "random groups exercised pre-lock outliers");
 
-  // Random stamp clusters with candidate slips, random lock flags and tolerances
+  // Random stamp clusters with candidate slips, random lock and hold flags and tolerances
   checker.progress("random stamp comparison");
   {
-    // Records seen per row of the comparison table: {locked members, apart members, untrusted}
-    std::array<unsigned, 6> rows{};
-    for (int round = 0; round < 400; ++round) {
+    // Records seen per row of both tables
+    const char* const row_names[] = {"3 locked, none apart", "3 locked, one apart",   "3 locked, all apart",
+                                     "2 locked, none apart", "2 locked, held decides", "2 locked, both apart",
+                                     "fewer than 2 locked",  "fused from 3 held",      "fused from 2 held",
+                                     "fused from 1 held",    "untrusted",              "3 locked agreeing, untrusted"};
+    std::array<unsigned, 12> rows{};
+    for (int round = 0; round < 800; ++round) {
       Plan p;
       p.ready_percent = (round % 3 == 0) ? 100 : 10 + static_cast<int>(rng() % 90);
       p.enable = (rng() % 4 == 0) ? static_cast<unsigned>(3 + 2 * (rng() % 2) + (rng() % 2)) : 7;
       p.stamp_tolerance = (round % 4 == 0) ? static_cast<unsigned>(rng() % 256) : 8 + static_cast<unsigned>(rng() % 17);
+      int unheld_in_four = (round % 6 == 0) ? 4 : ((round % 3 == 0) ? 3 : 1);
       Words t = make_telegram(rng, false);
       uint64_t stamp = (round % 8 == 0) ? 0 - static_cast<uint64_t>(rng() % 40) : (rng() >> 4);
+      unsigned locked = 0;
       for (int c = 0; c < qf::kChannels; ++c) {
         uint64_t offset = rng() % 24;
         int slip = static_cast<int>(rng() % 6);
@@ -991,23 +1090,26 @@ int main(int argc, char** argv) {
         Words w = (rng() % 10 == 0) ? make_telegram(rng, false) : t;
         p.arrivals.push_back(bench.arrival(c, rng() % 60, w, true, stamp + offset));
         p.arrivals.back().completion.stamp_locked = rng() % 4 != 0;
+        p.arrivals.back().completion.stamp_held = static_cast<int>(rng() % 4) >= unheld_in_four;
+        if (p.arrivals.back().completion.stamp_locked && ((p.enable >> c) & 1u)) locked |= 1u << c;
       }
       qf::VoteOutcome o = bench.run(p);
       if (!o.accepted) continue;
-      int locked = __builtin_popcount(o.agree & ~o.prelock);
+      int compared = __builtin_popcount(o.agree & locked);
       int apart = __builtin_popcount(o.stamp_apart);
-      if (locked == 3 && apart == 0) ++rows[0];
-      if (locked == 3 && apart == 1) ++rows[1];
-      if (locked == 3 && o.stamp_untrusted) ++rows[2];
-      if (locked == 2 && apart == 0) ++rows[3];
-      if (locked == 2 && o.stamp_untrusted) ++rows[4];
-      if (locked < 2) ++rows[5];
+      if (compared == 3) ++rows[apart == 0 ? 0 : (apart == 1 ? 1 : 2)];
+      if (compared == 2) ++rows[3 + apart];
+      if (compared < 2) ++rows[6];
+      if (o.stamp_untrusted) {
+        ++rows[10];
+      } else {
+        ++rows[10 - __builtin_popcount(o.fused_from)];
+      }
+      if (compared == 3 && apart == 0 && o.stamp_untrusted) ++rows[11];
     }
-    checker.progress("table rows seen: 3 kept %u, 3 one apart %u, 3 untrusted %u, 2 kept %u, 2 untrusted %u, "
-                     "fewer than 2 locked %u",
-                     rows[0], rows[1], rows[2], rows[3], rows[4], rows[5]);
+    for (size_t i = 0; i < rows.size(); ++i) checker.progress("table row %s: %u records", row_names[i], rows[i]);
     for (size_t i = 0; i < rows.size(); ++i) {
-      checker.check(rows[i] >= 10, "random stamps reached table row %zu only %u times", i, rows[i]);
+      checker.check(rows[i] >= 10, "random stamps reached table row %s only %u times", row_names[i], rows[i]);
     }
   }
 

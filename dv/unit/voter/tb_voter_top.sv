@@ -23,6 +23,7 @@ module tb_voter_top
     input  qf_time_t                                          done_stamp1_i,
     input  qf_time_t                                          done_stamp2_i,
     input  logic          [                  NumChannels-1:0] done_stamp_locked_i,
+    input  logic          [                  NumChannels-1:0] done_stamp_held_i,
     output logic          [                2*NumChannels-1:0] hold_o,
     output logic          [                  NumChannels-1:0] read_enable_o,
     output logic          [                  NumChannels-1:0] read_bank_o,
@@ -89,6 +90,7 @@ module tb_voter_top
     assign done[c].quality = done_quality_i[16*c+:16];
     assign done[c].stamp = stamps[c];
     assign done[c].stamp_locked = done_stamp_locked_i[c];
+    assign done[c].stamp_held = done_stamp_held_i[c];
     assign hold_o[2*c+:2] = hold[c];
     assign read_enable_o[c] = read[c].enable;
     assign read_bank_o[c] = read[c].bank;
