@@ -172,7 +172,7 @@ module qf_voter_stamps #(
   ));
 `endif
 
-  // Apart members are locked agreeing ones, and a held member outside them is always kept
+  // Apart members are locked agreeing ones, and untrusted means no held member is kept
   a_apart_locked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (apart_o & ~locked) == '0);
 
