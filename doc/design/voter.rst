@@ -62,9 +62,11 @@ adds the carry into the upper half. When the stamps lie more than half the
 time range apart, the top bit of the halved sum is inverted, which gives the
 first stamp plus half the signed difference.
 
-Each join also keeps the completion's ``stamp_locked``. The membership centre
-in ``VoteCentre`` takes every joined stamp. The header's ``prelock`` field is
-the member mask with the locked channels cleared.
+Each join also keeps the completion's ``stamp_locked`` and ``stamp_held``. The
+membership centre in ``VoteCentre`` takes every joined stamp. A channel counts
+as held locked only with both flags set. The header's ``prelock`` field is the
+member mask with the held locked channels cleared, and W1 bits 10:8 are the
+joined mask with the same channels cleared.
 
 The stamp comparison does not need the agree mask to measure the pairs, so it
 runs at the start of the vote and only its table waits for the decision. In
@@ -78,13 +80,14 @@ direction with its low half within the tolerance. The copy is taken instead of
 order path past the clock.
 
 In ``VoteDecide`` the agree mask is ANDed with the ``stamp_locked`` flags, and
-the near pairs among those locked members give the apart mask, the untrusted
-flag and the fused mask. With two or more locked members, a locked member that
-is in no near pair is apart, and no near pair at all makes the fused stamp
-untrusted. The fused mask register takes the locked members that are not apart,
-else every locked member, else the agree mask. ``VoteFuse`` hands that register
-to the centre unit, so the selection sits a register ahead of the median and
-mean stages and adds no logic to them. The apart mask and the untrusted flag are
+the near pairs among those locked members give the apart mask. With two or more
+locked members, a locked member that is in no near pair is apart. The one
+exception is two locked members without a near pair of which exactly one is
+held: then only the other one is apart. The held locked members that are not
+apart form the fused mask. When there is none, the fused mask is the agree mask
+and the untrusted flag is set. ``VoteFuse`` hands the fused mask register to the
+centre unit, so the selection sits a register ahead of the median and mean
+stages and adds no logic to them. The apart mask and the untrusted flag are
 registered for the header and driven on ``result_o`` with the decision.
 
 The distance test uses both ``stamp - centre`` and ``centre - stamp`` and
@@ -157,22 +160,22 @@ Assertions
    * - ``a_result_per_decision``
      - ``result_o.valid`` is high exactly in the cycle after each decision
    * - ``a_fuse_locked``
-     - The fused mask is a non-empty part of the agree mask and holds no
-       pre-lock member while an agreeing member is locked
+     - The fused mask is a non-empty part of the agree mask and holds only
+       held locked members when the fused stamp is trusted
    * - ``a_near_split``
      - The split pair test equals the test on the full signed 64-bit
        difference
    * - ``a_apart_locked``, ``a_apart_within_locked``
      - Apart members are locked agreeing members, and a rejected group marks
        none
-   * - ``a_untrusted_pairs``, ``a_untrusted_unpaired``
-     - The fused stamp is untrusted exactly when two or more locked agreeing
-       members have no near pair
+   * - ``a_untrusted_kept``
+     - The fused stamp is untrusted exactly when no held locked agreeing member
+       is left after the apart ones (in both modules)
    * - ``a_stamps_ready``
      - The pair test has finished in the decision cycle
    * - ``a_fused_kept``
-     - With a locked member that is not apart, the fused stamp is the centre
-       of the stamps of those members
+     - With a held locked member that is not apart, the fused stamp is the
+       centre of the stamps of those members
    * - ``a_record_marks``, ``a_header_marks``
      - The record header carries the apart mask and untrusted flag of the
        decision
@@ -216,16 +219,20 @@ predicts every record word, the rejections and the status.
      - Fused stamp equal to the locked member's stamp, ``prelock`` 2 or 1,
        both stamps in W3 and W4
    * - Three members with one, two and three pre-lock, and with none
-     - Mean of the two locked, the one locked stamp, median of all three,
-       and with none the mean of the agreeing pair (one stamp a candidate
+     - Mean of the two locked, the one locked stamp, median of all three
+       (untrusted), and with none the mean of the agreeing pair (one stamp a candidate
        off, apart), ``prelock`` 2, 5, 7 and 0
    * - Two members, both pre-lock
-     - Mean of the two, ``prelock`` 5
+     - Mean of the two, untrusted, ``prelock`` 5
    * - The only locked member holds a different telegram
-     - Mean of the two agreeing pre-lock stamps
+     - Mean of the two agreeing pre-lock stamps, untrusted
    * - Pre-lock stamp 2,881 and 2,880 ticks from the median of the joined
        stamps
      - Outlier left out of ``prelock``, member kept in it
+   * - Locked outlier that is not held, locked member that is not held beside
+       a channel that is not enabled
+     - Outlier only in W1 bits 10:8, the member in both masks, the missing
+       channel in neither
    * - Completion one cycle after the window, unhealthy channel, repeated
        completion
      - Not joined
@@ -244,25 +251,35 @@ predicts every record word, the rejections and the status.
    * - A second telegram completes on all three channels while ready is held
        low for 3,000 cycles, and a repeated completion in the collect phase
      - First record intact, ``lost_count`` up by 3 and by 1
-   * - 300 random groups with random backpressure, stamps across the wrap and
-       one completion in three pre-lock
+   * - 300 random groups with random backpressure, stamps across the wrap,
+       one completion in three pre-lock and one in four not held
      - Model, word by word, and the result of every group against the model
-   * - Stamp comparison: every row of the table, a chain of two agreeing
+   * - Stamp comparison: every row of both tables, a chain of two agreeing
        pairs, distances of exactly ``stamp_tolerance`` and one more (at 16, 0
        and 255), stamps across the wrap of the time base and across bit 32,
        untrusted with two and with three locked members, one and no locked
        member, a locked member outside the agree mask
-     - W0 bits 13:11, flags bit 1, W2 and ``result_o`` against values worked
-       out by hand, and the rise of both stamp counts
-   * - Self-test records with no agreeing pair (outside a self-test) and with
-       one (inside)
+     - W0 bits 16:14 and 13:11, flags bit 1, W1 bits 10:8, W2 and
+       ``result_o`` against values worked out by hand, and the rise of both
+       stamp counts
+   * - Hold: two locked members that disagree with either one held, both and
+       none held (also at the tolerance, across the wrap and across bit 32),
+       two agreeing with one and none held, three locked agreeing with none,
+       one and two held, three with one pair and none held, one of the pair
+       held or only the apart member held, one locked member not held, and a
+       hold mark without the lock
+     - The same fields, against values worked out by hand
+   * - Self-test records with no agreeing pair (outside a self-test), with
+       one (inside), and with three agreeing members none of them held
      - Outside and untrusted flags side by side, apart mask, fused stamp
-   * - Rejected groups with locked stamps 40 ticks apart
+   * - Rejected groups with locked stamps 40 ticks apart, one of them not
+       held
      - No apart mask, no untrusted flag, counts unchanged
-   * - 400 random groups of locked and pre-lock stamps within 24 ticks,
-       some a candidate off, random tolerance and enables
-     - Model, word by word, and every row of the table reached at least 10
-       times
+   * - 800 random groups of locked and pre-lock stamps within 24 ticks,
+       some a candidate off, random hold flags, tolerance and enables
+     - Model, word by word, and every row of both tables, the held member
+       deciding between two and the untrusted record of three agreeing
+       members reached at least 10 times each
    * - 65,536 groups with three locked stamps 40 ticks apart
      - ``stamp_apart_count`` and ``stamp_untrusted_count`` saturate at 65,535
    * - All three channels complete on every cycle for 22,000 cycles behind a
@@ -273,10 +290,11 @@ Every group is also checked for exactly one ``result_o`` and 16 reads of the
 expected telegram in step with the members' reads.
 
 Both simulators pass. The last run of ``make unit-voter`` ended with
-``16084184 passed, 0 failed``, and the longest vote took 73 cycles without the
+``16186658 passed, 0 failed``, and the longest vote took 73 cycles without the
 stalled cycles, as before the stamp comparison.
 
-Synthesis of the voter alone (``make synth-unit UNIT=voter``) gives 12,352 cells and 2,771
-registers, with a setup slack of +212.7 ps at the slow corner with ideal clocks (+251 ps in the
-layout estimate), on a path from ``chan_healthy_i`` into ``lost_count``. Not done yet: a formal
+Synthesis of the voter alone (``make synth-unit UNIT=voter``) gives 12,385 cells and 2,774
+registers, with a setup slack of +136.0 ps at the slow corner with ideal clocks (+197 ps in the
+layout estimate), on a path from ``chan_healthy_i`` into ``lost_count``. The paths through
+the stamp comparison keep 790 ps or more. Not done yet: a formal
 proof of the record invariant.
