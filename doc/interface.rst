@@ -1487,8 +1487,8 @@ A locked member is apart when the comparison leaves its stamp out:
      - none
 
 A member apart from an agreeing pair is decided by the majority of the locked members. Between two
-locked members that disagree, the held one decides, because the other one's mark was cleared
-shortly after its sync word. Where nothing decides, both are apart. The apart members are in the
+locked members that disagree, the held one decides, because the other one's mark did not hold
+over the reversals that follow its sync word. Where nothing decides, both are apart. The apart members are in the
 header's ``stamp_apart`` mask and in ``stamp_apart`` of the vote result, from which the safety
 monitor counts a stamp disagreement against each of them.
 
