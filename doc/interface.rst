@@ -1761,7 +1761,9 @@ A channel that reports ``PassEntry`` while enabled (``chan_enable``) becomes a m
   record, with no centre, is written when every member has reported ``PassExit``.
 
 A fused time over a set of channels is the median of three values, the mean of two rounded down
-to whole ticks, or the single value. Each channel's centre time is its compensated exit stamp
+to whole ticks, or the single value. The values are ordered, and the mean is taken, across the wrap
+of the time base, as the voter's centre takes them (voter section, Members and centre), because
+the compensated stamps of an entry soon after reset can lie before time zero. Each channel's centre time is its compensated exit stamp
 minus ``centre_before``. The odometer count and stamp are taken from the time base in the cycle of
 each decision.
 

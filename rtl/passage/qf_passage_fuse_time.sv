@@ -21,6 +21,7 @@ module qf_passage_fuse_time
   logic                       below_12_q;
   logic                       below_02_q;
   logic     [            1:0] present_q;
+  logic                       pair_wrap_q;
   qf_time_t                   median_q;
   qf_time_t                   single_q;
   qf_time_t                   pair_first_q;
@@ -38,6 +39,16 @@ module qf_passage_fuse_time
   qf_time_t                   single;
   qf_time_t                   pair_first;
   qf_time_t                   pair_second;
+  qf_time_t                   difference_01;
+  qf_time_t                   difference_12;
+  qf_time_t                   difference_02;
+  qf_time_t                   difference_pair;
+
+  // Order the times by the sign of their 64-bit differences, which holds across the wrap
+  assign difference_01   = time_i[0] - time_i[1];
+  assign difference_12   = time_i[1] - time_i[2];
+  assign difference_02   = time_i[0] - time_i[2];
+  assign difference_pair = pair_first - pair_second;
 
   // Pick the median of three from the comparisons
   always_comb begin
@@ -86,6 +97,7 @@ module qf_passage_fuse_time
       below_12_q <= 1'b0;
       below_02_q <= 1'b0;
       present_q <= '0;
+      pair_wrap_q <= 1'b0;
       median_q <= '0;
       single_q <= '0;
       pair_low_q <= '0;
@@ -104,10 +116,13 @@ module qf_passage_fuse_time
         pair_second_q <= pair_second;
         single_pick_q <= single;
         time_q <= time_i;
-        below_01_q <= time_i[0] < time_i[1];
-        below_12_q <= time_i[1] < time_i[2];
-        below_02_q <= time_i[0] < time_i[2];
+        below_01_q <= difference_01[TimeWidth-1];
+        below_12_q <= difference_12[TimeWidth-1];
+        below_02_q <= difference_02[TimeWidth-1];
         present_q <= 2'(mask_i[0]) + 2'(mask_i[1]) + 2'(mask_i[2]);
+
+        // Mark a pair whose unsigned order differs from its order across the wrap
+        pair_wrap_q <= (pair_first < pair_second) != difference_pair[TimeWidth-1];
       end
 
       // Select the median and add the low halves of the pair
@@ -128,10 +143,17 @@ module qf_passage_fuse_time
       end
 
       // Choose by the number of channels present, halving the pair sum
+      // A pair on both sides of the wrap has an unsigned mean half a turn of the time base away
+      // from its mean across the wrap, so its top bit is inverted.
       if (step_q[2]) begin
         unique case (present_q)
           2'd3: result_q <= median_hold_q;
-          2'd2: result_q <= {pair_high_q, pair_low_q[HalfWidth-1:1]};
+          2'd2:
+          result_q <= {
+            pair_high_q[HalfWidth] ^ pair_wrap_q,
+            pair_high_q[HalfWidth-1:0],
+            pair_low_q[HalfWidth-1:1]
+          };
           2'd1: result_q <= single_hold_q;
           2'd0: result_q <= '0;
         endcase
