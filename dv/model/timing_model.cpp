@@ -163,6 +163,7 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
 
   // Dump the bit at the strobe and stamp the new boundary
   bool stamped = strobe_;
+  bool watch_withdrawn = false;
   if (strobe_) {
     if (start_valid_) {
       bit->boundary_time = start_time_;
@@ -173,8 +174,11 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
     // Take the gate of the boundary before this bit when the soft values show a reversal there
     if (slaved_ && gate_ready_ && std::signbit(acc_) != std::signbit(soft_before_)) {
       double new_sign = std::signbit(acc_) ? -1.0 : 1.0;
-      move_.late_score -= gate_new_ * new_sign;
-      move_.early_score += gate_old_ * new_sign;
+      double late_term = -gate_new_ * new_sign;
+      double early_term = gate_old_ * new_sign;
+      bool watching = confirmed_;
+      move_.late_score += late_term;
+      move_.early_score += early_term;
       move_.amplitude_sum += amp_;
       ++move_.reversals;
 
@@ -192,6 +196,32 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
         } else if (confirmed_ && (move_.late_score >= limit || move_.early_score >= limit)) {
           confirmed_ = false;
           ++gate_withdrawals_;
+        }
+      }
+
+      // Watch the confirmed candidate from the reversal after the one that confirmed it
+      if (watching && confirmed_ && config_.watch_rule != 0) {
+        bool withdraw = false;
+        if (config_.watch_rule == 1) {
+          double margin = config_.watch_margin * amp_ / 64.0;
+          watch_late_ = std::max(0.0, watch_late_ + late_term - margin);
+          watch_early_ = std::max(0.0, watch_early_ + early_term - margin);
+          withdraw = std::max(watch_late_, watch_early_) >= std::ldexp(amp_, config_.watch_log2);
+        } else {
+          watch_late_ += late_term;
+          watch_early_ += early_term;
+          watch_amplitude_ += amp_;
+          if (++watch_reversals_ >= (1 << config_.watch_log2)) {
+            double threshold = -config_.watch_margin * watch_amplitude_ / 64.0;
+            withdraw = std::max(watch_late_, watch_early_) >= threshold;
+            watch_late_ = watch_early_ = watch_amplitude_ = 0.0;
+            watch_reversals_ = 0;
+          }
+        }
+        if (withdraw) {
+          confirmed_ = false;
+          ++watch_withdrawals_;
+          watch_withdrawn = true;
         }
       }
     }
@@ -345,6 +375,12 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
     }
     resnap_ = false;
 
+    // Open a confirmation window after a withdrawal by the watch
+    if (slaved_ && watch_pending_) {
+      move_pending_ = 0;
+      open_window(true);
+    }
+
     // Withdraw the confirmation when the reference departs from its mean rate, and confirm again
     // from a new confirmation window. The longer sums act only on a confirmed candidate, so that
     // they do not hold the confirmation window open while they decay.
@@ -485,6 +521,11 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
     hist_mode_ = true;
   }
   if (hist_mode_ && slaved_) release();
+  watch_pending_ = watch_withdrawn;
+  if (!confirmed_) {
+    watch_late_ = watch_early_ = watch_amplitude_ = 0.0;
+    watch_reversals_ = 0;
+  }
   // Drop the flag of the bit stamped at this sample when its confirmation was withdrawn here
   if (stamped) start_locked_ = start_locked_ && confirmed_;
 

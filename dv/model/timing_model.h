@@ -113,6 +113,12 @@ struct TimingModelConfig {
   double slow_limit = 0.0;       // leaked by 2^-slow_shift per sample
   int slow_shift = 10;
 
+  // Watch of a confirmed candidate. The sums with a floor at zero are built, the blocks of
+  // 2^watch_log2 counted reversals are a study option that the hardware does not have.
+  int watch_rule = 1;     // 0 none, 1 sums with a floor, 2 blocks
+  int watch_log2 = 3;     // limit of a sum in running amplitudes, 2^n (block length with blocks)
+  int watch_margin = 0;   // 1/64 running amplitude per counted reversal
+
   // Exit on far crossings per exit window instead of two bad quality windows
   bool far_exit = false;
   int exit_window_log2 = 8;
@@ -159,6 +165,7 @@ class TimingModel {
   int gate_withdrawals() const { return gate_withdrawals_; }
   int move_withdrawals() const { return move_withdrawals_; }
   int departure_withdrawals() const { return departure_withdrawals_; }
+  int watch_withdrawals() const { return watch_withdrawals_; }
   int moves() const { return moves_; }
   int slavings() const { return slavings_; }
   double bit_phase() const { return phase_; }
@@ -229,6 +236,12 @@ class TimingModel {
   int gate_withdrawals_ = 0;
   int move_withdrawals_ = 0;
   int departure_withdrawals_ = 0;
+  int watch_withdrawals_ = 0;
+  bool watch_pending_ = false;  // a watch withdrawal opens a confirmation window at the next sample
+  double watch_late_ = 0.0;
+  double watch_early_ = 0.0;
+  double watch_amplitude_ = 0.0;
+  int watch_reversals_ = 0;
   bool start_locked_ = false;
   int slavings_ = 0;
   double rate_ = 0.0;

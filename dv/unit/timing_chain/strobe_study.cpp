@@ -44,6 +44,14 @@ struct Options {
   long walk_every = 0;      // bits between walks of the reference by half a turn, 0 for none
   double walk_bits = 4.0;   // length of each walk in bits
   long walk_first = 600;    // bits before the first walk
+  long carrier_every = 0;   // bits between carrier-only phase ramps, 0 for none
+  double carrier_bits = 16.0;
+  double carrier_degrees = 180.0;
+  long spread = 0;          // random delay of each walk or carrier ramp, up to this many bits
+  long bound = 0;           // bits after a stamp first lies off within which the mark must clear
+  int watch_rule = 1;
+  int watch_log2 = 3;
+  int watch_margin = 0;
   long ramp_every = 0;      // bits between carrier phase ramps over one bit, 0 for none
   double ramp_degrees = 135.0;
   std::vector<double> step_bits;  // carrier 180 degree steps, in bits from the first boundary
@@ -77,33 +85,111 @@ struct Tally {
   long departure_withdrawals = 0;
   long withdrawals_right = 0;  // gate and departure withdrawals with the last locked stamp on its candidate
   std::vector<double> confirm_delay;  // bits from slaving to the first locked stamp
+  long watch_withdrawals = 0;
+  long watch_false = 0;  // watch withdrawals on the right candidate outside an event
+  long quiet_locked = 0;  // locked bits outside an event
+  long events = 0;
+  long events_off = 0;  // events that put a stamp a candidate off
+  long events_early = 0;  // of those, events whose mark cleared before the first stamp off
+  long event_locked_off = 0;  // locked stamps off within events
+  long late_off = 0;  // locked stamps off more than the bound after the first stamp off
+  std::vector<double> clear_delay;  // bits from the first stamp off to the clear of the mark
+  std::vector<double> span;  // bits from the first stamp off to the last locked stamp off
+};
+
+// One disturbance of the strobe (a walk, a ramp or a displacement) and what the stamps did after it
+struct Event {
+  long start = 0;
+  long off = -1;    // first stamp a candidate off
+  long last_locked_off = -1;
+  long clear = -1;  // first bit not marked locked from the first stamp off on
+  bool done = false;
 };
 
 // One channel from ADC codes through the front end, carrier loop and symbol timing models
 class Channel {
  public:
-  Channel(const TimingModelConfig& config, double delay_ticks)
+  Channel(const TimingModelConfig& config, double delay_ticks, const Options& options, uint64_t seed)
       : carrier_(carrier_reset_settings()), timing_(config), delay_ticks_(delay_ticks) {
     carrier_.reset();
+
+    // Place the walks and carrier ramps, each delayed at random so that they fall anywhere in a window
+    long every = options.walk_every > 0 ? options.walk_every : options.carrier_every;
+    std::mt19937_64 rng(seed);
+    if (every > 0) {
+      for (long start = options.walk_first; start + every / 2 < options.bits; start += every) {
+        long delay = options.spread > 0 ? static_cast<long>(rng() % options.spread) : 0;
+        starts_.push_back(static_cast<double>(start + delay));
+      }
+    }
   }
+
+  // Close the open event, if any, and open one at the bit now
+  void open_event(Tally* tally) {
+    close_event(tally);
+    event_ = Event();
+    event_.start = bits_seen_;
+    event_open_ = true;
+    ++tally->events;
+  }
+
+  void close_event(Tally* tally) {
+    if (!event_open_) return;
+    event_open_ = false;
+    if (event_.off < 0) return;
+    ++tally->events_off;
+    if (event_.clear == event_.off) ++tally->events_early;
+    long clear = event_.clear >= 0 ? event_.clear : bits_seen_;
+    tally->clear_delay.push_back(static_cast<double>(clear - event_.off));
+    tally->span.push_back(event_.last_locked_off >= 0 ? static_cast<double>(event_.last_locked_off - event_.off) : -1.0);
+    if (std::getenv("STROBE_TRACE"))
+      std::printf("event at bit %ld: first stamp off at %+ld, mark cleared at %+ld\n", event_.start,
+                  event_.off - event_.start, clear - event_.start);
+  }
+
+  // Summed walk of half a turn per event, in half turns
+  double walked(double bit_now, double length) const {
+    double sum = 0.0;
+    for (double start : starts_) {
+      if (bit_now <= start) break;
+      sum += std::min((bit_now - start) / length, 1.0);
+    }
+    return sum;
+  }
+
+  // Summed carrier ramps, with alternating signs, in half turns
+  double ramped(double bit_now, double length) const {
+    double sum = 0.0;
+    for (size_t k = 0; k < starts_.size() && bit_now > starts_[k]; ++k)
+      sum += (k % 2 == 0 ? 1.0 : -1.0) * std::min((bit_now - starts_[k]) / length, 1.0);
+    return sum;
+  }
+
+  void finish(Tally* tally) { close_event(tally); }
 
   void adc(const stim::Generator& generator, const Options& options, int code, uint64_t tick, Tally* tally) {
     FrontendSample sample;
     if (!frontend_.push(code, kDcShift, kGain, &sample)) return;
-    CarrierOutput ref = carrier_.step(Complex(sample.i, sample.q));
+    double bit_now = samples_ / 16.0;
+    while (next_start_ < starts_.size() && bit_now > starts_[next_start_]) {
+      ++next_start_;
+      open_event(tally);
+    }
+
+    // Ramp the carrier alone against the bit boundaries, which the carrier loop tracks
+    Complex input(sample.i, sample.q);
+    if (options.carrier_every > 0)
+      input *= std::polar(1.0, 3.14159265358979323846 * options.carrier_degrees / 180.0 *
+                                   ramped(bit_now, options.carrier_bits));
+    CarrierOutput ref = carrier_.step(input);
     if (ref.lock_loss) ++tally->carrier_losses;
 
     // Walk the reference by half a turn against the carrier, as a cycle slip of the carrier loop
     // does, and turn the derotated sample with it
     if (options.walk_every > 0) {
-      double bit_now = samples_ / 16.0 - options.walk_first;
-      if (bit_now > 0.0) {
-        long walks = static_cast<long>(bit_now / options.walk_every);
-        double part = std::min((bit_now - walks * options.walk_every) / options.walk_bits, 1.0);
-        double walk = 3.14159265358979323846 * (walks + part);
-        ref.derotated *= std::polar(1.0, -walk);
-        ref.reference_cycles += walk / (2.0 * 3.14159265358979323846);
-      }
+      double walk = 3.14159265358979323846 * walked(bit_now, options.walk_bits);
+      ref.derotated *= std::polar(1.0, -walk);
+      ref.reference_cycles += walk / (2.0 * 3.14159265358979323846);
     }
     ++samples_;
     double centre = static_cast<double>(tick) - kCentreLagTicks;
@@ -112,6 +198,7 @@ class Channel {
     int gate_before = timing_.gate_withdrawals();
     int departure_before = timing_.departure_withdrawals();
     int move_before = timing_.move_withdrawals();
+    int watch_before = timing_.watch_withdrawals();
     int slavings_before = timing_.slavings();
     bool emitted = timing_.step(ref.derotated.real(), ref.derotated.imag(),
                                 2.0 * 3.14159265358979323846 * ref.reference_cycles, centre, &bit, ref.lock);
@@ -124,6 +211,9 @@ class Channel {
     tally->departure_withdrawals += departure;
     tally->move_withdrawals += timing_.move_withdrawals() - move_before;
     if (right_ && !displaced_) tally->withdrawals_right += gate + departure;
+    int watch = timing_.watch_withdrawals() - watch_before;
+    tally->watch_withdrawals += watch;
+    if (right_ && !displaced_ && !event_open_) tally->watch_false += watch;
     if (timing_.slavings() != slavings_before) {
       slaved_bit_ = bits_seen_;
       awaiting_lock_ = true;
@@ -131,24 +221,24 @@ class Channel {
 
     // Judge the move windows closed on the right candidate
     for (const MoveWindow& window : timing_.take_move_windows()) {
+      // Take the first move after a displacement, from either kind of window, as its correction
+      if (displaced_ && window.direction != 0) {
+        if (window.direction == displaced_) {
+          ++tally->corrected;
+          tally->correction_bits.push_back(static_cast<double>(bits_seen_ - displaced_bit_));
+        } else {
+          ++tally->wrong_first_moves;
+        }
+        displaced_ = 0;
+        if (!window.confirm) continue;
+      }
       if (window.confirm) {
         ++tally->confirmations;
         tally->confirm_moves += window.direction != 0;
         tally->confirm_mean.push_back(window.crossing_mean);
         continue;
       }
-      if (!timing_.lock() || !right_ || displaced_) {
-        if (displaced_ && window.direction != 0) {
-          if (window.direction == displaced_) {
-            ++tally->corrected;
-            tally->correction_bits.push_back(static_cast<double>(bits_seen_ - displaced_bit_));
-          } else {
-            ++tally->wrong_first_moves;
-          }
-          displaced_ = 0;
-        }
-        continue;
-      }
+      if (!timing_.lock() || !right_ || displaced_) continue;
       ++tally->windows_right;
       double larger = std::max(window.late_score, window.early_score);
       tally->side_margin.push_back(window.amplitude_sum > 0.0 ? 64.0 * larger / window.amplitude_sum : 0.0);
@@ -164,6 +254,26 @@ class Channel {
     long index = std::lround((antenna_ticks * stim::kTickNs - boundary_ns) / period_ns);
     double stamp_error = antenna_ticks - generator.boundary_ns(index) / stim::kTickNs;
     bool locked = bit.lock;
+    bool off = std::fabs(stamp_error) > kCandidateTicks;
+
+    // Open an event at each ramp of the stimulus, and follow the stamps and the mark through it
+    while (next_ramp_ < ramp_bits_.size() && index >= ramp_bits_[next_ramp_]) {
+      ++next_ramp_;
+      open_event(tally);
+    }
+    if (event_open_) {
+      if (off && event_.off < 0) event_.off = bits_seen_;
+      if (!locked && event_.off >= 0 && event_.clear < 0) event_.clear = bits_seen_;
+      if (locked && off) {
+        ++tally->event_locked_off;
+        event_.last_locked_off = bits_seen_;
+        if (event_.off >= 0 && bits_seen_ > event_.off + options.bound) ++tally->late_off;
+      }
+      bool settled = event_.off >= 0 ? locked && !off && event_.clear >= 0 : bits_seen_ - event_.start > 400;
+      if (settled || bits_seen_ - event_.start > 2000) close_event(tally);
+    } else if (locked) {
+      ++tally->quiet_locked;
+    }
     if (locked && awaiting_lock_) {
       tally->confirm_delay.push_back(static_cast<double>(bits_seen_ - slaved_bit_));
       awaiting_lock_ = false;
@@ -175,12 +285,13 @@ class Channel {
       // since then still counts as displaced
       if (displaced_ || displaced_at_last_bit_) {
         tally->displaced_errors += !right_;
-      } else {
+      } else if (!event_open_) {
         tally->candidate_errors += !right_;
       }
       if (!right_ && std::getenv("STROBE_TRACE"))
-        std::printf("candidate error bit %ld stamp error %.1f ticks slaved %d moves %d slavings %d\n", index,
-                    stamp_error, timing_.slaved(), timing_.moves(), timing_.slavings());
+        std::printf("candidate error bit %ld (%ld seen, event %s) stamp error %.1f ticks slaved %d moves %d "
+                    "slavings %d\n", index, bits_seen_, event_open_ ? "open" : "closed", stamp_error,
+                    timing_.slaved(), timing_.moves(), timing_.slavings());
     }
 
     // Decode differentially against the bits on air
@@ -210,6 +321,7 @@ class Channel {
       int direction = (displacements_++ % 2 == 0) ? 1 : -1;
       // A strobe moved 16 units ahead must move later to recover
       timing_.displace(16.0 * direction);
+      open_event(tally);
       displaced_ = direction;
       displaced_bit_ = bits_seen_;
       ++tally->displacements;
@@ -242,6 +354,14 @@ class Channel {
   long samples_ = 0;
   bool awaiting_lock_ = false;
   bool displaced_at_last_bit_ = false;
+  std::vector<double> starts_;  // walks or carrier ramps, in bits from the first sample
+  size_t next_start_ = 0;
+  Event event_;
+  bool event_open_ = false;
+
+ public:
+  std::vector<long> ramp_bits_;  // ramps of the stimulus, as bits on air
+  size_t next_ramp_ = 0;
 };
 
 stim::AnalogPath winding_path() {
@@ -275,11 +395,15 @@ Tally run(const Options& options) {
                                                 (0.2 + 0.15 * c) * probe.bit_period_ns());
 
   // Ramp the carrier phase over one bit from time to time, with alternating signs
+  std::vector<long> ramp_bits;
   if (options.ramp_every > 0) {
     double period = probe.bit_period_ns();
-    for (long bit = options.walk_first, count = 0; bit + 64 < options.bits; bit += options.ramp_every, ++count)
+    for (long bit = options.walk_first, count = 0; bit + 64 < options.bits; bit += options.ramp_every, ++count) {
+      if (options.spread > 0) bit += static_cast<long>(rng() % options.spread);
       setup.phase_ramps.push_back(
           {probe.boundary_ns(0) + bit * period, period, (count % 2 == 0 ? 1.0 : -1.0) * options.ramp_degrees});
+      ramp_bits.push_back(bit);
+    }
   }
 
   stim::Generator generator(setup);
@@ -298,6 +422,9 @@ Tally run(const Options& options) {
     config.drift_limit = options.drift_limit;
     config.slow_limit = options.slow_limit;
     config.slow_shift = options.slow_shift;
+    config.watch_rule = options.watch_rule;
+    config.watch_log2 = options.watch_log2;
+    config.watch_margin = options.watch_margin;
     config.analog_delay = std::round(group_ns / stim::kTickNs);
     config.phase_delay = std::round(phase_ns / stim::kTickNs);
     if (options.winding) {
@@ -305,7 +432,8 @@ Tally run(const Options& options) {
       config.crossing_offset =
           std::round((path.group_delay_ns(stim::kCarrierHz) - path.crossing_delay_ns(stim::kCarrierHz)) / stim::kTickNs);
     }
-    channels.emplace_back(config, config.analog_delay);
+    channels.emplace_back(config, config.analog_delay, options, options.seed * 131 + c);
+    channels.back().ramp_bits_ = ramp_bits;
   }
   Tally tally;
   uint64_t end = static_cast<uint64_t>((generator.field_on_ns() + options.bits * generator.bit_period_ns()) /
@@ -314,6 +442,7 @@ Tally run(const Options& options) {
     std::array<int, kChannels> codes = generator.sample(tick);
     for (int c = 0; c < kChannels; ++c) channels[c].adc(generator, options, codes[c], tick, &tally);
   }
+  for (Channel& channel : channels) channel.finish(&tally);
   return tally;
 }
 
@@ -369,6 +498,14 @@ int main(int argc, char** argv) {
   options.ramp_every = plusarg(argc, argv, "ramp_every", 0);
   options.ramp_degrees = plusarg(argc, argv, "ramp_degrees", 135);
   options.walk_bits = plusarg(argc, argv, "walk_centibits", 400) / 100.0;
+  options.carrier_every = plusarg(argc, argv, "carrier_every", 0);
+  options.carrier_bits = plusarg(argc, argv, "carrier_centibits", 1600) / 100.0;
+  options.carrier_degrees = plusarg(argc, argv, "carrier_degrees", 180);
+  options.spread = plusarg(argc, argv, "spread", 0);
+  options.bound = plusarg(argc, argv, "bound", 96);
+  options.watch_rule = static_cast<int>(plusarg(argc, argv, "watch_rule", 1));
+  options.watch_log2 = static_cast<int>(plusarg(argc, argv, "watch_log2", 3));
+  options.watch_margin = static_cast<int>(plusarg(argc, argv, "watch_margin", 0));
   long steps = plusarg(argc, argv, "steps", 0);
   for (long step = 0; step < steps; ++step) options.step_bits.push_back(500.0 + step * 997.0);
   int runs = static_cast<int>(plusarg(argc, argv, "runs", 1));
@@ -415,6 +552,16 @@ int main(int argc, char** argv) {
       total.departure_withdrawals += tally.departure_withdrawals;
       total.withdrawals_right += tally.withdrawals_right;
       total.confirm_delay.insert(total.confirm_delay.end(), tally.confirm_delay.begin(), tally.confirm_delay.end());
+      total.watch_withdrawals += tally.watch_withdrawals;
+      total.watch_false += tally.watch_false;
+      total.quiet_locked += tally.quiet_locked;
+      total.events += tally.events;
+      total.events_off += tally.events_off;
+      total.events_early += tally.events_early;
+      total.event_locked_off += tally.event_locked_off;
+      total.late_off += tally.late_off;
+      total.clear_delay.insert(total.clear_delay.end(), tally.clear_delay.begin(), tally.clear_delay.end());
+      total.span.insert(total.span.end(), tally.span.begin(), tally.span.end());
     }
 
     // Report the move statistics and the bit errors
@@ -441,13 +588,30 @@ int main(int argc, char** argv) {
     if (options.displace_every > 0) {
       checker.progress("%.1f dB %+.0f Hz: %ld displacements by one sample, %ld corrected by the first move, %ld "
                        "first moves the wrong way, delay median %.0f, 95%% %.0f, worst %.0f bits, %ld locked stamps "
-                       "a candidate off before the gate withdrew",
+                       "a candidate off after them",
                        options.ebn0_db, offset, total.displacements, total.corrected, total.wrong_first_moves,
                        percentile(total.correction_bits, 0.5), percentile(total.correction_bits, 0.95),
                        percentile(total.correction_bits, 1.0), total.displaced_errors);
       checker.check(total.corrected == total.displacements && total.wrong_first_moves == 0,
                     "%ld of %ld displacements not corrected by the first move", total.displacements - total.corrected,
                     total.displacements);
+    }
+    checker.progress("%.1f dB %+.0f Hz: watch withdrew %ld confirmations, %ld of them on the right candidate outside "
+                     "an event, %.2f per 100,000 locked bits (%ld locked bits outside events)",
+                     options.ebn0_db, offset, total.watch_withdrawals, total.watch_false,
+                     total.quiet_locked ? 1e5 * total.watch_false / total.quiet_locked : 0.0, total.quiet_locked);
+    if (total.events > 0) {
+      checker.progress("%.1f dB %+.0f Hz: %ld events, %ld put a stamp a candidate off, %ld of those had the mark "
+                       "clear there; mark cleared after the first stamp off by median %.0f, 95%% %.0f, 99%% %.0f, worst "
+                       "%.0f bits", options.ebn0_db, offset, total.events, total.events_off, total.events_early,
+                       percentile(total.clear_delay, 0.5), percentile(total.clear_delay, 0.95),
+                       percentile(total.clear_delay, 0.99), percentile(total.clear_delay, 1.0));
+      checker.progress("%.1f dB %+.0f Hz: last locked stamp off after the first stamp off, median %.0f, 95%% %.0f, "
+                       "worst %.0f bits (-1 for none); %ld locked stamps off in events, %ld more than %ld bits after "
+                       "the first", options.ebn0_db, offset, percentile(total.span, 0.5), percentile(total.span, 0.95),
+                       percentile(total.span, 1.0), total.event_locked_off, total.late_off, options.bound);
+      checker.check(total.late_off == 0, "%ld locked stamps a candidate off more than %ld bits after the first",
+                    total.late_off, options.bound);
     }
     if (!options.step_bits.empty())
       checker.progress("%.1f dB %+.0f Hz: %zu carrier steps per channel, %ld errors and %ld slips within two bits of a "

@@ -57,17 +57,44 @@ $(BUILD)/loops/strobe_study: dv/unit/timing_chain/strobe_study.cpp dv/model/timi
 	$(CXX) -O2 -std=c++17 -Wall -I dv/common -I dv/model dv/unit/timing_chain/strobe_study.cpp \
 	  dv/model/timing_model.cpp dv/model/carrier_model.cpp dv/model/stim/stim.cpp -o $@
 
-.PHONY: timing-strobe-study
+# Each run of the strobe study is a part of its own, so that the parts run in parallel. The runs with
+# walks, ramps or displacements check that no locked stamp lies a candidate off more than the watch
+# bound after the first stamp off of its event.
+STROBE_WATCH_BOUND ?= 256
+STROBE_EVENTS := +check_moves=0 +spread=250 +bound=$(STROBE_WATCH_BOUND) +pb_bound_micro=50000
 STROBE_STUDY_RUNS := +ebn0_centi_db=620,+bits=52000 +ebn0_centi_db=1000,+bits=20000 +ebn0_centi_db=1200,+bits=20000 \
-  +ebn0_centi_db=620,+bits=20000,+displace_every=700,+check_moves=0 \
-  +ebn0_centi_db=1200,+bits=20000,+displace_every=700,+check_moves=0 \
+  +ebn0_centi_db=620,+bits=20000,+displace_every=500,+check_moves=0,+bound=$(STROBE_WATCH_BOUND) \
+  +ebn0_centi_db=1200,+bits=20000,+displace_every=500,+check_moves=0,+bound=$(STROBE_WATCH_BOUND) \
   +ebn0_centi_db=1200,+bits=8000,+steps=7 +ebn0_centi_db=1200,+bits=8000,+winding=1 \
   +ebn0_centi_db=620,+bits=4000,+runs=8 +ebn0_centi_db=1200,+bits=4000,+runs=4,+winding=1 \
-  +ebn0_centi_db=1200,+bits=8000,+walk_every=700,+walk_centibits=400,+check_moves=0 \
-  +ebn0_centi_db=1200,+bits=8000,+walk_every=700,+walk_centibits=1600,+check_moves=0
+  +ebn0_centi_db=1200,+bits=16000,+walk_every=500,+walk_centibits=400 \
+  +ebn0_centi_db=1200,+bits=16000,+walk_every=500,+walk_centibits=1600 \
+  +ebn0_centi_db=1200,+bits=16000,+walk_every=500,+walk_centibits=6400 \
+  +ebn0_centi_db=620,+bits=16000,+walk_every=500,+walk_centibits=1600 \
+  +ebn0_centi_db=1200,+bits=16000,+carrier_every=500,+carrier_centibits=400 \
+  +ebn0_centi_db=1200,+bits=16000,+carrier_every=500,+carrier_centibits=1600 \
+  +ebn0_centi_db=1200,+bits=16000,+carrier_every=500,+carrier_centibits=6400 \
+  +ebn0_centi_db=620,+bits=16000,+carrier_every=500,+carrier_centibits=1600 \
+  +ebn0_centi_db=620,+bits=16000,+carrier_every=500,+carrier_centibits=6400 \
+  +ebn0_centi_db=1200,+bits=16000,+ramp_every=500 +ebn0_centi_db=620,+bits=16000,+ramp_every=500 \
+  +ebn0_centi_db=1200,+bits=16000,+ramp_every=500,+winding=1 \
+  +ebn0_centi_db=1200,+bits=16000,+carrier_every=500,+carrier_centibits=1600,+winding=1
+STROBE_STUDY_PARTS := $(shell seq 0 $$(($(words $(STROBE_STUDY_RUNS)) - 1)))
+strobe_run = $(subst $(comma), ,$(word $(1),$(STROBE_STUDY_RUNS))) \
+  $(if $(or $(findstring walk_every,$(word $(1),$(STROBE_STUDY_RUNS))),$(findstring ramp_every,$(word $(1),$(STROBE_STUDY_RUNS))),$(findstring carrier_every,$(word $(1),$(STROBE_STUDY_RUNS)))),$(STROBE_EVENTS))
+comma := ,
+
+.PHONY: timing-strobe-study $(addprefix timing-strobe-study.,$(STROBE_STUDY_PARTS))
+$(foreach n,$(STROBE_STUDY_PARTS),$(eval timing-strobe-study.$(n): $(BUILD)/loops/strobe_study ; \
+  @mkdir -p $(BUILD)/logs; $(BUILD)/loops/strobe_study $(call strobe_run,$(shell echo $$(($(n) + 1)))) \
+  2>&1 | tee $(BUILD)/logs/timing-strobe-study.$(n).log; test $$$${PIPESTATUS[0]} -eq 0))
+
+# Run the parts and judge them all, so that one failing part does not hide the others
 timing-strobe-study: $(BUILD)/loops/strobe_study
-	@mkdir -p $(BUILD)/logs
-	@status=0; for run in $(STROBE_STUDY_RUNS); do \
-	  $(BUILD)/loops/strobe_study $$(echo $$run | tr ',' ' ') || status=1; \
-	done 2>&1 | tee $(BUILD)/logs/timing-strobe-study.log; \
-	! grep -q "FAIL" $(BUILD)/logs/timing-strobe-study.log
+	@rm -f $(BUILD)/logs/timing-strobe-study.*.log
+	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory $(addprefix timing-strobe-study.,$(STROBE_STUDY_PARTS))
+	@cat $(addprefix $(BUILD)/logs/timing-strobe-study.,$(addsuffix .log,$(STROBE_STUDY_PARTS))) \
+	  > $(BUILD)/logs/timing-strobe-study.log
+	@parts=$(words $(STROBE_STUDY_PARTS)); passed=$$(grep -l "[1-9][0-9]* passed, 0 failed" \
+	  $(addprefix $(BUILD)/logs/timing-strobe-study.,$(addsuffix .log,$(STROBE_STUDY_PARTS))) | wc -l); \
+	  echo "timing-strobe-study: $$passed of $$parts parts passed"; test $$passed -eq $$parts
