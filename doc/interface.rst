@@ -640,11 +640,11 @@ Configuration (``cfg.st``)
        reversal
      - 8
    * - ``watch_log2`` (4 bits)
-     - Watch block length, 2^n counted reversals of a confirmed strobe
-     - 4
+     - Limit of a watch sum of a confirmed strobe, 2^n running means of \|``ref_i.i``\|
+     - 3
    * - ``watch_margin`` (8 bits)
-     - Margin of a watch block's gate sums, in 1/64 of the running mean of \|``ref_i.i``\| per
-       counted reversal
+     - Margin subtracted from a watch sum at each counted reversal, in 1/64 of the running mean
+       of \|``ref_i.i``\|
      - 0
 
 Three channel fields are used (``cfg.chan[c]``), all in ticks and all with reset value 0:
@@ -872,7 +872,8 @@ each of these cases:
 
 * at a counted reversal at which either gate sum of the window so far reaches ``+8·a``,
 * at the end of a move window that moves the strobe,
-* at the end of a watch block whose gate sums show a displaced strobe (see Watch below),
+* at a counted reversal at which a watch sum reaches its limit (see Watch of a confirmed
+  candidate),
 * when the departure of the reference, the sum of ``d / 2048 - r`` over the samples of the running
   bit and the bit before it, reaches a quarter sample (4 units) either way, with r the mean
   reference step of Crossing loop as it stood before each sample. A confirmation window then opens
@@ -887,7 +888,8 @@ reach the confirming level. Near half a bit off both sums stay close to zero, an
 estimate rules such a strobe out. The departure follows the reference, and with it the slaved
 strobe, against the mean bit rate, so a walk of the reference by half a turn within about six
 bits withdraws the confirmation before the strobe lies half a sample off, where the stamps would
-change candidate. A slower walk is partly absorbed by r and can stay below the limit.
+change candidate. A slower walk is partly absorbed by r and can stay below the limit, and the
+watch of the confirmed candidate withdraws the confirmation instead.
 
 .. list-table:: Slaved strobe with the reset values (``make timing-strobe-study``, double-precision model, three channels at each of +5 and -5 kHz)
    :header-rows: 1
@@ -895,23 +897,27 @@ change candidate. A slower walk is partly absorbed by r and can stay below the l
    * - Case
      - Locked stamps
      - Locked stamps a candidate or more off
-     - Withdrawals on the right candidate
+     - Withdrawals on the right candidate by the gate or a departure
+     - Withdrawals on the right candidate by the watch
      - Larger gate sum per reversal on the right candidate, mean and sigma (1/64 amplitude)
      - Moves on the right candidate
    * - 6.2 dB, 52,000 bits
-     - 306,431
+     - 305,418
      - none
-     - 1
-     - -21.5 and 4.4 (6.7 sigma below the margin)
+     - none
+     - 11
+     - -21.5 and 4.3 (6.9 sigma below the margin)
      - none
    * - 6.2 dB, eight passages of 4,000 bits
-     - 156,697
+     - 156,016
      - none
-     - 2
-     - -21.4 and 4.3 (6.9 sigma)
+     - none
+     - 9
+     - -21.5 and 4.2 (7.0 sigma)
      - none
    * - 10 dB, 20,000 bits
      - 119,200
+     - none
      - none
      - none
      - -25.9 and 3.1 (10.9 sigma)
@@ -920,31 +926,33 @@ change candidate. A slower walk is partly absorbed by r and can stay below the l
      - 119,207
      - none
      - none
+     - none
      - -27.2 and 2.6 (13.8 sigma)
      - none
    * - 12 dB through the Q = 4 winding, 8,000 bits
-     - 46,344
+     - 46,203
      - none
      - none
+     - 1
      - -10.7 and 3.7 (5.0 sigma)
      - none
    * - 12 dB through the Q = 4 winding, four passages of 4,000 bits
-     - 90,337
+     - 90,163
      - none
-     - 1
-     - -10.9 and 3.6 (5.2 sigma)
+     - none
+     - 2
+     - -10.9 and 3.5 (5.4 sigma)
      - none
 
 No departure of the reference withdrew a confirmation in these runs. The first locked stamp came
 a median of 90 to 97 bits after slaving at 10 and 12 dB, 98 and 100 bits at 6.2 dB (24 slavings,
 at most 992 bits) and 114 and 129 bits through the winding (12 slavings, at most 278 bits).
 
-The same target displaced a locked strobe on the right candidate by one sample every 700 bits,
-without a move of the reference, as only a fault would do. All 158 displacements at 6.2 dB and
-162 at 12 dB were moved back by the first move, with a median delay of 141 to 146 bits and at most
-229 bits, and no first move went the wrong way. The gate withdrew each confirmation first, after
-about 67 locked stamps a candidate off. That is the delay of a withdrawal by the gate for an
-offset that the reference does not show.
+The same target displaced a locked strobe on the right candidate by one sample every 500 bits,
+without a move of the reference, as only a fault would do. All 220 displacements at 6.2 dB and
+228 at 12 dB were moved back by the first move of a confirmation or move window, with a median
+delay of 190 bits at 6.2 dB and 66 bits at 12 dB and at most 249 bits, and no first move went
+the wrong way. The watch withdrew each confirmation first (see Watch of a confirmed candidate).
 
 A window of 2^7 bits keeps a false move beyond six standard deviations at 6.2 dB (below 10^-9
 per window for a Gaussian sum) while a strobe one sample off is moved back within two windows.
@@ -971,14 +979,12 @@ The strobe stays slaved while ``carrier_lock_i`` is asserted:
 * A cycle slip of the carrier loop itself (a 180 degree walk of the reference against an
   unchanged carrier, from noise or a tracked phase ramp) adds a half turn to the sum of d, which
   moves the strobe by one sample while the boundaries stay. A walk within about six bits
-  withdraws the confirmation by the departure before the strobe lies half a sample off. The
-  confirmation window or the gate then moves the strobe back, and the candidate is confirmed
-  again. A slower walk is seen only by the gate sums, and the stamps between the point where the
-  strobe lies half a sample off and the withdrawal by the gate are marked locked a candidate off.
-  This is a limitation. With a walk over four bits every 700 bits at 12 dB and ±5 kHz, the
-  departure withdrew all 66 walks and no locked stamp was off. With walks over 16 bits the gate
-  withdrew all 66, after 66 locked stamps a candidate off per walk on average (4,333 in all,
-  ``make timing-strobe-study``).
+  withdraws the confirmation by the departure before the strobe lies half a sample off. A slower
+  walk is seen by the watch, which withdraws the confirmation within the bound of Watch of a
+  confirmed candidate. The confirmation window or the gate then moves the strobe back, and the
+  candidate is confirmed again. A carrier phase ramp that the bit boundaries follow and that the
+  carrier loop follows the other way displaces the strobe in the same way and is caught by the
+  watch too.
 * At 6.2 dB the strobe can be slaved with the crossing loop's boundary one or more samples from
   the true one. Such a candidate is not confirmed, because one gate sum rises for an offset of
   one to six samples and the reversal estimate lies more than two samples away near half a bit.
@@ -990,25 +996,108 @@ Watch of a confirmed candidate
 
 The move window's gate sums start from zero at its open and fall over up to 128 bits, so a strobe
 displaced late in a window needs many bits to raise them to the withdrawal level. While the
-candidate is confirmed, the strobe therefore also sums the two gate terms of every counted reversal
-(``-x_new · s`` and ``x_old · s``, as in the move window) over watch blocks of
-2^``watch_log2`` counted reversals, with ``A_w`` the sum of the running means a at those
-reversals. The first block opens at the counted reversal after the one that confirms the
-candidate, and each later block at the end of the one before. At the end of a block, with
-``W_late`` and ``W_early`` its sums, the confirmation is withdrawn when
+candidate is confirmed, two watch sums therefore follow the gate terms of every counted reversal,
+each with a floor at zero:
 
-``max(W_late, W_early) >= -watch_margin · A_w / 64``,
+``W_late = max(0, W_late - x_new · s - watch_margin · a / 64)``
 
-and ``watch_count`` adds one. A confirmation window then opens at the next sample and any pending
-move is cleared, as after a departure of the reference. A withdrawal by any other rule, a
-release or a restart ends the open block without a decision.
+``W_early = max(0, W_early + x_old · s - watch_margin · a / 64)``
 
-On the right candidate both sums fall by about 21/64 of a per reversal at 6.2 dB and 27/64 at
-12 dB, and on a strobe displaced by one candidate one of them rises by about as much. The watch
-therefore clears the locked mark of the bits within a stated bound after a displacement of the
-slaved strobe, whatever moved it (a cycle slip of the carrier loop, a carrier phase ramp that the
-loop tracks, a wrong move). The mark returns only when the candidate is confirmed again on the
-corrected strobe.
+where x_new, x_old and s are those of the move window and a is the running mean of
+\|``ref_i.i``\| at that reversal. The confirmation is withdrawn at the counted reversal at which
+either sum, so updated, reaches ``2^watch_log2 · a``, and ``watch_count`` adds one. A
+confirmation window then opens at the next sample and any pending move is cleared, as after a
+departure of the reference. Both sums are zero while the candidate is not confirmed. The
+counted reversal that confirms the candidate does not enter them, and neither does one at which
+the gate withdraws the confirmation. A withdrawal by any other rule, a release or a restart
+clears them. The fields are read at each counted reversal.
+
+On the right candidate both gate terms have a mean of about -26/64 of a per reversal at 6.2 dB
+and -30/64 at 12 dB, with a sigma of 51/64 and 30/64, so each sum stays near zero. A strobe
+displaced by one candidate turns one term positive by about as much, and that sum climbs to the
+limit of 8 running means in about 20 counted reversals. The watch therefore clears the locked
+mark within a bound after a displacement of the slaved strobe, whatever moved it: a cycle slip of
+the carrier loop, a carrier phase ramp that the loop tracks, or a wrong move. The mark returns
+only when the candidate is confirmed again on the corrected strobe. With the reset values, no bit
+is marked locked with its stamp a candidate off more than B = 256 bits after the first bit whose
+stamp lies a candidate off. The table below gives the measured delay of the clear.
+
+.. list-table:: Watch with the reset values (``make timing-strobe-study``, double-precision model, three channels at each of +5 and -5 kHz, one event at a random point of every 500 bits, 16,000 bits, delays in bits from the first stamp a candidate off)
+   :header-rows: 1
+
+   * - Case
+     - Events that put a stamp a candidate off
+     - Clear of the mark, median and worst
+     - Last locked stamp a candidate off, worst
+   * - Reference walk of half a turn over 4 bits, 12 dB
+     - 186 of 186
+     - 0 and 0 (the departure withdrew every one)
+     - none
+   * - Reference walk over 16 bits, 12 dB
+     - 186 of 186
+     - 34 and 68
+     - 67
+   * - Reference walk over 64 bits, 12 dB
+     - 186 of 186
+     - 46 and 80
+     - 79
+   * - Reference walk over 16 bits, 6.2 dB
+     - 186 of 186
+     - 32 and 84
+     - 83
+   * - Carrier-only ramp of 180° over 16 bits, 12 dB
+     - 72 of 186
+     - 29 and 54
+     - 53
+   * - Carrier-only ramp over 64 bits, 12 dB
+     - 186 of 186
+     - 47 and 84
+     - 83
+   * - Carrier-only ramp over 16 bits, 6.2 dB
+     - 11 of 186
+     - 34 and 58
+     - 57
+   * - Carrier-only ramp over 64 bits, 6.2 dB
+     - 174 of 186
+     - 34 and 394
+     - 110
+   * - Carrier ramp of 135° over one bit that the boundaries follow, 12 dB
+     - 144 of 144
+     - 34 and 58
+     - 57
+   * - The same, 6.2 dB
+     - 144 of 144
+     - 35 and 84
+     - 83
+   * - The same through the Q = 4 winding, 12 dB
+     - 144 of 144
+     - 58 and 182
+     - 181
+   * - Carrier-only ramp over 16 bits through the winding, 12 dB
+     - 50 of 186
+     - 64 and 145
+     - 144
+   * - Displacement of the strobe by one sample, 6.2 dB (20,000 bits)
+     - 220 of 220
+     - 35 and 127
+     - 126
+   * - The same, 12 dB (20,000 bits)
+     - 228 of 228
+     - 33 and 67
+     - 66
+
+A carrier-only ramp over 4 bits (62.5 kHz) put no stamp off in 186 events at 12 dB, and most
+ramps over 16 bits put none off either, because the carrier loop does not follow them as a slip.
+The one clear after 394 bits came after the strobe had returned to within half a sample of the
+boundaries by itself. In the runs without events, the watch withdrew a confirmation on the right
+candidate 11 times in 305,418 locked bits at 6.2 dB (3.6 per 10^5), 9 times in 156,016 in the
+eight passages at 6.2 dB (5.8 per 10^5), never in 238,407 at 10 and 12 dB, and 3 times in 136,366
+through the winding at 12 dB (2.2 per 10^5). A false withdrawal costs the locked mark of the bits
+until the candidate is confirmed again, about 90 bits. At 6.2 dB over 52,000 bits the watch cost
+1,013 of 306,431 locked stamps (0.33%). A limit of 4 running means halves the delays, but it
+withdrew 170 times per 10^5 locked bits at 6.2 dB. Blocks of 32 counted reversals, each judged
+against zero, cleared the mark a median of 51 bits after a walk over 16 bits and withdrew about 40
+times per 10^5 locked bits through the winding.
 
 Status (``status.st[c]``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2703,8 +2792,8 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - WATCH_LOG2
      - 7:4
      - RW
-     - 0x4
-     - Watch block of a confirmed strobe, log2 of counted reversals (cfg.st.watch_log2)
+     - 0x3
+     - Watch limit of a confirmed strobe, log2 of running mean magnitudes (cfg.st.watch_log2)
    * -
      -
      - MOVE_WINDOW_LOG2
@@ -2725,7 +2814,7 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - 31:24
      - RW
      - 0x0
-     - Watch margin in 1/64 of the running mean magnitude per counted reversal (cfg.st.watch_margin)
+     - Watch margin subtracted per counted reversal, in 1/64 of the running mean magnitude (cfg.st.watch_margin)
    * - 0x17C
      - VOTE_CFG
      - WINDOW_CYCLES
