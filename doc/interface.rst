@@ -640,8 +640,9 @@ Configuration (``cfg.st``)
        reversal
      - 8
    * - ``watch_log2`` (4 bits)
-     - Limit of a watch sum of a confirmed strobe, 2^n running means of \|``ref_i.i``\|
-     - 3
+     - Limit of a watch sum of a confirmed strobe, 2^n quarters of the running mean of
+       \|``ref_i.i``\|
+     - 5
    * - ``watch_margin`` (8 bits)
      - Margin subtracted from a watch sum at each counted reversal, in 1/64 of the running mean
        of \|``ref_i.i``\|
@@ -1005,22 +1006,32 @@ each with a floor at zero:
 
 where x_new, x_old and s are those of the move window and a is the running mean of
 \|``ref_i.i``\| at that reversal. The confirmation is withdrawn at the counted reversal at which
-either sum, so updated, reaches ``2^watch_log2 · a``, and ``watch_count`` adds one. A
-confirmation window then opens at the next sample and any pending move is cleared, as after a
-departure of the reference. Both sums are zero while the candidate is not confirmed. The
-counted reversal that confirms the candidate does not enter them, and neither does one at which
-the gate withdraws the confirmation. A withdrawal by any other rule, a release or a restart
-clears them. The fields are read at each counted reversal.
+either sum, so updated, reaches ``2^watch_log2 · a / 4`` (8·a at reset), and ``watch_count`` adds
+one. A confirmation window then opens at the next sample and any pending move is cleared, as after
+a departure of the reference. Both sums are zero while the candidate is not confirmed, and a
+withdrawal by any rule, a release or a restart clears them. The fields are read at each counted
+reversal.
+
+At one counted reversal the gate acts first. The reversal that confirms the candidate does not
+enter the watch sums, and neither does one at which the gate withdraws the confirmation, so
+``watch_count`` does not change then. When the strobe that ends a move window with a move is also
+a counted reversal, the move acts first: it withdraws the confirmation, the watch does not act,
+and the move is applied. A withdrawal by the watch and a departure of the reference at one sample
+count as a withdrawal by the watch. ``restart_i`` in the cycle of a watch decision cancels it.
 
 On the right candidate both gate terms have a mean of about -26/64 of a per reversal at 6.2 dB
 and -30/64 at 12 dB, with a sigma of 51/64 and 30/64, so each sum stays near zero. A strobe
 displaced by one candidate turns one term positive by about as much, and that sum climbs to the
-limit of 8 running means in about 20 counted reversals. The watch therefore clears the locked
-mark within a bound after a displacement of the slaved strobe, whatever moved it: a cycle slip of
-the carrier loop, a carrier phase ramp that the loop tracks, or a wrong move. The mark returns
-only when the candidate is confirmed again on the corrected strobe. With the reset values, no bit
-is marked locked with its stamp a candidate off more than B = 256 bits after the first bit whose
-stamp lies a candidate off. The table below gives the measured delay of the clear.
+limit in about 20 counted reversals at reset. The watch therefore clears the locked mark within a
+bound after a displacement of the slaved strobe, whatever moved it: a cycle slip of the carrier
+loop, a carrier phase ramp that the loop tracks, or a wrong move. The mark returns only when the
+candidate is confirmed again on the corrected strobe. With the reset values, no bit is marked
+locked with its stamp a candidate off more than 128 reversals on air (bits sent as 1) after the
+first bit whose stamp lies a candidate off, and on random data more than 256 bits after it.
+Without reversals the watch sums do not change, so over a run of zeros no bound in bits holds.
+The framer's hold of the sync stamp's mark (see Hold of the locked mark) spans H = 3 ·
+2^``watch_log2`` reversals, 96 at reset, which covers the worst case measured below. The table
+gives the measured delays.
 
 .. list-table:: Watch with the reset values (``make timing-strobe-study``, double-precision model, three channels at each of +5 and -5 kHz, one event at a random point of every 500 bits, 16,000 bits, delays in bits from the first stamp a candidate off)
    :header-rows: 1
@@ -1028,7 +1039,7 @@ stamp lies a candidate off. The table below gives the measured delay of the clea
    * - Case
      - Events that put a stamp a candidate off
      - Clear of the mark, median and worst
-     - Last locked stamp a candidate off, worst
+     - Last locked stamp a candidate off, worst, in bits and in reversals on air
    * - Reference walk of half a turn over 4 bits, 12 dB
      - 186 of 186
      - 0 and 0 (the departure withdrew every one)
@@ -1036,55 +1047,55 @@ stamp lies a candidate off. The table below gives the measured delay of the clea
    * - Reference walk over 16 bits, 12 dB
      - 186 of 186
      - 34 and 68
-     - 67
+     - 67 and 28
    * - Reference walk over 64 bits, 12 dB
      - 186 of 186
      - 46 and 80
-     - 79
+     - 79 and 36
    * - Reference walk over 16 bits, 6.2 dB
      - 186 of 186
      - 32 and 84
-     - 83
+     - 83 and 40
    * - Carrier-only ramp of 180° over 16 bits, 12 dB
      - 72 of 186
      - 29 and 54
-     - 53
+     - 53 and 27
    * - Carrier-only ramp over 64 bits, 12 dB
      - 186 of 186
      - 47 and 84
-     - 83
+     - 83 and 40
    * - Carrier-only ramp over 16 bits, 6.2 dB
      - 11 of 186
      - 34 and 58
-     - 57
+     - 57 and 31
    * - Carrier-only ramp over 64 bits, 6.2 dB
      - 174 of 186
      - 34 and 394
-     - 110
+     - 110 and 57
    * - Carrier ramp of 135° over one bit that the boundaries follow, 12 dB
      - 144 of 144
      - 34 and 58
-     - 57
+     - 57 and 29
    * - The same, 6.2 dB
      - 144 of 144
      - 35 and 84
-     - 83
+     - 83 and 40
    * - The same through the Q = 4 winding, 12 dB
      - 144 of 144
      - 58 and 182
-     - 181
+     - 181 and 91
    * - Carrier-only ramp over 16 bits through the winding, 12 dB
      - 50 of 186
      - 64 and 145
-     - 144
+     - 144 and 64
    * - Displacement of the strobe by one sample, 6.2 dB (20,000 bits)
      - 220 of 220
      - 35 and 127
-     - 126
+     - 126 and 55
    * - The same, 12 dB (20,000 bits)
      - 228 of 228
      - 33 and 67
-     - 66
+     - 66 and 29
 
 A carrier-only ramp over 4 bits (62.5 kHz) put no stamp off in 186 events at 12 dB, and most
 ramps over 16 bits put none off either, because the carrier loop does not follow them as a slip.
@@ -2798,8 +2809,8 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - WATCH_LOG2
      - 7:4
      - RW
-     - 0x3
-     - Watch limit of a confirmed strobe, log2 of running mean magnitudes (cfg.st.watch_log2)
+     - 0x5
+     - Watch limit of a confirmed strobe, log2 of quarter running mean magnitudes (cfg.st.watch_log2)
    * -
      -
      - MOVE_WINDOW_LOG2

@@ -138,7 +138,7 @@ REGISTERS = [
     ]),
     ("ST_MOVE", 0x178, 0, [
         ("CONFIRM_WINDOW_LOG2", 3, 0, RW, "st.confirm_window_log2", "Confirmation window of the slaved strobe, log2 of bits (cfg.st.confirm_window_log2)"),
-        ("WATCH_LOG2", 7, 4, RW, "st.watch_log2", "Watch limit of a confirmed strobe, log2 of running mean magnitudes (cfg.st.watch_log2)"),
+        ("WATCH_LOG2", 7, 4, RW, "st.watch_log2", "Watch limit of a confirmed strobe, log2 of quarter running mean magnitudes (cfg.st.watch_log2)"),
         ("MOVE_WINDOW_LOG2", 11, 8, RW, "st.move_window_log2", "Move window of the slaved strobe, log2 of bits (cfg.st.move_window_log2)"),
         ("MOVE_MARGIN", 23, 16, RW, "st.move_margin", "Gate sum margin in 1/64 of the running mean magnitude per counted reversal (cfg.st.move_margin)"),
         ("WATCH_MARGIN", 31, 24, RW, "st.watch_margin", "Watch margin subtracted per counted reversal, in 1/64 of the running mean magnitude (cfg.st.watch_margin)"),

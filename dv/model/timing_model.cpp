@@ -206,7 +206,7 @@ bool TimingModel::step(double real, double imag, double phase_rad, double centre
           double margin = config_.watch_margin * amp_ / 64.0;
           watch_late_ = std::max(0.0, watch_late_ + late_term - margin);
           watch_early_ = std::max(0.0, watch_early_ + early_term - margin);
-          withdraw = std::max(watch_late_, watch_early_) >= std::ldexp(amp_, config_.watch_log2);
+          withdraw = std::max(watch_late_, watch_early_) >= std::ldexp(amp_, config_.watch_log2 - 2);
         } else {
           watch_late_ += late_term;
           watch_early_ += early_term;

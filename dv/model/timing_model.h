@@ -116,7 +116,7 @@ struct TimingModelConfig {
   // Watch of a confirmed candidate. The sums with a floor at zero are built, the blocks of
   // 2^watch_log2 counted reversals are a study option that the hardware does not have.
   int watch_rule = 1;     // 0 none, 1 sums with a floor, 2 blocks
-  int watch_log2 = 3;     // limit of a sum in running amplitudes, 2^n (block length with blocks)
+  int watch_log2 = 5;     // limit of a sum in quarter running amplitudes, 2^n (block length with blocks)
   int watch_margin = 0;   // 1/64 running amplitude per counted reversal
 
   // Exit on far crossings per exit window instead of two bad quality windows

@@ -255,7 +255,7 @@ package qf_pkg;
           confirm_window_log2: 4'd5,
           move_window_log2: 4'd7,
           move_margin: 8'd8,
-          watch_log2: 4'd3,
+          watch_log2: 4'd5,
           watch_margin: 8'd0
       },
       vote: '{window_cycles: 16'd3840, join_tolerance: 16'd2880, stamp_tolerance: 8'd16},

@@ -50,7 +50,7 @@ struct Options {
   long spread = 0;          // random delay of each walk or carrier ramp, up to this many bits
   long bound = 0;           // bits after a stamp first lies off within which the mark must clear
   int watch_rule = 1;
-  int watch_log2 = 3;
+  int watch_log2 = 5;
   int watch_margin = 0;
   long ramp_every = 0;      // bits between carrier phase ramps over one bit, 0 for none
   double ramp_degrees = 135.0;
@@ -95,6 +95,7 @@ struct Tally {
   long late_off = 0;  // locked stamps off more than the bound after the first stamp off
   std::vector<double> clear_delay;  // bits from the first stamp off to the clear of the mark
   std::vector<double> span;  // bits from the first stamp off to the last locked stamp off
+  std::vector<double> span_reversals;
 };
 
 // One disturbance of the strobe (a walk, a ramp or a displacement) and what the stamps did after it
@@ -102,6 +103,8 @@ struct Event {
   long start = 0;
   long off = -1;    // first stamp a candidate off
   long last_locked_off = -1;
+  long reversals = 0;  // ones on air from the first stamp off to the last locked stamp off
+  long reversals_seen = 0;
   long clear = -1;  // first bit not marked locked from the first stamp off on
   bool done = false;
 };
@@ -142,6 +145,7 @@ class Channel {
     long clear = event_.clear >= 0 ? event_.clear : bits_seen_;
     tally->clear_delay.push_back(static_cast<double>(clear - event_.off));
     tally->span.push_back(event_.last_locked_off >= 0 ? static_cast<double>(event_.last_locked_off - event_.off) : -1.0);
+    tally->span_reversals.push_back(event_.last_locked_off >= 0 ? static_cast<double>(event_.reversals) : -1.0);
     if (std::getenv("STROBE_TRACE"))
       std::printf("event at bit %ld: first stamp off at %+ld, mark cleared at %+ld\n", event_.start,
                   event_.off - event_.start, clear - event_.start);
@@ -263,10 +267,12 @@ class Channel {
     }
     if (event_open_) {
       if (off && event_.off < 0) event_.off = bits_seen_;
+      if (event_.off >= 0 && event_.off < bits_seen_) event_.reversals_seen += generator.bit_value(index) != 0;
       if (!locked && event_.off >= 0 && event_.clear < 0) event_.clear = bits_seen_;
       if (locked && off) {
         ++tally->event_locked_off;
         event_.last_locked_off = bits_seen_;
+        event_.reversals = event_.reversals_seen;
         if (event_.off >= 0 && bits_seen_ > event_.off + options.bound) ++tally->late_off;
       }
       bool settled = event_.off >= 0 ? locked && !off && event_.clear >= 0 : bits_seen_ - event_.start > 400;
@@ -504,7 +510,7 @@ int main(int argc, char** argv) {
   options.spread = plusarg(argc, argv, "spread", 0);
   options.bound = plusarg(argc, argv, "bound", 96);
   options.watch_rule = static_cast<int>(plusarg(argc, argv, "watch_rule", 1));
-  options.watch_log2 = static_cast<int>(plusarg(argc, argv, "watch_log2", 3));
+  options.watch_log2 = static_cast<int>(plusarg(argc, argv, "watch_log2", 5));
   options.watch_margin = static_cast<int>(plusarg(argc, argv, "watch_margin", 0));
   long steps = plusarg(argc, argv, "steps", 0);
   for (long step = 0; step < steps; ++step) options.step_bits.push_back(500.0 + step * 997.0);
@@ -562,6 +568,7 @@ int main(int argc, char** argv) {
       total.late_off += tally.late_off;
       total.clear_delay.insert(total.clear_delay.end(), tally.clear_delay.begin(), tally.clear_delay.end());
       total.span.insert(total.span.end(), tally.span.begin(), tally.span.end());
+      total.span_reversals.insert(total.span_reversals.end(), tally.span_reversals.begin(), tally.span_reversals.end());
     }
 
     // Report the move statistics and the bit errors
@@ -607,9 +614,11 @@ int main(int argc, char** argv) {
                        percentile(total.clear_delay, 0.5), percentile(total.clear_delay, 0.95),
                        percentile(total.clear_delay, 0.99), percentile(total.clear_delay, 1.0));
       checker.progress("%.1f dB %+.0f Hz: last locked stamp off after the first stamp off, median %.0f, 95%% %.0f, "
-                       "worst %.0f bits (-1 for none); %ld locked stamps off in events, %ld more than %ld bits after "
-                       "the first", options.ebn0_db, offset, percentile(total.span, 0.5), percentile(total.span, 0.95),
-                       percentile(total.span, 1.0), total.event_locked_off, total.late_off, options.bound);
+                       "worst %.0f bits, or %.0f, %.0f and %.0f reversals on air (-1 for none); %ld locked stamps off "
+                       "in events, %ld more than %ld bits after the first", options.ebn0_db, offset,
+                       percentile(total.span, 0.5), percentile(total.span, 0.95), percentile(total.span, 1.0),
+                       percentile(total.span_reversals, 0.5), percentile(total.span_reversals, 0.95),
+                       percentile(total.span_reversals, 1.0), total.event_locked_off, total.late_off, options.bound);
       checker.check(total.late_off == 0, "%ld locked stamps a candidate off more than %ld bits after the first",
                     total.late_off, options.bound);
     }
