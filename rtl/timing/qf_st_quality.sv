@@ -16,6 +16,7 @@ module qf_st_quality
     input  logic          [ErrorWidth-1:0] abs_error_i,
     input  logic                           strobe_i,
     input  logic                           assist_i,
+    input  logic                           watch_i,
     output logic                           reacquire_o,
     output qf_st_status_t                  status_o
 );
@@ -60,6 +61,7 @@ module qf_st_quality
   logic [FarCountWidth-1:0] far_count_q;
   logic [ExitHoldWidth-1:0] exit_bad_q;
   logic [15:0] lock_loss_count_q;
+  logic [15:0] watch_count_q;
   logic ev_lock_loss_q;
   logic reacquire_q;
 
@@ -270,9 +272,18 @@ module qf_st_quality
           tracking: tracking_q,
           quality: quality_q,
           lock_loss_count: lock_loss_count_q,
-          watch_count: '0,
+          watch_count: watch_count_q,
           ev_lock_loss: ev_lock_loss_q
       };
+
+  // Count the withdrawals by the watch, saturating
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_count_q <= '0;
+    end else if (watch_i && !(&watch_count_q)) begin
+      watch_count_q <= watch_count_q + 1'b1;
+    end
+  end
 
   // Window ends never overlap a division
   a_divider_free :
@@ -295,5 +306,12 @@ module qf_st_quality
 
   a_loss_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ev_lock_loss_q |=> !ev_lock_loss_q);
+
+  a_watch_count_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      watch_count_q != $past(watch_count_q) |-> watch_count_q == $past(watch_count_q) + 1'b1 && $past(watch_i));
+
+  a_watch_count_saturates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &watch_count_q |=> &watch_count_q);
 
 endmodule

@@ -1,6 +1,6 @@
 // Strobe slaved to the carrier
 
-// Only the move fields of the configuration are read here
+// Only the move and watch fields of the configuration are read here
 /* verilator lint_off UNUSEDSIGNAL */
 module qf_st_strobe
   import qf_pkg::*;
@@ -38,6 +38,7 @@ module qf_st_strobe
     output logic        [PhaseWidth-1:0] advance_o,
     output logic                         advance_back_o,
     output logic                         release_o,
+    output logic                         watch_o,
     output logic signed [ FreqWidth-1:0] rate_o
 );
   /* verilator lint_on UNUSEDSIGNAL */
@@ -77,6 +78,14 @@ module qf_st_strobe
   localparam int unsigned CompareWidth = (ThreshWidth > GateSumWidth ? ThreshWidth : GateSumWidth) + 2;
   localparam int unsigned CrossSumWidth = ErrorWidth + MaxWindowLog2 + 6;
   localparam int unsigned CrossCountWidth = MaxWindowLog2 + 6;
+
+  // Watch sums share the gate scale. The limit of 2^n quarter amplitudes is the amplitude shifted
+  // by n + 6, and the margin of m/64 amplitudes is m times four amplitudes.
+  localparam int unsigned WatchWidth = GateSumWidth;
+  localparam int unsigned TermWidth = GateWidth + 1;
+  localparam int unsigned MarginPartWidth = AmpWidth + 4;
+  localparam int unsigned WatchMarginWidth = AmpWidth + 8 + 2;
+  localparam int unsigned WatchLimitShift = WeightWidth - 2;
 
   // Steps after the sample arrives
   localparam logic [StepWidth-1:0] StepDecide = 5'd1;
@@ -162,6 +171,28 @@ module qf_st_strobe
   logic slave_start;
   logic slave_release;
   logic reversal;
+  logic signed [GateSumWidth-1:0] late_plus;
+  logic signed [GateSumWidth-1:0] late_minus;
+  logic signed [GateSumWidth-1:0] early_plus;
+  logic signed [GateSumWidth-1:0] early_minus;
+
+  logic watch_take_q;
+  logic signed [TermWidth-1:0] late_term_q;
+  logic signed [TermWidth-1:0] early_term_q;
+  logic [AmpWidth-1:0] watch_amp_q;
+  logic [MarginPartWidth-1:0] watch_margin_low_q;
+  logic [MarginPartWidth-1:0] watch_margin_high_q;
+  logic [WatchMarginWidth-1:0] watch_margin_q;
+  logic signed [WatchWidth-1:0] watch_limit_q;
+  logic signed [WatchWidth-1:0] watch_late_q;
+  logic signed [WatchWidth-1:0] watch_early_q;
+  logic signed [WatchWidth-1:0] late_partial_q;
+  logic signed [WatchWidth-1:0] early_partial_q;
+  logic signed [WatchWidth-1:0] late_next_q;
+  logic signed [WatchWidth-1:0] early_next_q;
+  logic watch_hit_q;
+  logic watch_fire;
+  logic watched_q;
 
   // Take the reference phase, the carrier lock and the real part of each sample
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -190,7 +221,8 @@ module qf_st_strobe
   // the same way, without the snap.
   assign slave_start = !slaved_q && carrier_lock_q && tracking_i && !acquire_mode_i && !reacquire_i;
   assign slave_release = slaved_q && !carrier_lock_q;
-  assign window_open = slave_start || (slaved_q && !slave_release && (resnap_pending_q || departed_q));
+  assign window_open = slave_start
+      || (slaved_q && !slave_release && (resnap_pending_q || departed_q || watched_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,7 +256,7 @@ module qf_st_strobe
       end else if (step_i == StepLast && reacquire_i) begin
         slaved_q <= 1'b0;
         confirmed_q <= 1'b0;
-      end else if (departed_q) begin
+      end else if (departed_q || watch_fire) begin
         confirmed_q <= 1'b0;
       end else if (window_decide_q && move_next != '0) begin
         confirmed_q <= 1'b0;
@@ -412,6 +444,13 @@ module qf_st_strobe
     end
   end
 
+  // Form both signs of each gate sum and select after the adders, because the bit's sign arrives
+  // late and drives every bit of both sums
+  assign late_plus = late_sum_q + GateSumWidth'(gate_new_q);
+  assign late_minus = late_sum_q - GateSumWidth'(gate_new_q);
+  assign early_plus = early_sum_q + GateSumWidth'(gate_old_q);
+  assign early_minus = early_sum_q - GateSumWidth'(gate_old_q);
+
   // A window that opens at slaving, and one that follows a confirmation window without a counted
   // crossing, confirms the candidate. The move fields are taken when a window opens.
   assign next_confirm = restart_i || (step_i == StepDecide && window_open) || (confirm_window_q && cross_count_q == '0);
@@ -451,8 +490,8 @@ module qf_st_strobe
           window_bits_q  <= window_bits_q + 1'b1;
           window_close_q <= window_end;
           if (gate_ready_q && reversal) begin
-            late_sum_q <= late_sum_q + (level_negative_i ? GateSumWidth'(gate_new_q) : -GateSumWidth'(gate_new_q));
-            early_sum_q <= early_sum_q + (level_negative_i ? -GateSumWidth'(gate_old_q) : GateSumWidth'(gate_old_q));
+            late_sum_q <= level_negative_i ? late_plus : late_minus;
+            early_sum_q <= level_negative_i ? early_minus : early_plus;
             amp_sum_q <= amp_sum_q + AmpSumWidth'(amplitude_i);
             reversal_count_q <= reversal_count_q + 1'b1;
           end
@@ -527,11 +566,82 @@ module qf_st_strobe
     return 2'sd0;
   endfunction
 
+  // Take the gate terms of each counted reversal on a confirmed candidate
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_take_q <= 1'b0;
+    end else if (restart_i) begin
+      watch_take_q <= 1'b0;
+    end else if (step_i == StepDecide) begin
+      watch_take_q <= strobe_i && slaved_q && confirmed_q && gate_ready_q && reversal && !window_open
+          && !slave_release;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_i == StepDecide && strobe_i) begin
+      late_term_q  <= level_negative_i ? TermWidth'(gate_new_q) : -TermWidth'(gate_new_q);
+      early_term_q <= level_negative_i ? -TermWidth'(gate_old_q) : TermWidth'(gate_old_q);
+      watch_amp_q  <= amplitude_i;
+    end
+  end
+
+  // Add the terms, then subtract the margin, over three steps
+  always_ff @(posedge clk_i) begin
+    if (step_i == StepGrid) begin
+      late_partial_q <= watch_late_q + WatchWidth'(late_term_q);
+      early_partial_q <= watch_early_q + WatchWidth'(early_term_q);
+      watch_margin_low_q <= MarginPartWidth'(cfg_i.watch_margin[3:0] * watch_amp_q);
+      watch_margin_high_q <= MarginPartWidth'(cfg_i.watch_margin[7:4] * watch_amp_q);
+      watch_limit_q <= WatchWidth'(watch_amp_q) <<< (WatchLimitShift + 32'(cfg_i.watch_log2));
+    end
+    if (step_i == StepReference) begin
+      watch_margin_q <= ((WatchMarginWidth'(watch_margin_high_q) << 4) + WatchMarginWidth'(watch_margin_low_q)) << 2;
+    end
+    if (step_i == StepSnap) begin
+      late_next_q  <= late_partial_q - WatchWidth'(watch_margin_q);
+      early_next_q <= early_partial_q - WatchWidth'(watch_margin_q);
+    end
+  end
+
+  // Keep each sum at zero or above, and withdraw the confirmation once either reaches its limit
+  // The decision waits for the step after the sums, so that a gate rule or a move of the same
+  // strobe has already acted on the confirmation.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_late_q <= '0;
+      watch_early_q <= '0;
+      watch_hit_q <= 1'b0;
+    end else if (restart_i || !confirmed_q) begin
+      watch_late_q <= '0;
+      watch_early_q <= '0;
+      watch_hit_q <= 1'b0;
+    end else if (step_i == StepSum && watch_take_q) begin
+      watch_late_q <= late_next_q[WatchWidth-1] ? '0 : late_next_q;
+      watch_early_q <= early_next_q[WatchWidth-1] ? '0 : early_next_q;
+      watch_hit_q <= late_next_q >= watch_limit_q || early_next_q >= watch_limit_q;
+    end
+  end
+
+  assign watch_fire = step_i == StepShift && watch_take_q && watch_hit_q && confirmed_q && !restart_i;
+
+  // Open a confirmation window at the next sample after a withdrawal by the watch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watched_q <= 1'b0;
+    end else if (restart_i || step_i == StepDecide) begin
+      watched_q <= 1'b0;
+    end else if (watch_fire) begin
+      watched_q <= 1'b1;
+    end
+  end
+
   assign slaved_o = slaved_q;
   assign confirmed_o = confirmed_q;
   assign advance_o = advance_q;
   assign advance_back_o = advance_q[PhaseWidth-1];
   assign release_o = release_q;
+  assign watch_o = watch_fire;
   assign rate_o = rate_q;
 
   // A later move makes the only negative advance, and it comes in the second half of a bit
@@ -563,5 +673,24 @@ module qf_st_strobe
 
   a_gate_check_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) gate_check_q |-> step_i == StepGrid);
+
+  // The watch acts only on a confirmed candidate of a slaved strobe, and its withdrawal holds
+  a_watch_confirmed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watch_fire |-> confirmed_q && slaved_q);
+
+  a_watch_withdraws :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watch_fire |=> !confirmed_q && watched_q);
+
+  // The sums never fall below zero and are zero while no candidate is confirmed
+  a_watch_floor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !watch_late_q[WatchWidth-1] && !watch_early_q[WatchWidth-1]);
+
+  a_watch_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !confirmed_q |=> watch_late_q == '0 && watch_early_q == '0 && !watch_hit_q);
+
+  // The terms are taken at a strobe
+  a_watch_take_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(watch_take_q) |-> step_i == StepGrid);
 
 endmodule

@@ -141,6 +141,7 @@ module qf_symbol_timing #(
 
   logic slaved;
   logic confirmed;
+  logic strobe_watch;
   logic [PhaseWidth-1:0] slaved_advance;
   logic slaved_back;
   logic advance_back_q;
@@ -342,6 +343,7 @@ module qf_symbol_timing #(
       .advance_o          (slaved_advance),
       .advance_back_o     (slaved_back),
       .release_o          (strobe_release),
+      .watch_o            (strobe_watch),
       .rate_o             (carrier_rate)
   );
 
@@ -577,6 +579,7 @@ module qf_symbol_timing #(
       .abs_error_i(abs_error_q),
       .strobe_i   (quality_strobe),
       .assist_i   (acquire_agree),
+      .watch_i    (strobe_watch),
       .reacquire_o(reacquire),
       .status_o   (status_o)
   );
