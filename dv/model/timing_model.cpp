@@ -41,6 +41,7 @@ TimingStimulus::TimingStimulus(const TimingStimulusConfig& config, const ChainCo
   int sign = 1;
   for (long bit = 0; bit < config.total_bits; ++bit) {
     int data = config.zero_data ? 0 : static_cast<int>(data_rng() & 1);
+    if (bit >= config.zero_first && bit <= config.zero_last) data = 0;
     bits_[bit] = bit < config.preamble_bits ? 1 : data;
     if (bits_[bit]) sign = -sign;
     polarity_[bit] = sign;

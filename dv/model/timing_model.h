@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <algorithm>
 #include <complex>
 #include <cstdint>
 #include <random>
@@ -29,6 +30,8 @@ struct TimingStimulusConfig {
   double edge_sigma = 12.0;
   int preamble_bits = 56;
   bool zero_data = false;  // every bit after the preamble a zero, which sends no reversal
+  long zero_first = -1;    // and every bit from this one up to zero_last
+  long zero_last = -1;
   long total_bits = 2000;
   long fade_bit = -1;
   double pll_kp = 1.0 / 16.0;
@@ -166,6 +169,7 @@ class TimingModel {
   int move_withdrawals() const { return move_withdrawals_; }
   int departure_withdrawals() const { return departure_withdrawals_; }
   int watch_withdrawals() const { return watch_withdrawals_; }
+  double watch_level() const { return std::max(watch_late_, watch_early_); }
   int moves() const { return moves_; }
   int slavings() const { return slavings_; }
   double bit_phase() const { return phase_; }

@@ -2,8 +2,10 @@
 
 #include <algorithm>
 #include <cmath>
+#include <complex>
 #include <cstdint>
 #include <memory>
+#include <string>
 #include <vector>
 
 #include "Vtb_timing_top.h"
@@ -17,6 +19,13 @@ constexpr int kCyclesPerAdcSample = 10;
 constexpr int kCyclesPerIqSample = 40;
 constexpr double kTicksPerNs = 1.0 / 3.125;
 constexpr double kTargetRmsTicks = 25.0 * kTicksPerNs;
+constexpr double kPi = 3.14159265358979323846;
+constexpr double kCandidateTicks = 20.0;
+
+// Watch bound of the specification, in reversals on air after the first stamp a candidate off
+constexpr long kWatchBoundReversals = 128;
+
+qf::Checker* g_checker = nullptr;
 
 // Offset runs check stamps from the first sync boundary, after the carrier loop has settled
 constexpr long kSyncFirstBit = 56;
@@ -38,6 +47,8 @@ struct RunOptions {
   long change_at_bit = -1;        // change the crossing offset at this boundary
   int change_crossing_offset = 0;
   double change_shift = 0.0;      // stamp shift in ticks after the change
+  long walk_at_bit = -1;          // walk the reference by half a turn against the carrier from here
+  double walk_bits = 32.0;        // over this many bits
 };
 
 struct BitRecord {
@@ -64,6 +75,11 @@ struct RunResult {
   bool lock_after_restart = false;
   uint16_t loss_count = 0;
   uint16_t quality = 0;
+  uint16_t watch_count = 0;
+  int model_watch = 0;            // model withdrawals by the watch, since its last restart
+  std::vector<long> watch_bits;   // boundaries at which the unit's watch count rose
+  std::vector<long> model_watch_bits;
+  double model_watch_level = 0.0;  // the model's larger watch sum at a restart or a delay change
   std::vector<uint16_t> locked_quality;
 };
 
@@ -121,6 +137,8 @@ class Bench {
     dut_->lock_thresh_i = config.lock_thresh;
     dut_->lock_hold_i = config.lock_hold;
     dut_->gear_hold_i = config.gear_hold;
+    dut_->watch_log2_i = config.watch_log2;
+    dut_->watch_margin_i = config.watch_margin;
   }
 
   void reset(int cycles) {
@@ -166,7 +184,11 @@ class Bench {
                                 : static_cast<uint64_t>(stimulus.boundary_time(options.change_at_bit) - time_offset_);
     bool change_done = options.change_at_bit < 0;
     bool was_slaved = false;
+    uint16_t watch_count = 0;
+    int model_watch_seen = 0;
     long sample = 0;
+    walk_at_bit_ = options.walk_at_bit;
+    walk_bits_ = options.walk_bits;
 
     while (cycle_ < end) {
       long bit_now = stimulus.nearest_boundary(static_cast<double>(cycle_) + time_offset_);
@@ -176,6 +198,7 @@ class Bench {
 
       // Change the crossing offset while the strobe is slaved
       if (!change_done && cycle_ >= change_cycle) {
+        result.model_watch_level = model->watch_level();
         dut_->crossing_offset_i = static_cast<uint16_t>(options.change_crossing_offset);
         model->set_delays(options.analog_delay, options.phase_delay, options.change_crossing_offset);
         change_done = true;
@@ -200,6 +223,8 @@ class Bench {
       // Restart acquisition in mid-traffic, as at the end of a self-test
       if (!restart_done && cycle_ >= restart_cycle) {
         result.lock_before_restart = dut_->lock_o;
+        result.model_watch_level = model->watch_level();
+        model_watch_seen = 0;
         dut_->restart_i = 1;
         for (int i = 0; i < options.restart_cycles; ++i) {
           drive_sample(&stimulus, model.get(), first_valid, &sample, nullptr);
@@ -217,6 +242,8 @@ class Bench {
       qf::ModelBit model_bit;
       bool model_emitted = drive_sample(&stimulus, model.get(), first_valid, &sample, &model_bit);
       tick();
+      if (model->watch_withdrawals() != model_watch_seen) result.model_watch_bits.push_back(bit_now);
+      model_watch_seen = model->watch_withdrawals();
 
       if (model_emitted && model_bit.lock) {
         double antenna = model_bit.boundary_time - options.analog_delay - shift_at(options, stimulus, model_bit.boundary_time);
@@ -254,7 +281,11 @@ class Bench {
       was_slaved = dut_->slaved_o;
       was_locked = dut_->lock_o;
       if (dut_->ev_lock_loss_o) ++result.loss_events;
+      if (dut_->watch_count_o != watch_count) result.watch_bits.push_back(bit_now);
+      watch_count = dut_->watch_count_o;
     }
+    result.watch_count = dut_->watch_count_o;
+    result.model_watch = model->watch_withdrawals();
     result.loss_count = dut_->lock_loss_count_o;
     result.quality = dut_->quality_o;
     return result;
@@ -305,6 +336,18 @@ class Bench {
     if (cycle_ >= first_valid && (cycle_ - first_valid) % kCyclesPerIqSample == 0) {
       double capture = static_cast<double>(cycle_ - chain_.lat_front_end - chain_.lat_carrier) + time_offset_;
       qf::RefSample ref = stimulus->next(capture);
+
+      // Walk the reference against the carrier, as a cycle slip of the carrier loop does, and turn
+      // the derotated sample with it
+      if (walk_at_bit_ >= 0) {
+        double bits = (capture - stimulus->boundary_time(walk_at_bit_)) / stimulus->bit_period();
+        double walk = kPi * std::clamp(bits / walk_bits_, 0.0, 1.0);
+        std::complex<double> turned = std::complex<double>(ref.i, ref.q) * std::polar(1.0, -walk);
+        ref.i = static_cast<int16_t>(std::clamp(std::lround(turned.real()), -32768L, 32767L));
+        ref.q = static_cast<int16_t>(std::clamp(std::lround(turned.imag()), -32768L, 32767L));
+        ref.phase = static_cast<uint16_t>(ref.phase + std::lround(walk * 32768.0 / kPi));
+        ref.phase_rad = ref.phase * kPi / 32768.0;
+      }
       dut_->ref_valid_i = 1;
       dut_->ref_i_i = ref.i;
       dut_->ref_q_i = ref.q;
@@ -336,6 +379,8 @@ class Bench {
   uint64_t cycle_ = 0;
   uint64_t time_offset_ = 0x1234'5678'9ABCull;
   bool carrier_lock_ = false;
+  long walk_at_bit_ = -1;
+  double walk_bits_ = 32.0;
 };
 
 qf::TimingStimulusConfig clean_stimulus(double position, double offset_hz, long bits, uint64_t seed) {
@@ -347,12 +392,49 @@ qf::TimingStimulusConfig clean_stimulus(double position, double offset_hz, long 
   return config;
 }
 
+// Check the watch after a walk against the model and the bound: the unit and the model withdraw
+// the same number of times at about the same bits, and no locked stamp lies a candidate off more
+// than the bound in reversals on air after the first one, counted from the given bit at the latest
+void check_watch(const char* name, const RunResult& result, const qf::TimingStimulus& stimulus, long from_bit,
+                 bool expect_watch) {
+  qf::Checker& checker = *g_checker;
+  long first_off = -1;
+  long last_off = -1;
+  long locked_off = 0;
+  for (const BitRecord& record : result.bits) {
+    if (!record.lock || record.boundary < from_bit || std::fabs(record.error) <= kCandidateTicks) continue;
+    if (first_off < 0) first_off = record.boundary;
+    last_off = record.boundary;
+    ++locked_off;
+  }
+  long reversals = 0;
+  for (long bit = std::max(first_off, from_bit); first_off >= 0 && bit <= last_off; ++bit)
+    reversals += stimulus.bit_value(bit);
+  std::string unit_bits;
+  std::string model_bits;
+  for (long bit : result.watch_bits) unit_bits += " " + std::to_string(bit);
+  for (long bit : result.model_watch_bits) model_bits += " " + std::to_string(bit);
+  checker.progress("%s: %ld locked stamps a candidate off, from bit %ld to %ld (%ld reversals on air); watch count "
+                   "%u at bits%s, model %d at bits%s", name, locked_off, first_off, last_off, reversals,
+                   result.watch_count, unit_bits.c_str(), result.model_watch, model_bits.c_str());
+  checker.check(reversals <= kWatchBoundReversals, "%s: locked stamps off over %ld reversals, bound %ld", name,
+                reversals, kWatchBoundReversals);
+  checker.check(result.watch_count == result.model_watch, "%s: watch count %u, model %d", name, result.watch_count,
+                result.model_watch);
+  if (expect_watch) checker.check(result.watch_count >= 1, "%s: no withdrawal by the watch", name);
+  bool near = result.watch_bits.size() == result.model_watch_bits.size();
+  for (size_t index = 0; near && index < result.watch_bits.size(); ++index)
+    near = std::labs(result.watch_bits[index] - result.model_watch_bits[index]) <= 2;
+  checker.check(near, "%s: the unit's withdrawals by the watch are not within two bits of the model's", name);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   VerilatedContext context;
   context.commandArgs(argc, argv);
   qf::Checker checker("timing");
+  g_checker = &checker;
   uint64_t seed = qf::plusarg(argc, argv, "seed", 1);
   std::mt19937_64 rng(seed);
   Bench bench(&context, &checker);
@@ -539,6 +621,80 @@ int main(int argc, char** argv) {
     checker.check(result.slavings == 1, "all-zero data: slaved %d times", result.slavings);
     checker.check(after_preamble > 2000, "all-zero data: only %ld bits after the preamble", after_preamble);
     checker.check(steps == 0, "all-zero data: %ld dropped or repeated bits", steps);
+  }
+
+  // A walk of the reference by half a turn over 32 bits, too slow for the departure, moves the
+  // slaved strobe a sample off the boundaries. The watch must clear the mark within its bound in
+  // reversals, as the model does, and the strobe must come back and be confirmed again.
+  {
+    auto config = clean_stimulus(4.9, -5000.0, 900, seed + 80);
+    qf::TimingStimulus reference(config, chain);
+    RunOptions options;
+    options.walk_at_bit = 300;
+    RunResult result = bench.run(config, options);
+    check_watch("walk over 32 bits", result, reference, 300, true);
+    bench.check_bits("walk over 32 bits, after the return", result, 700, config.amplitude, &reference, 1.0);
+  }
+
+  // The same walk inside a run of zeros. No reversal reaches the watch until the data returns, and
+  // the mark is then cleared within the bound counted from there. The move window's gate reaches
+  // the same limit at about the same reversal and acts first, as the model shows.
+  {
+    auto config = clean_stimulus(2.3, 5000.0, 1300, seed + 81);
+    config.zero_first = 250;
+    config.zero_last = 650;
+    qf::TimingStimulus reference(config, chain);
+    RunOptions options;
+    options.walk_at_bit = 350;
+    RunResult result = bench.run(config, options);
+    long early = 0;
+    long stale = 0;
+    for (long bit : result.watch_bits) early += bit <= config.zero_last;
+    for (const BitRecord& record : result.bits)
+      stale += record.lock && record.boundary <= config.zero_last && std::fabs(record.error) > kCandidateTicks;
+    checker.progress("walk in zeros: %ld locked stamps a candidate off before the data returns", stale);
+    checker.check(early == 0, "walk in zeros: %ld withdrawals by the watch before the data returns", early);
+    check_watch("walk in zeros", result, reference, config.zero_last + 1, false);
+    bench.check_bits("walk in zeros, after the return", result, 1100, config.amplitude, &reference, 1.0);
+  }
+
+  // A restart while the watch sums rise clears them, and no withdrawal by the watch is counted
+  {
+    auto config = clean_stimulus(6.1, 5000.0, 700, seed + 82);
+    qf::TimingStimulus reference(config, chain);
+    RunOptions options;
+    options.walk_at_bit = 300;
+    options.restart_at_bit = 322;
+    RunResult result = bench.run(config, options);
+    checker.progress("restart during a walk: model watch sum %.0f at the restart, unit watch count %u", 
+                     result.model_watch_level, result.watch_count);
+    checker.check(result.model_watch_level > 0.0, "restart during a walk: the model's watch sums are zero");
+    checker.check(result.watch_count == 0 && result.model_watch == 0,
+                  "restart during a walk: watch count %u, model %d", result.watch_count, result.model_watch);
+    bench.check_bits("restart during a walk", result, 450, config.amplitude, &reference, 1.0);
+  }
+
+  // A change of the crossing offset while the watch sums rise withdraws the confirmation and clears
+  // them, and the strobe is confirmed again on the new grid
+  {
+    auto config = clean_stimulus(5.4, 2500.0, 900, seed + 83);
+    config.group_delay = 102;
+    config.phase_delay = 0;
+    config.envelope_delay = 71;
+    qf::TimingStimulus reference(config, chain);
+    RunOptions options;
+    options.analog_delay = 102;
+    options.crossing_offset = 31;
+    options.settle_bits = kSyncFirstBit;
+    options.walk_at_bit = 300;
+    options.change_at_bit = 322;
+    options.change_crossing_offset = 0;
+    options.change_shift = -40.0;
+    RunResult result = bench.run(config, options);
+    checker.progress("delay change during a walk: model watch sum %.0f at the change", result.model_watch_level);
+    checker.check(result.model_watch_level > 0.0, "delay change during a walk: the model's watch sums are zero");
+    check_watch("delay change during a walk", result, reference, 300, false);
+    bench.check_bits("delay change during a walk, after the return", result, 700, config.amplitude, &reference, 1.0);
   }
 
   // Quality of a clean lock and of noise alone

@@ -18,6 +18,8 @@ module tb_timing_top
     input  logic        [15:0] lock_thresh_i,
     input  logic        [ 7:0] lock_hold_i,
     input  logic        [ 7:0] gear_hold_i,
+    input  logic        [ 3:0] watch_log2_i,
+    input  logic        [ 7:0] watch_margin_i,
     input  logic        [15:0] analog_delay_i,
     input  logic        [15:0] phase_delay_i,
     input  logic        [15:0] crossing_offset_i,
@@ -34,6 +36,7 @@ module tb_timing_top
     output logic               tracking_o,
     output logic        [15:0] quality_o,
     output logic        [15:0] lock_loss_count_o,
+    output logic        [15:0] watch_count_o,
     output logic               ev_lock_loss_o,
     output logic               slaved_o,
     output logic               window_divide_o,
@@ -72,7 +75,9 @@ module tb_timing_top
           reacquire_thresh: CfgReset.st.reacquire_thresh,
           confirm_window_log2: CfgReset.st.confirm_window_log2,
           move_window_log2: CfgReset.st.move_window_log2,
-          move_margin: CfgReset.st.move_margin
+          move_margin: CfgReset.st.move_margin,
+          watch_log2: watch_log2_i,
+          watch_margin: watch_margin_i
       };
   assign chan_cfg = '{
           gain: 16'h0100,
@@ -103,6 +108,7 @@ module tb_timing_top
   assign tracking_o = status.tracking;
   assign quality_o = status.quality;
   assign lock_loss_count_o = status.lock_loss_count;
+  assign watch_count_o = status.watch_count;
   assign ev_lock_loss_o = status.ev_lock_loss;
   assign slaved_o = u_dut.u_strobe.slaved_q;
 
