@@ -171,10 +171,10 @@ module qf_st_strobe
   logic slave_start;
   logic slave_release;
   logic reversal;
-  logic signed [GateSumWidth-1:0] late_plus;
-  logic signed [GateSumWidth-1:0] late_minus;
-  logic signed [GateSumWidth-1:0] early_plus;
-  logic signed [GateSumWidth-1:0] early_minus;
+  logic signed [GateSumWidth-1:0] late_plus_q;
+  logic signed [GateSumWidth-1:0] late_minus_q;
+  logic signed [GateSumWidth-1:0] early_plus_q;
+  logic signed [GateSumWidth-1:0] early_minus_q;
 
   logic watch_take_q;
   logic signed [TermWidth-1:0] late_term_q;
@@ -444,12 +444,16 @@ module qf_st_strobe
     end
   end
 
-  // Form both signs of each gate sum and select after the adders, because the bit's sign arrives
-  // late and drives every bit of both sums
-  assign late_plus = late_sum_q + GateSumWidth'(gate_new_q);
-  assign late_minus = late_sum_q - GateSumWidth'(gate_new_q);
-  assign early_plus = early_sum_q + GateSumWidth'(gate_old_q);
-  assign early_minus = early_sum_q - GateSumWidth'(gate_old_q);
+  // Form both signs of each gate sum a cycle ahead, so that the bit's sign, which arrives at the
+  // strobe with a fanout of both whole sums, only selects between registers. The sums and the gate
+  // values do not change in the cycle before a strobe, except at a restart, which also ends the
+  // slaving that the sums need.
+  always_ff @(posedge clk_i) begin
+    late_plus_q   <= late_sum_q + GateSumWidth'(gate_new_q);
+    late_minus_q  <= late_sum_q - GateSumWidth'(gate_new_q);
+    early_plus_q  <= early_sum_q + GateSumWidth'(gate_old_q);
+    early_minus_q <= early_sum_q - GateSumWidth'(gate_old_q);
+  end
 
   // A window that opens at slaving, and one that follows a confirmation window without a counted
   // crossing, confirms the candidate. The move fields are taken when a window opens.
@@ -490,8 +494,8 @@ module qf_st_strobe
           window_bits_q  <= window_bits_q + 1'b1;
           window_close_q <= window_end;
           if (gate_ready_q && reversal) begin
-            late_sum_q <= level_negative_i ? late_plus : late_minus;
-            early_sum_q <= level_negative_i ? early_minus : early_plus;
+            late_sum_q <= level_negative_i ? late_plus_q : late_minus_q;
+            early_sum_q <= level_negative_i ? early_minus_q : early_plus_q;
             amp_sum_q <= amp_sum_q + AmpSumWidth'(amplitude_i);
             reversal_count_q <= reversal_count_q + 1'b1;
           end
@@ -688,6 +692,12 @@ module qf_st_strobe
   a_watch_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !confirmed_q |=> watch_late_q == '0 && watch_early_q == '0 && !watch_hit_q);
+
+  // The gate sums formed ahead are current when a strobe takes them
+  a_gate_sums_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_i == StepDecide && strobe_i && slaved_q && !restart_i |->
+      late_plus_q == late_sum_q + GateSumWidth'(gate_new_q) && early_minus_q == early_sum_q - GateSumWidth'(gate_old_q));
 
   // The terms are taken at a strobe
   a_watch_take_step :
