@@ -21,7 +21,7 @@ constexpr int kSyncMaxErrors = 2;
 constexpr uint32_t kCrcPolynomial = 0x04C11DB7u;
 constexpr int kFramerIdleCycles = 4 * 640;
 constexpr int kFramerFadeShift = 4;
-constexpr int kWatchLog2Reset = 4;
+constexpr int kWatchLog2Reset = 5;
 constexpr int kHoldReversalLimit = 1023;
 
 // Hard 1s, counted from the sync word's first bit, over which the locked mark must hold

@@ -26,7 +26,7 @@ struct FramerRules {
   // A fade below the sync's magnitude sum shifted right by this times out
   int fade_shift = 4;
   // cfg.st.watch_log2, which sets the reversals over which the sync stamp's locked mark is held
-  int watch_log2 = 4;
+  int watch_log2 = 5;
 };
 
 constexpr int kHeldReversalLimit = 1023;

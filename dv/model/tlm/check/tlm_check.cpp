@@ -902,8 +902,8 @@ void test_framer_held(qf::Checker& checker) {
   for (int w = 0; w < 16; ++w)
     checker.check(held_reversals(w) == table[w] && qf::hold_reversals(w) == table[w],
                   "watch_log2 %d: H %d and %d, expected %d", w, held_reversals(w), qf::hold_reversals(w), table[w]);
-  checker.check(FramerRules{}.watch_log2 == 4 && qf::kWatchLog2Reset == 4 && qf::FramerModel().watch_log2() == 4,
-                "watch_log2 defaults to its reset value 4");
+  checker.check(FramerRules{}.watch_log2 == 5 && qf::kWatchLog2Reset == 5 && qf::FramerModel().watch_log2() == 5,
+                "watch_log2 defaults to its reset value 5");
 
   // The sync word holds 17 hard 1s, the 4th at s-26, the 8th at s-21 and the 16th at s-1. The
   // spaced data adds a 1 at every s+4m, so the 32nd is at s+60, the 64th at s+188, the 128th at
