@@ -401,7 +401,8 @@ void run_case(Bench* bench, qf::Checker* checker, const CaseConfig& config) {
       checker->progress("%s: bit ending at sample %ld level %d, expected %d", name, expected[index],
                         found->second->level, want);
   }
-  checker->check(levels > 300 && level_faults == 0, "%s: %d of %d soft values differ", name, level_faults, levels);
+  checker->check(levels > 300, "%s: only %d soft values compared", name, levels);
+  checker->check(level_faults == 0, "%s: %d of %d soft values differ", name, level_faults, levels);
 
   // Quality of each window of 16 bits, aligned on the first change after the change of gain. A
   // window ends on the strobe that completes it, so it takes the crossings from the sample after
@@ -438,8 +439,8 @@ void run_case(Bench* bench, qf::Checker* checker, const CaseConfig& config) {
       checker->progress("%s: quality window closed at sample %ld read %u, expected %ld", name, close_sample, read,
                         want);
   }
-  checker->check(windows > 15 && quality_faults == 0, "%s: %d of %d quality windows differ", name, quality_faults,
-                 windows);
+  checker->check(windows > 15, "%s: only %d quality windows compared", name, windows);
+  checker->check(quality_faults == 0, "%s: %d of %d quality windows differ", name, quality_faults, windows);
 
   // Show that the stimulus reaches the parts of the loop it is meant to
   int edge_counted = 0;
