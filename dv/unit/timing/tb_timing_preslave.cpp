@@ -10,7 +10,6 @@
 #include <memory>
 #include <random>
 #include <set>
-#include <string>
 #include <vector>
 
 #include "Vtb_timing_preslave_top.h"
@@ -205,8 +204,8 @@ struct UnitRun {
 
 class Bench {
  public:
-  Bench(VerilatedContext* context, qf::Checker* checker, int phase_before_reset)
-      : dut_(new Vtb_timing_preslave_top(context)), checker_(checker), phase_before_reset_(phase_before_reset) {}
+  Bench(VerilatedContext* context, int phase_before_reset)
+      : dut_(new Vtb_timing_preslave_top(context)), phase_before_reset_(phase_before_reset) {}
 
   ~Bench() { dut_->final(); }
 
@@ -284,7 +283,6 @@ class Bench {
   }
 
   std::unique_ptr<Vtb_timing_preslave_top> dut_;
-  qf::Checker* checker_;
   int phase_before_reset_;
   uint64_t cycle_ = 0;
 };
@@ -483,7 +481,7 @@ int main(int argc, char** argv) {
   long bits = qf::plusarg(argc, argv, "bits", 700);
   int phase_before_reset = static_cast<int>(qf::plusarg(argc, argv, "phase_before_reset", 0));
   checker.progress("reference phase 0, phase %d in reset", phase_before_reset);
-  Bench bench(&context, &checker, phase_before_reset);
+  Bench bench(&context, phase_before_reset);
 
   // Acquisition and tracking gains, a faster bit rate with phase steps either way, and a gain of
   // one whose corrections reach the 15-unit limit
