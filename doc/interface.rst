@@ -782,7 +782,8 @@ From the handover on, while the strobe is not slaved, every sample advances the 
 ``16 + r - c`` units,
 
 where c is the crossing error e (in units) of a crossing counted at that sample, shifted right
-arithmetically by ``kp_acq_shift`` or ``kp_trk_shift``, and 0 at a sample without one. The term
+arithmetically by ``kp_acq_shift`` or ``kp_trk_shift`` with the bits shifted out kept as a
+fraction of the bit phase, and 0 at a sample without one. The term
 ``c - r`` is limited to ±15 units. r is the mean reference step, the average of d / 2048 (d as in
 Slaved strobe) with a weight of 2^-8 per sample. It runs at every sample from reset, whatever
 the state of either loop.
@@ -804,7 +805,7 @@ by exactly
 ``16 + d / 2048`` units,
 
 where d is the change of ``ref_i.phase`` from the previous sample to this one, taken as a signed
-16-bit value. A carrier turn of the halved reference is 32 units, so a bit is exactly eight
+16-bit value. The first sample after reset has d = 0. A carrier turn of the halved reference is 32 units, so a bit is exactly eight
 recovered carrier cycles, and the carrier frequency offset measured by the carrier loop is the
 bit-rate offset (5 kHz is 1,250 ppm, d = 40.96 per sample). The bit phase keeps 24 fraction bits
 and d / 2048 needs 11, so the sum of the advances follows the reference phase exactly. The

@@ -100,6 +100,7 @@ module qf_st_strobe
 
   logic [DeltaWidth-1:0] phase_now_q;
   logic [DeltaWidth-1:0] phase_prev_q;
+  logic phase_started_q;
   logic carrier_lock_q;
   logic signed [IqWidth-1:0] real_q[3];
 
@@ -197,16 +198,19 @@ module qf_st_strobe
   // Take the reference phase, the carrier lock and the real part of each sample
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      carrier_lock_q <= 1'b0;
+      carrier_lock_q  <= 1'b0;
+      phase_started_q <= 1'b0;
     end else if (sample_valid_i) begin
-      carrier_lock_q <= carrier_lock_i;
+      carrier_lock_q  <= carrier_lock_i;
+      phase_started_q <= 1'b1;
     end
   end
 
+  // The first sample after reset is its own previous one, so that its reference step is zero
   always_ff @(posedge clk_i) begin
     if (sample_valid_i) begin
       phase_now_q  <= sample_phase_i;
-      phase_prev_q <= phase_now_q;
+      phase_prev_q <= phase_started_q ? phase_now_q : sample_phase_i;
     end
     if (step_i == StepDecide) begin
       real_q[0] <= sample_real_i;
