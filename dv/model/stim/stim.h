@@ -97,6 +97,7 @@ struct Setup {
   double carrier_offset_hz = 0.0;
   double linewidth_hz = 0.0;     // phase noise as a Wiener process of this Lorentzian width
   std::vector<PhaseRamp> phase_ramps;  // common to the three channels
+  std::vector<PhaseRamp> carrier_ramps;  // the carrier alone, the bit boundaries stay
   double start_ns = 1000.0;      // first bit of the preamble at the antenna plane
   double field_on_ns = -1.0;     // field onset, below start_ns means at start_ns
   double field_off_ns = -1.0;    // field end, negative means never
@@ -140,6 +141,9 @@ class Generator {
   const Payload& payload_of(int64_t telegram) const;
 
   const Setup& setup() const { return setup_; }
+  // Add a carrier ramp while running. It must start after every sample already taken.
+  void add_carrier_ramp(const PhaseRamp& ramp) { setup_.carrier_ramps.push_back(ramp); }
+  double carrier_ramp(double t_tx) const;  // summed carrier ramps, in rad
   double noise_sigma(int channel) const { return sigma_[channel]; }
 
  private:

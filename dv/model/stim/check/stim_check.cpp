@@ -1,5 +1,6 @@
 // Stimulus generator self-checks
 
+#include <algorithm>
 #include <cmath>
 #include <complex>
 #include <cstring>
@@ -210,6 +211,48 @@ void check_phase_ramps(qf::Checker& checker) {
   }
 }
 
+void check_carrier_ramps(qf::Checker& checker) {
+  // A carrier ramp turns the carrier alone, so the boundaries keep their times and the carrier
+  // at each boundary stands at the ramp's share of its angle
+  for (double degrees : {180.0, -180.0, 90.0}) {
+    Setup setup;
+    std::mt19937_64 rng(37);
+    setup.telegrams = {random_payload(rng)};
+    setup.carrier_offset_hz = -5000.0;
+    setup.start_ns = 876.5;
+    setup.seed = 41;
+    for (auto& path : setup.path) path = AnalogPath::identity();
+    for (auto& ch : setup.channel) {
+      ch.noise = false;
+      ch.amplitude = 1.0;
+    }
+    Generator plain(setup);
+    const double period = plain.bit_period_ns();
+    const double ramp_start = setup.start_ns + 300.4 * period;
+    const double ramp_ns = 16.0 * period;
+    Generator ramped(setup);
+    ramped.add_carrier_ramp({ramp_start, ramp_ns, degrees});
+
+    // Walk the boundaries before, across and after the ramp
+    int moved = 0;
+    int wrong_level = 0;
+    int polarity = 1;
+    for (int64_t n = 1; n < 600; ++n) {
+      if (ramped.bit_value(n)) polarity = -polarity;
+      double tau = plain.boundary_ns(n);
+      if (std::abs(ramped.boundary_ns(n) - tau) > 1e-9 || ramped.bit_at(tau + 0.01) != n) ++moved;
+      double share = std::clamp((tau - ramp_start) / ramp_ns, 0.0, 1.0);
+      double expected = polarity * std::sin(share * degrees * kPi / 180.0);
+      if (std::abs(ramped.analog(0, tau) - expected) > 1e-6) ++wrong_level;
+    }
+    checker.progress("carrier ramp of %+.0f degrees: %d boundaries moved, %d boundaries off the ramped carrier",
+                     degrees, moved, wrong_level);
+    checker.check(moved == 0, "carrier ramp of %+.0f degrees moved %d boundaries", degrees, moved);
+    checker.check(wrong_level == 0, "carrier ramp of %+.0f degrees: carrier wrong at %d boundaries", degrees,
+                  wrong_level);
+  }
+}
+
 void check_noise(qf::Checker& checker) {
   // Measure the noise variance before onset
   Setup setup;
@@ -349,6 +392,8 @@ int main() {
   check_noisy_boundaries(checker);
   checker.progress("bit boundaries with a carrier phase ramp");
   check_phase_ramps(checker);
+  checker.progress("bit boundaries under a carrier ramp");
+  check_carrier_ramps(checker);
   checker.progress("noise");
   check_noise(checker);
   checker.progress("analog paths");
