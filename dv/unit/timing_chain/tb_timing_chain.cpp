@@ -1,6 +1,7 @@
 // Symbol timing through the channel chain
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <complex>
 #include <cstdint>
@@ -38,6 +39,19 @@ constexpr double kHoldEbn0Db = 6.2;
 constexpr double kHoldDropBits = 512.0;
 constexpr double kHoldRate = 1e-2;
 constexpr double kHoldCoarseTicks = 40.0;
+
+// Carrier ramps against the held bit timing. A locked stamp more than 20 ticks from its
+// boundary, plus the tick of a noise-free stamp, lies a candidate off. No bit may be marked
+// locked with its stamp a candidate off more than B bits after the first bit whose stamp lies a
+// candidate off (interface specification, Symbol timing, Watch of a confirmed candidate). The
+// return limit is the testbench's own, twice the latest first confirmation of the strobe study
+// at 6.2 dB.
+constexpr double kCandidateTicks = 20.0 + kNoiseFreeTicks;
+constexpr double kWatchBoundBits = 256.0;
+constexpr double kReturnLimitBits = 2048.0;
+constexpr long kGapFewestBits = 16;
+constexpr long kGapMostBits = 160;
+constexpr double kReferenceSign = 1.0;
 
 struct Passage {
   double offset_hz = 0.0;
@@ -84,6 +98,17 @@ struct Outcome {
   double locked_bit = -1.0;  // first stamp formed under lock on a confirmed candidate
   int slavings = 0;
   int moves = 0;
+};
+
+// Hooks into a running passage
+class Observer {
+ public:
+  virtual ~Observer() = default;
+  virtual void advance(qf::stim::Generator* generator, uint64_t cycle) = 0;
+  virtual void reference(uint64_t cycle, uint16_t phase) = 0;
+  virtual void moved() = 0;
+  virtual void stamp(const Stamp& stamp) = 0;
+  virtual bool done() const = 0;
 };
 
 double rms(const std::vector<double>& values) {
@@ -170,6 +195,7 @@ class Chain {
   void set_trace(bool trace) { trace_ = trace; }
   void set_quality_trace(bool trace) { quality_trace_ = trace; }
   void set_phase_record(std::vector<std::pair<double, uint16_t>>* record) { phase_record_ = record; }
+  void set_observer(Observer* observer) { observer_ = observer; }
 
   // Run one passage from reset and score every compensated stamp
   Outcome run(const Passage& passage) {
@@ -211,17 +237,21 @@ class Chain {
     bool have_level = false;
     bool was_locked = false;
     bool was_slaved = false;
+    bool was_carrier_locked = false;
     long last_boundary = -1000;
     unsigned last_quality = 0xFFFF;
     double coarse_minus_candidate = 0.0;
     double average_minus_candidate = 0.0;
-    while (cycle_ < end) {
+    while (cycle_ < end && !(observer_ != nullptr && observer_->done())) {
       uint64_t cycle = cycle_;
+      if (observer_ != nullptr) observer_->advance(&generator, cycle);
       bool strobe = cycle % kCyclesPerStrobe == 3;
       int code = strobe ? generator.sample(cycle)[0] : 0;
       tick(strobe, code);
       double bit_now = (static_cast<double>(cycle) * kTickNs - onset_ns) / period_ns;
       if (phase_record_ != nullptr && dut_->ref_valid_o) phase_record_->emplace_back(bit_now, dut_->ref_phase_o);
+      if (observer_ != nullptr && dut_->ref_valid_o) observer_->reference(cycle_, dut_->ref_phase_o);
+      if (observer_ != nullptr && dut_->st_moved_o) observer_->moved();
 
       if (dut_->cr_lock_o && outcome.cr_lock_bit < 0.0) outcome.cr_lock_bit = bit_now;
       if (dut_->st_lock_o && !was_locked) {
@@ -233,6 +263,10 @@ class Chain {
         outcome.st_lock_fall_bits.push_back(bit_now);
       }
       was_locked = dut_->st_lock_o;
+      if (trace_ && dut_->cr_lock_o != was_carrier_locked)
+        std::printf("carrier lock %s at bit %.1f\n", dut_->cr_lock_o ? "declared" : "lost", bit_now);
+      was_carrier_locked = dut_->cr_lock_o;
+      if (trace_ && !dut_->st_slaved_o && was_slaved) std::printf("strobe released at bit %.1f\n", bit_now);
       if (dut_->st_slaved_o && !was_slaved) {
         ++outcome.slavings;
         if (outcome.slaved_bit < 0.0) outcome.slaved_bit = bit_now;
@@ -276,6 +310,7 @@ class Chain {
       if (stamp.locked && outcome.locked_bit < 0.0) outcome.locked_bit = bit_now;
       stamp.sent = generator.bit_value(stamp.boundary);
       outcome.stamps.push_back(stamp);
+      if (observer_ != nullptr) observer_->stamp(stamp);
       if (trace_)
         std::printf("stamp boundary %ld bit %d error %+.3f level %d lock %d\n", stamp.boundary,
                     generator.bit_value(stamp.boundary), stamp.error_ticks, stamp.level, stamp.locked ? 1 : 0);
@@ -339,6 +374,7 @@ class Chain {
   bool trace_ = false;
   bool quality_trace_ = false;
   std::vector<std::pair<double, uint16_t>>* phase_record_ = nullptr;
+  Observer* observer_ = nullptr;
 };
 
 // Stamps while timing lock is asserted, from the given boundary on
@@ -767,6 +803,370 @@ void record_jitter(qf::Checker& checker, Chain& chain, const std::string& file, 
   checker.progress("wrote %s", file.c_str());
 }
 
+// Carrier phase ramps of half a turn that the carrier loop tracks while the bit timing stays
+// A tracked ramp turns the reference, and with it the slaved strobe, by one sample against the
+// true boundaries. Each ramp starts a random number of bits after the locked mark has returned,
+// so that every ramp meets a confirmed candidate at a random point of its windows. A ramp in the
+// sense of the offset takes the loop's frequency past its clamp of 6 kHz, where only the
+// proportional path follows it, so it is drawn longer than one against the offset.
+struct RampCase {
+  double ebn0_db = 12.0;
+  double offset_hz = 5000.0;
+  int ramps = 24;
+  double against_bits[2] = {16.0, 32.0};
+  double along_bits[2] = {32.0, 48.0};
+  uint64_t seed = 1;
+};
+
+struct RampRecord {
+  double start_bit = 0.0;  // antenna-plane position in bits from the first boundary
+  double length_bits = 0.0;
+  int direction = 1;
+  double anchor = 0.0;     // reference departure from its trend over the bits before the ramp
+  double half_bit = -1.0;  // reference a quarter turn on, so the strobe lies half a sample off
+  double first_off_bit = -1.0;  // first stamp a candidate off, locked or not
+  double settled_sum = 0.0;
+  long settled_count = 0;
+  bool settled = false;
+  double turn = 0.0;  // reference turn after the ramp, in half turns
+  double clear_bit = -1.0;
+  double return_bit = -1.0;
+  bool returned_off = false;
+  bool given_up = false;
+  bool reported = false;
+  int off_within = 0;
+  int off_late = 0;
+  int moves = 0;
+
+  bool tracked() const { return settled && std::fabs(turn) >= 0.5; }
+  bool closed() const { return settled && (return_bit >= 0.0 || given_up || (!tracked() && clear_bit < 0.0)); }
+  double point() const { return first_off_bit >= 0.0 ? first_off_bit : (half_bit >= 0.0 ? half_bit : start_bit); }
+};
+
+class RampWatch : public Observer {
+ public:
+  RampWatch(qf::Checker* checker, const RampCase& ramp_case, int lat_boundary, int analog_delay)
+      : checker_(checker), case_(ramp_case), rng_(ramp_case.seed * 7919 + 13), latency_(lat_boundary + analog_delay) {
+    slope_ = kReferenceSign * ramp_case.offset_hz / kIqRateHz * 65536.0;
+    gap_ = draw_gap();
+  }
+
+  void advance(qf::stim::Generator* generator, uint64_t cycle) override {
+    if (period_ns_ == 0.0) {
+      first_boundary_ns_ = generator->boundary_ns(0);
+      period_ns_ = generator->bit_period_ns();
+    }
+    if (!pending_) return;
+    pending_ = false;
+    measuring_ = false;
+
+    // Start the next ramp within a bit from now, so that no sample already taken changes
+    RampRecord ramp;
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    double start_ns = static_cast<double>(cycle) * kTickNs + unit(rng_) * period_ns_;
+    int later = counted(1);
+    int earlier = counted(-1);
+    ramp.direction = later < earlier ? 1 : (earlier < later ? -1 : (records_.size() % 2 == 0 ? 1 : -1));
+    const double* range = ramp.direction * case_.offset_hz > 0.0 ? case_.along_bits : case_.against_bits;
+    ramp.length_bits = range[0] + unit(rng_) * (range[1] - range[0]);
+    ramp.start_bit = (start_ns - first_boundary_ns_) / period_ns_;
+    double sum = 0.0;
+    for (double value : recent_) sum += value;
+    ramp.anchor = sum / static_cast<double>(recent_.size());
+    generator->add_carrier_ramp({start_ns, ramp.length_bits * period_ns_, ramp.direction * 180.0});
+    checker_->progress("ramp %zu: %+.0f degrees over %.1f bits from bit %.1f", records_.size(),
+                       ramp.direction * 180.0, ramp.length_bits, ramp.start_bit);
+    records_.push_back(ramp);
+    held_ = 0;
+    gap_ = draw_gap();
+  }
+
+  void reference(uint64_t cycle, uint16_t phase) override {
+    if (have_phase_) {
+      int step = static_cast<int16_t>(static_cast<uint16_t>(phase - last_phase_));
+      unwrapped_ += step;
+      if (measuring_) {
+        step_sum_ += step;
+        ++step_count_;
+      }
+    }
+    last_phase_ = phase;
+    have_phase_ = true;
+    double departure = static_cast<double>(unwrapped_) - slope_ * static_cast<double>(samples_);
+    recent_[static_cast<size_t>(samples_ % kAnchorSamples)] = departure;
+    ++samples_;
+    if (records_.empty() || period_ns_ == 0.0) return;
+
+    // Follow the reference of the ramp under way against the truth of its start
+    RampRecord& ramp = records_.back();
+    double bit = position(static_cast<double>(cycle) - latency_);
+    if (bit < ramp.start_bit) return;
+    double turned = ramp.direction * (departure - ramp.anchor);
+    if (ramp.half_bit < 0.0 && turned >= kQuarterTurn) ramp.half_bit = bit;
+    double end = ramp.start_bit + ramp.length_bits + kSettleBits;
+    if (!ramp.settled && bit >= end) {
+      ramp.settled_sum += turned;
+      ++ramp.settled_count;
+      if (bit >= end + kSettleSpanBits) {
+        ramp.settled = true;
+        ramp.turn = ramp.settled_sum / ramp.settled_count / kHalfTurn;
+      }
+    }
+  }
+
+  void moved() override {
+    if (!records_.empty() && records_.back().return_bit < 0.0) ++records_.back().moves;
+  }
+
+  void stamp(const Stamp& stamp) override {
+    // Count dropped or repeated bits from the first locked stamp on
+    if (seen_locked_ && stamp.boundary != last_boundary_ + 1 && ++steps_ <= 4)
+      checker_->progress("stamps step from boundary %ld to %ld", last_boundary_, stamp.boundary);
+    seen_locked_ = seen_locked_ || stamp.locked;
+    last_boundary_ = stamp.boundary;
+
+    bool off = std::fabs(stamp.error_ticks) > kCandidateTicks;
+    bool clear = was_locked_ && !stamp.locked;
+    bool cleared_off = last_locked_off_;
+    was_locked_ = stamp.locked;
+    locked_stamps_ += stamp.locked;
+    if (stamp.locked) last_locked_off_ = off;
+    double bit = static_cast<double>(stamp.boundary);
+    RampRecord* ramp = records_.empty() ? nullptr : &records_.back();
+    bool under_way = ramp != nullptr && bit >= ramp->start_bit;
+
+    // Place each locked stamp a candidate off against the first stamp off after its ramp
+    if (under_way && off && ramp->first_off_bit < 0.0) ramp->first_off_bit = bit;
+    if (stamp.locked && off) {
+      if (!under_way) {
+        if (++off_quiet_ <= 4)
+          checker_->progress("boundary %ld locked %+.1f ticks off with no ramp under way", stamp.boundary,
+                             stamp.error_ticks);
+      } else if (bit - ramp->point() > kWatchBoundBits) {
+        if (++ramp->off_late <= 2)
+          checker_->progress("ramp %zu: boundary %ld locked %+.1f ticks off, %.0f bits after the first stamp off",
+                             records_.size() - 1, stamp.boundary, stamp.error_ticks, bit - ramp->point());
+      } else {
+        ++ramp->off_within;
+      }
+    }
+
+    // Sort the clears of the locked mark
+    if (clear) {
+      if (!under_way || ramp->return_bit >= 0.0) {
+        if (!cleared_off) {
+          false_clear_bits_.push_back(bit);
+          checker_->progress("locked mark cleared at boundary %ld with the strobe on its candidate and no ramp "
+                             "under way", stamp.boundary);
+        }
+      } else if (ramp->clear_bit < 0.0) {
+        ramp->clear_bit = bit;
+      }
+    }
+    if (under_way && stamp.locked && ramp->clear_bit >= 0.0 && ramp->return_bit < 0.0) {
+      ramp->return_bit = bit;
+      ramp->returned_off = off;
+    }
+    if (under_way && !ramp->closed() && !ramp->given_up && bit - ramp->point() > kReturnLimitBits) {
+      ramp->given_up = true;
+      checker_->progress("ramp %zu: locked mark %s %.0f bits after the ramp", records_.size() - 1,
+                         ramp->clear_bit < 0.0 ? "never cleared" : "not back", kReturnLimitBits);
+    }
+    if (ramp != nullptr && ramp->closed() && !ramp->reported) report(records_.size() - 1);
+
+    // Arm the next ramp once the mark has held on its candidate for a random number of bits
+    bool quiet = ramp == nullptr || ramp->closed();
+    measuring_ = seen_locked_ && quiet && !pending_;
+    held_ = quiet && stamp.locked && !off ? held_ + 1 : 0;
+    if (!complete() && held_ >= gap_ && !pending_) pending_ = true;
+  }
+
+  bool done() const override { return complete() && !records_.empty() && records_.back().closed(); }
+
+  // Tracked ramps of one direction, or of both
+  int counted(int direction = 0) const {
+    int count = 0;
+    for (const RampRecord& ramp : records_)
+      count += ramp.closed() && ramp.tracked() && (direction == 0 || ramp.direction == direction);
+    return count;
+  }
+
+  bool complete() const { return 2 * std::min(counted(1), counted(-1)) >= case_.ramps; }
+
+  void finish(const Outcome& outcome) {
+    const char* label = case_.offset_hz > 0 ? "+5 kHz" : "-5 kHz";
+    char name[64];
+    std::snprintf(name, sizeof name, "%.1f dB %s", case_.ebn0_db, label);
+
+    // Sum the ramps that turned the reference, and so the strobe, by half a turn
+    int tracked = 0;
+    int untracked = 0;
+    int put_off = 0;
+    int early = 0;
+    int never_cleared = 0;
+    int not_back = 0;
+    int back_off = 0;
+    int off_within = 0;
+    int off_late = 0;
+    int without_move = 0;
+    std::vector<double> from_half;
+    std::vector<double> from_first;
+    std::vector<double> returns;
+    for (const RampRecord& ramp : records_) {
+      off_within += ramp.off_within;
+      off_late += ramp.off_late;
+      put_off += ramp.first_off_bit >= 0.0;
+      if (ramp.clear_bit >= 0.0 && ramp.return_bit < 0.0) ++not_back;
+      if (ramp.return_bit >= 0.0) {
+        back_off += ramp.returned_off;
+        without_move += ramp.tracked() && ramp.moves == 0;
+      }
+      if (!ramp.settled) continue;
+      if (!ramp.tracked()) {
+        ++untracked;
+        continue;
+      }
+      ++tracked;
+      if (ramp.clear_bit < 0.0) {
+        ++never_cleared;
+        continue;
+      }
+      if (ramp.half_bit >= 0.0) from_half.push_back(ramp.clear_bit - ramp.half_bit);
+      if (ramp.first_off_bit >= 0.0) from_first.push_back(ramp.clear_bit - ramp.first_off_bit);
+      early += ramp.half_bit < 0.0 || ramp.clear_bit < ramp.half_bit;
+      if (ramp.return_bit >= 0.0) returns.push_back(ramp.return_bit - ramp.point());
+    }
+    auto worst = [](const std::vector<double>& values) {
+      return values.empty() ? 0.0 : *std::max_element(values.begin(), values.end());
+    };
+    double mean_step = step_count_ ? static_cast<double>(step_sum_) / step_count_ : 0.0;
+    checker_->progress("%s: reference step %.3f units a sample over %ld samples between ramps (offset %.3f)", name,
+                       mean_step, step_count_, slope_);
+    checker_->progress("%s: %zu ramps, %d tracked by the carrier loop, %d not, %d put a stamp a candidate off; "
+                       "timing lock losses %d, %d moves",
+                       name, records_.size(), tracked, untracked, put_off, outcome.st_lock_falls, outcome.moves);
+    checker_->progress("%s: clear of the locked mark after the strobe lay half a sample off: worst %+.1f bits, "
+                       "median %+.1f, %d before it, %d never",
+                       name, worst(from_half), percentile(from_half, 0.5), early, never_cleared);
+    checker_->progress("%s: clear of the locked mark after the first stamp a candidate off: worst %+.1f bits, "
+                       "median %+.1f (bound %.0f bits)",
+                       name, worst(from_first), percentile(from_first, 0.5), kWatchBoundBits);
+    checker_->progress("%s: locked stamps a candidate off: %d within the bound, %d after it, %d with no ramp "
+                       "under way",
+                       name, off_within, off_late, off_quiet_);
+    checker_->progress("%s: %zu false clears in %ld locked stamps, mark back after a median %.1f and at most %.1f "
+                       "bits, %d not back, %d back off its candidate, %d back with no move seen",
+                       name, false_clear_bits_.size(), locked_stamps_, percentile(returns, 0.5), worst(returns),
+                       not_back, back_off, without_move);
+    checker_->progress("%s: %d dropped or repeated bits", name, steps_);
+    std::printf("ramp sums %s: ramps %d untracked %d from_half_worst %.1f from_first_worst %.1f off_within %d "
+                "off_late %d off_quiet %d false_clears %zu locked %ld never_cleared %d not_back %d back_off %d "
+                "steps %d\n",
+                name, tracked, untracked, worst(from_half), worst(from_first), off_within, off_late, off_quiet_,
+                false_clear_bits_.size(), locked_stamps_, never_cleared, not_back, back_off, steps_);
+
+    checker_->check(std::fabs(mean_step - slope_) < kTrendTolerance,
+                    "%s: reference steps %.3f units a sample between ramps, the offset gives %.3f", name,
+                    mean_step, slope_);
+    checker_->check(complete(), "%s: only %d and %d tracked ramps of each direction, %d needed in all", name,
+                    counted(1), counted(-1), case_.ramps);
+    checker_->check(off_late == 0, "%s: %d locked stamps a candidate off later than %.0f bits after the first stamp "
+                    "off", name, off_late, kWatchBoundBits);
+    checker_->check(off_quiet_ == 0, "%s: %d locked stamps a candidate off with no ramp under way", name,
+                    off_quiet_);
+    checker_->check(not_back == 0, "%s: locked mark not back within %.0f bits after %d ramps", name,
+                    kReturnLimitBits, not_back);
+    checker_->check(back_off == 0, "%s: locked mark back off its candidate after %d ramps", name, back_off);
+    checker_->check(steps_ == 0, "%s: %d dropped or repeated bits", name, steps_);
+    checker_->check(outcome.st_lock_falls == 0, "%s: %d timing lock losses", name, outcome.st_lock_falls);
+  }
+
+ private:
+  static constexpr double kTickNs = qf::stim::kTickNs;
+  static constexpr double kIqRateHz = 8.0e6;
+  static constexpr double kHalfTurn = 32768.0;
+  static constexpr double kQuarterTurn = 16384.0;
+  static constexpr size_t kAnchorSamples = 512;
+  static constexpr double kSettleBits = 48.0;
+  static constexpr double kSettleSpanBits = 16.0;
+  // The spans between ramps give the mean step to well under a unit a sample, although the
+  // reference wanders by some thousand units over each span at 6.2 dB
+  static constexpr double kTrendTolerance = 1.0;
+
+  double position(double antenna_cycle) const {
+    return (antenna_cycle * kTickNs - first_boundary_ns_) / period_ns_;
+  }
+
+  long draw_gap() { return std::uniform_int_distribution<long>(kGapFewestBits, kGapMostBits)(rng_); }
+
+  void report(size_t index) {
+    RampRecord& ramp = records_[index];
+    ramp.reported = true;
+    auto since = [](double bit, double from) { return bit < 0.0 || from < 0.0 ? -1.0 : bit - from; };
+    checker_->progress("ramp %zu: %+.0f degrees over %.1f bits from bit %.1f, reference turned %+.2f half turns; "
+                       "strobe half a sample off %.1f and first stamp off %.1f bits into it; mark cleared %.1f and "
+                       "back %.1f bits after that stamp; %d locked stamps a candidate off, %d moves",
+                       index, ramp.direction * 180.0, ramp.length_bits, ramp.start_bit, ramp.turn * ramp.direction,
+                       since(ramp.half_bit, ramp.start_bit), since(ramp.first_off_bit, ramp.start_bit),
+                       since(ramp.clear_bit, ramp.first_off_bit), since(ramp.return_bit, ramp.first_off_bit),
+                       ramp.off_within + ramp.off_late, ramp.moves);
+  }
+
+  qf::Checker* checker_;
+  RampCase case_;
+  std::mt19937_64 rng_;
+  double latency_;
+  double slope_ = 0.0;
+  double first_boundary_ns_ = 0.0;
+  double period_ns_ = 0.0;
+  std::vector<RampRecord> records_;
+  std::array<double, kAnchorSamples> recent_{};
+  long samples_ = 0;
+  uint16_t last_phase_ = 0;
+  bool have_phase_ = false;
+  long long unwrapped_ = 0;
+  bool measuring_ = false;
+  long long step_sum_ = 0;
+  long step_count_ = 0;
+  bool seen_locked_ = false;
+  long last_boundary_ = 0;
+  bool was_locked_ = false;
+  bool last_locked_off_ = false;
+  bool pending_ = false;
+  long held_ = 0;
+  long gap_ = 0;
+  int steps_ = 0;
+  int off_quiet_ = 0;
+  long locked_stamps_ = 0;
+  std::vector<double> false_clear_bits_;
+};
+
+void test_ramp(qf::Checker& checker, Chain& chain, const RampCase& ramp_case, long bits) {
+  Passage passage;
+  std::mt19937_64 rng(ramp_case.seed);
+  passage.offset_hz = ramp_case.offset_hz;
+  passage.noise = true;
+  passage.ebn0_db = ramp_case.ebn0_db;
+  passage.amplitude = ramp_case.ebn0_db < 10.0 ? 250.0 : 700.0;
+  passage.start_ns = 20000.0 + std::uniform_real_distribution<double>(0.0, 125.0)(rng);
+  passage.seed = ramp_case.seed;
+  passage.bits = static_cast<double>(bits);
+  checker.progress("%.1f dB %+.0f Hz: %d ramps of 180 degrees, over %.0f to %.0f bits against the offset and %.0f to "
+                   "%.0f bits along it, at most %ld bits, seed %llu",
+                   ramp_case.ebn0_db, ramp_case.offset_hz, ramp_case.ramps, ramp_case.against_bits[0],
+                   ramp_case.against_bits[1], ramp_case.along_bits[0], ramp_case.along_bits[1], bits,
+                   static_cast<unsigned long long>(ramp_case.seed));
+  RampWatch watch(&checker, ramp_case, chain.lat_boundary(), passage.analog_delay);
+  chain.set_observer(&watch);
+  Outcome outcome = chain.run(passage);
+  chain.set_observer(nullptr);
+  checker.progress("%.1f dB %+.0f Hz: carrier lock at bit %.1f, timing lock at bit %.1f, slaved at bit %.1f, first "
+                   "locked stamp at bit %.1f, %zu stamps",
+                   ramp_case.ebn0_db, ramp_case.offset_hz, outcome.cr_lock_bit, outcome.st_lock_bit,
+                   outcome.slaved_bit, outcome.locked_bit, outcome.stamps.size());
+  watch.finish(outcome);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -812,6 +1212,19 @@ int main(int argc, char** argv) {
     int positions = static_cast<int>(qf::plusarg(argc, argv, "positions", 40));
     for (double offset : {0.0, 5000.0, -5000.0})
       test_winding_exact(checker, chain, offset == 0.0 ? positions : positions / 8, offset);
+  } else if (test == "ramp") {
+    RampCase ramp_case;
+    ramp_case.ebn0_db = qf::plusarg(argc, argv, "ebn0_centi_db", 1200) / 100.0;
+    ramp_case.offset_hz = static_cast<double>(qf::plusarg(argc, argv, "offset_hz", 5000));
+    ramp_case.ramps = static_cast<int>(qf::plusarg(argc, argv, "ramps", 24));
+    // Take the ramps twice as slow at 6.2 dB, where the loop's noise slips most faster ones back
+    bool weak = ramp_case.ebn0_db < 10.0;
+    ramp_case.against_bits[0] = static_cast<double>(qf::plusarg(argc, argv, "against_shortest", weak ? 32 : 16));
+    ramp_case.against_bits[1] = static_cast<double>(qf::plusarg(argc, argv, "against_longest", weak ? 64 : 32));
+    ramp_case.along_bits[0] = static_cast<double>(qf::plusarg(argc, argv, "along_shortest", weak ? 64 : 32));
+    ramp_case.along_bits[1] = static_cast<double>(qf::plusarg(argc, argv, "along_longest", weak ? 96 : 48));
+    ramp_case.seed = static_cast<uint64_t>(qf::plusarg(argc, argv, "seed", 3000));
+    test_ramp(checker, chain, ramp_case, qf::plusarg(argc, argv, "bits", 12000));
   } else if (test == "jitter") {
     record_jitter(checker, chain, qf::plusarg_string(argc, argv, "jitter_file", "reference_jitter.txt"),
                   qf::plusarg(argc, argv, "samples", 8192));

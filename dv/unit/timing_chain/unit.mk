@@ -71,3 +71,29 @@ timing-strobe-study: $(BUILD)/loops/strobe_study
 	  $(BUILD)/loops/strobe_study $$(echo $$run | tr ',' ' ') || status=1; \
 	done 2>&1 | tee $(BUILD)/logs/timing-strobe-study.log; \
 	! grep -q "FAIL" $(BUILD)/logs/timing-strobe-study.log
+
+# Carrier ramps of half a turn against the held bit timing, each case in parts of about two
+# minutes: two parts of 26 ramps at 12 dB and three of 18 at 6.2 dB for each offset
+TIMING_CHAIN_RAMP_PARTS := plus0 plus1 minus0 minus1
+TIMING_CHAIN_RAMP_WEAK_PARTS := plus0 plus1 plus2 minus0 minus1 minus2
+TIMING_CHAIN_RAMP_TESTS := $(addprefix timing_chain_ramp.,$(TIMING_CHAIN_RAMP_PARTS)) \
+  $(addprefix timing_chain_ramp_weak.,$(TIMING_CHAIN_RAMP_WEAK_PARTS))
+UNIT_TESTS += $(TIMING_CHAIN_RAMP_TESTS)
+$(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_TOP := tb_timing_chain_top))
+$(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_BIN := timing_chain))
+$(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_FLIST := dv/unit/timing_chain/timing_chain.f))
+$(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_CPP := dv/unit/timing_chain/tb_timing_chain.cpp dv/model/stim/stim.cpp))
+$(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_DEPS := dv/model/stim/stim.h))
+
+TIMING_CHAIN_RAMP_ARGS := +test=ramp +ebn0_centi_db=1200 +ramps=26 +bits=12000
+TIMING_CHAIN_RAMP_WEAK_ARGS := +test=ramp +ebn0_centi_db=620 +ramps=18 +bits=12000
+timing_chain_ramp.plus0_ARGS := $(TIMING_CHAIN_RAMP_ARGS) +offset_hz=5000 +seed=3100
+timing_chain_ramp.plus1_ARGS := $(TIMING_CHAIN_RAMP_ARGS) +offset_hz=5000 +seed=3101
+timing_chain_ramp.minus0_ARGS := $(TIMING_CHAIN_RAMP_ARGS) +offset_hz=-5000 +seed=3150
+timing_chain_ramp.minus1_ARGS := $(TIMING_CHAIN_RAMP_ARGS) +offset_hz=-5000 +seed=3151
+timing_chain_ramp_weak.plus0_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=5000 +seed=3200
+timing_chain_ramp_weak.plus1_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=5000 +seed=3201
+timing_chain_ramp_weak.plus2_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=5000 +seed=3202
+timing_chain_ramp_weak.minus0_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=-5000 +seed=3250
+timing_chain_ramp_weak.minus1_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=-5000 +seed=3251
+timing_chain_ramp_weak.minus2_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=-5000 +seed=3252
