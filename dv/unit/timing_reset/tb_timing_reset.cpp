@@ -21,6 +21,14 @@ constexpr int kCyclesPerIqSample = 40;
 constexpr double kPi = 3.14159265358979323846;
 constexpr long kSyncFirstBit = 56;
 
+// A locked stamp more than 20 ticks from its boundary, plus the tick of a noise-free stamp, lies a
+// candidate off. No bit may be marked locked with its stamp a candidate off more than B bits after
+// the first bit whose stamp lies a candidate off (interface specification, Symbol timing, Watch of
+// a confirmed candidate).
+constexpr double kCandidateTicks = 21.0;
+constexpr double kWatchBoundBits = 256.0;
+constexpr int kQuarterTurn = 16384;
+
 struct Stamp {
   uint64_t cycle = 0;
   double antenna = 0.0;
@@ -48,6 +56,7 @@ class Bench {
   const qf::ChainConstants& chain() const { return chain_; }
   uint64_t cycle() const { return cycle_; }
   long samples() const { return sample_; }
+  double last_capture() const { return last_capture_; }
   double now() const { return static_cast<double>(cycle_ + time_offset_); }
 
   // Start a passage whose first sample reaches the unit a few cycles from now, with the sample
@@ -84,6 +93,7 @@ class Bench {
       dut_->ref_i_i = static_cast<int16_t>(std::lround(i));
       dut_->ref_q_i = static_cast<int16_t>(std::lround(q));
       dut_->ref_phase_i = static_cast<uint16_t>(ref.phase + offset);
+      last_capture_ = capture;
       ++sample_;
     }
     dut_->time_i = cycle_ + time_offset_;
@@ -116,6 +126,7 @@ class Bench {
   uint64_t first_valid_ = 0;
   uint64_t time_offset_ = 0x0000'7654'3210'0000ull;
   long sample_ = 0;
+  double last_capture_ = 0.0;
 };
 
 qf::TimingStimulusConfig clean_stimulus(double position, double offset_hz, long bits, uint64_t seed) {
@@ -163,13 +174,26 @@ std::vector<int> read_jitter(const std::string& file) {
   return values;
 }
 
+// Group delay of the front-end filter, from a sample's capture back to the antenna plane
+double chain_delay(const qf::ChainConstants& chain) {
+  return static_cast<double>(chain.lat_boundary - chain.lat_front_end - chain.lat_carrier);
+}
+
+// First sample at which the reference lies a quarter turn from where it stood at sample 0
+template <typename Jitter>
+long quarter_turn_sample(Jitter jitter, long samples) {
+  for (long sample = 0; sample < samples; ++sample)
+    if (std::abs(jitter(sample) - jitter(0)) >= kQuarterTurn) return sample;
+  return -1;
+}
+
 // Run one jitter case from reset and score the locked stamps from the sync word on
 // With settle set, a stamp whose estimate window held a sample with the reference beyond the
 // residual limit is not scored, and the stamps after such a stamp are held to the settling bound.
 template <typename Jitter>
 void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double offset_hz, uint64_t seed,
                   Jitter jitter, long skip_from = -1, long skip_to = -1, bool slaved = false, long bits = 400,
-                  bool settle = false) {
+                  bool settle = false, long watch_sample = -1) {
   auto stimulus = bench->start(clean_stimulus(2.3, offset_hz, bits, seed));
   bench->set_carrier_lock(slaved);
   Stamp stamp;
@@ -193,8 +217,19 @@ void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double o
   int over_bound = 0;
   long last_beyond_tick = -1;
   double least_margin = 1e9;
+  double fir_delay = chain_delay(bench->chain());
+  double half_bit = -1.0;
+  long first_off = -1;
+  int watch_within = 0;
+  int watch_late = 0;
+  int after_watch = 0;
   while (bench->cycle() < end) {
-    if (!bench->step(stimulus.get(), jitter, &stamp)) continue;
+    bool emitted = bench->step(stimulus.get(), jitter, &stamp);
+
+    // Place the sample at which the reference, and the slaved strobe with it, lies half a sample off
+    if (watch_sample >= 0 && half_bit < 0.0 && bench->samples() > watch_sample)
+      half_bit = (bench->last_capture() - fir_delay - stimulus->boundary_time(0)) / stimulus->bit_period();
+    if (!emitted) continue;
     was_slaved = was_slaved || bench->slaved();
 
     // Count dropped or repeated bits by the level's true boundary, which a stamp a candidate off
@@ -207,9 +242,27 @@ void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double o
       std::printf("%s: boundary %ld stamped %+.2f ticks off, lock %d, locked %d, slaved %d, sample %ld\n", name,
                   boundary, stamp.antenna - stimulus->boundary_time(boundary), stamp.lock ? 1 : 0,
                   stamp.locked ? 1 : 0, bench->slaved() ? 1 : 0, bench->samples());
+    double error = stamp.antenna - stimulus->boundary_time(boundary);
+    if (half_bit >= 0.0 && slaved && first_off < 0 && std::fabs(error) > kCandidateTicks) first_off = boundary;
     if (!(slaved ? stamp.locked : stamp.lock)) continue;
     if (boundary < kSyncFirstBit) continue;
-    double error = stamp.antenna - stimulus->boundary_time(boundary);
+
+    // Excuse a locked stamp a candidate off within the watch bound, and count any later one
+    if (half_bit >= 0.0 && slaved) {
+      if (first_off < 0 && std::fabs(error) > kCandidateTicks) first_off = boundary;
+      double reference = first_off >= 0 ? static_cast<double>(first_off) : half_bit;
+      bool late = boundary - reference > kWatchBoundBits;
+      if (std::fabs(error) > kCandidateTicks) {
+        if (!late) {
+          ++watch_within;
+        } else if (++watch_late <= 4) {
+          checker->progress("%s: boundary %ld locked %+.2f ticks off, %ld bits after the first stamp off", name,
+                            boundary, error, boundary - first_off);
+        }
+        continue;
+      }
+      after_watch += late;
+    }
     if (boundary >= skip_from && boundary < skip_to) {
       ++skipped;
       skipped_off += std::fabs(error) > 1.0;
@@ -250,6 +303,17 @@ void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double o
   }
   checker->progress("%s at %+.0f Hz: %d locked bits, worst stamp error %.2f ticks%s", name, offset_hz, checked, worst,
                     settle ? " before the walk" : "");
+  if (watch_sample >= 0) {
+    checker->progress("%s at %+.0f Hz: strobe half a sample off at bit %.1f, first stamp a candidate off at boundary "
+                      "%ld, %d locked stamps a candidate off within %.0f bits of it, %d later, %d locked stamps on "
+                      "their candidate after the bound",
+                      name, offset_hz, half_bit, first_off, watch_within, kWatchBoundBits, watch_late, after_watch);
+    checker->check(half_bit >= 0.0, "%s at %+.0f Hz: the reference never lay a quarter turn off", name, offset_hz);
+    checker->check(watch_late == 0, "%s at %+.0f Hz: %d locked stamps a candidate off later than %.0f bits after the "
+                   "strobe lay half a sample off", name, offset_hz, watch_late, kWatchBoundBits);
+    checker->check(after_watch > 100, "%s at %+.0f Hz: only %d locked stamps after the bound", name, offset_hz,
+                   after_watch);
+  }
   if (skip_from >= 0)
     checker->progress("%s at %+.0f Hz: %d of %d locked stamps from boundary %ld to %ld off by more than 1 tick", name,
                       offset_hz, skipped_off, skipped, skip_from, skip_to - 1);
@@ -269,6 +333,90 @@ void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double o
   checker->check(misplaced == 0, "%s at %+.0f Hz: %d stamps off by more than 1 tick", name, offset_hz, misplaced);
   checker->check(steps == 0, "%s at %+.0f Hz: %d dropped or repeated bits", name, offset_hz, steps);
   checker->check(was_slaved == slaved, "%s at %+.0f Hz: strobe %s", name, offset_hz, was_slaved ? "slaved" : "never slaved");
+  bench->set_carrier_lock(false);
+}
+
+// Drop carrier lock while the candidate is confirmed, then regain it, at eight points of a bit
+// The drop releases the strobe and withdraws the confirmation at that sample, so no bit whose
+// first sample reaches the unit while carrier lock is low may be marked locked, and the mark
+// returns only after the strobe is slaved and confirmed again.
+void check_release(qf::Checker* checker, Bench* bench, double offset_hz, uint64_t seed) {
+  const int drops = 8;
+  const long hold_bits = 40;
+  const long drop_bits = 50;
+  const long bits = 2400;
+  auto stimulus = bench->start(clean_stimulus(4.1, offset_hz, bits, seed));
+  Stamp stamp;
+  bench->set_carrier_lock(true);
+  bench->set_reset(true);
+  for (int i = 0; i < 20; ++i) bench->step(nullptr, no_jitter, &stamp);
+  bench->set_reset(false);
+  uint64_t end = bench->cycle() + static_cast<uint64_t>(bits * stimulus->bit_period());
+  double period = stimulus->bit_period();
+  double latency = bench->chain().lat_boundary;
+  int done = 0;
+  double drop_time = -1.0;
+  double regain_time = -1.0;
+  long run_start = -1;
+  long last_boundary = -1;
+  int steps = 0;
+  int locked_in_drop = 0;
+  int locked_total = 0;
+  int misplaced = 0;
+  int released = 0;
+  bool was_slaved = false;
+  while (bench->cycle() < end && done < drops) {
+    // Drop carrier lock a set part of a bit into each confirmed run, and raise it again
+    double now = bench->now();
+    if (run_start >= 0 && drop_time < 0.0 &&
+        now >= stimulus->boundary_time(run_start + hold_bits) + latency + period * done / drops) {
+      bench->set_carrier_lock(false);
+      drop_time = now;
+    }
+    if (drop_time >= 0.0 && regain_time < 0.0 && now >= drop_time + drop_bits * period) {
+      bench->set_carrier_lock(true);
+      regain_time = now;
+    }
+    bool emitted = bench->step(stimulus.get(), no_jitter, &stamp);
+    released += was_slaved && !bench->slaved() && drop_time >= 0.0;
+    was_slaved = bench->slaved();
+    if (!emitted) continue;
+
+    long boundary = stimulus->nearest_boundary(stamp.antenna);
+    if (last_boundary >= kSyncFirstBit && boundary != last_boundary + 1 && ++steps <= 4)
+      checker->progress("carrier lock drop: stamps step from boundary %ld to %ld", last_boundary, boundary);
+    last_boundary = boundary;
+    if (!stamp.locked) continue;
+    ++locked_total;
+    double error = stamp.antenna - stimulus->boundary_time(boundary);
+    if (std::fabs(error) > 1.0 && ++misplaced <= 4)
+      checker->progress("carrier lock drop: boundary %ld locked %+.2f ticks off", boundary, error);
+
+    // Sort the locked bits by when their first sample reached the unit against the drop
+    double first_sample = stimulus->boundary_time(boundary) + latency;
+    if (drop_time >= 0.0 && first_sample >= drop_time && (regain_time < 0.0 || first_sample < regain_time)) {
+      if (++locked_in_drop <= 4)
+        checker->progress("carrier lock drop %d: boundary %ld marked locked with carrier lock low", done, boundary);
+    } else if (regain_time >= 0.0 && first_sample >= regain_time) {
+      checker->progress("carrier lock drop %d at %d/%d of a bit: mark back at boundary %ld, %.1f bits after the regain",
+                        done, done, drops, boundary, (first_sample - regain_time) / period);
+      ++done;
+      drop_time = -1.0;
+      regain_time = -1.0;
+      run_start = boundary;
+    } else if (run_start < 0) {
+      run_start = boundary;
+    }
+  }
+  checker->progress("carrier lock drop at %+.0f Hz: %d of %d drops with the mark back, %d releases, %d locked bits, "
+                    "%d of them with carrier lock low",
+                    offset_hz, done, drops, released, locked_total, locked_in_drop);
+  checker->check(done == drops, "carrier lock drop: mark back after only %d of %d drops", done, drops);
+  checker->check(released >= done, "carrier lock drop: strobe released %d times in %d drops", released, done);
+  checker->check(locked_in_drop == 0, "carrier lock drop: %d bits marked locked with carrier lock low",
+                 locked_in_drop);
+  checker->check(misplaced == 0, "carrier lock drop: %d locked stamps off by more than 1 tick", misplaced);
+  checker->check(steps == 0, "carrier lock drop: %d dropped or repeated bits", steps);
   bench->set_carrier_lock(false);
 }
 
@@ -385,6 +533,10 @@ int main(int argc, char** argv) {
     if (sample < from) return 0;
     return static_cast<int>(std::min<long>(sample - from, 64) * 512);
   };
+  if (qf::plusarg(argc, argv, "release_only", 0) != 0) {
+    check_release(&checker, &bench, offset_hz, seed + 50);
+    return checker.finish();
+  }
   if (qf::plusarg(argc, argv, "reference_slip_only", 0) != 0) {
     check_jitter(&checker, &bench, "reference slip of 180 degrees", offset_hz, seed + 30, slip, -1, -1, false, 400,
                  true);
@@ -441,10 +593,19 @@ int main(int argc, char** argv) {
 
   // Walk the reference with the strobe slaved
   // The departure of the reference withdraws the confirmation before the strobe lies half a
-  // sample off, so every locked stamp must lie on its boundary.
+  // sample off, so every locked stamp must lie on its boundary. A walk over 16 bits stays below
+  // the departure limit, so the watch must clear the mark of the stamps a candidate off, and the
+  // stamps on their candidate are held to the settling bound.
   {
     check_jitter(&checker, &bench, "reference slip of 180 degrees while slaved", offset_hz, seed + 31, slip, -1,
-                 -1, true, 800);
+                 -1, true, 800, false, quarter_turn_sample(slip, 800 * 16));
+    auto slow_slip = [](long sample) {
+      long from = 200 * 16;
+      if (sample < from) return 0;
+      return static_cast<int>(std::min<long>(sample - from, 256) * 128);
+    };
+    check_jitter(&checker, &bench, "reference slip of 180 degrees over 16 bits while slaved", offset_hz, seed + 32,
+                 slow_slip, -1, -1, true, 800, true, quarter_turn_sample(slow_slip, 800 * 16));
   }
 
   // Jitter with the strobe slaved

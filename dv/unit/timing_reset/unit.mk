@@ -27,3 +27,12 @@ timing_reset_slip_offset_TOP := $(timing_reset_TOP)
 timing_reset_slip_offset_FLIST := $(timing_reset_FLIST)
 timing_reset_slip_offset_CPP := $(timing_reset_CPP)
 timing_reset_slip_offset_DEPS := $(timing_reset_DEPS)
+
+# A drop of carrier lock while the candidate is confirmed runs apart from the other cases
+UNIT_TESTS += timing_reset_release
+timing_reset_release_BIN := timing_reset
+timing_reset_release_ARGS := +seed=1 +jitter_offset=5000 +release_only=1
+timing_reset_release_TOP := $(timing_reset_TOP)
+timing_reset_release_FLIST := $(timing_reset_FLIST)
+timing_reset_release_CPP := $(timing_reset_CPP)
+timing_reset_release_DEPS := $(timing_reset_DEPS)
