@@ -640,11 +640,12 @@ Configuration (``cfg.st``)
        reversal
      - 8
    * - ``watch_log2`` (4 bits)
-     - Watch block length, 2^n counted reversals of a confirmed strobe
-     - 4
+     - Limit of a watch sum of a confirmed strobe, 2^n quarters of the running mean of
+       \|``ref_i.i``\|
+     - 5
    * - ``watch_margin`` (8 bits)
-     - Margin of a watch block's gate sums, in 1/64 of the running mean of \|``ref_i.i``\| per
-       counted reversal
+     - Margin subtracted from a watch sum at each counted reversal, in 1/64 of the running mean
+       of \|``ref_i.i``\|
      - 0
 
 Three channel fields are used (``cfg.chan[c]``), all in ticks and all with reset value 0:
@@ -872,7 +873,8 @@ each of these cases:
 
 * at a counted reversal at which either gate sum of the window so far reaches ``+8·a``,
 * at the end of a move window that moves the strobe,
-* at the end of a watch block whose gate sums show a displaced strobe (see Watch below),
+* at a counted reversal at which a watch sum reaches its limit (see Watch of a confirmed
+  candidate),
 * when the departure of the reference, the sum of ``d / 2048 - r`` over the samples of the running
   bit and the bit before it, reaches a quarter sample (4 units) either way, with r the mean
   reference step of Crossing loop as it stood before each sample. A confirmation window then opens
@@ -887,7 +889,8 @@ reach the confirming level. Near half a bit off both sums stay close to zero, an
 estimate rules such a strobe out. The departure follows the reference, and with it the slaved
 strobe, against the mean bit rate, so a walk of the reference by half a turn within about six
 bits withdraws the confirmation before the strobe lies half a sample off, where the stamps would
-change candidate. A slower walk is partly absorbed by r and can stay below the limit.
+change candidate. A slower walk is partly absorbed by r and can stay below the limit, and the
+watch of the confirmed candidate withdraws the confirmation instead.
 
 .. list-table:: Slaved strobe with the reset values (``make timing-strobe-study``, double-precision model, three channels at each of +5 and -5 kHz)
    :header-rows: 1
@@ -895,23 +898,27 @@ change candidate. A slower walk is partly absorbed by r and can stay below the l
    * - Case
      - Locked stamps
      - Locked stamps a candidate or more off
-     - Withdrawals on the right candidate
+     - Withdrawals on the right candidate by the gate or a departure
+     - Withdrawals on the right candidate by the watch
      - Larger gate sum per reversal on the right candidate, mean and sigma (1/64 amplitude)
      - Moves on the right candidate
    * - 6.2 dB, 52,000 bits
-     - 306,431
+     - 305,418
      - none
-     - 1
-     - -21.5 and 4.4 (6.7 sigma below the margin)
+     - none
+     - 11
+     - -21.5 and 4.3 (6.9 sigma below the margin)
      - none
    * - 6.2 dB, eight passages of 4,000 bits
-     - 156,697
+     - 156,016
      - none
-     - 2
-     - -21.4 and 4.3 (6.9 sigma)
+     - none
+     - 9
+     - -21.5 and 4.2 (7.0 sigma)
      - none
    * - 10 dB, 20,000 bits
      - 119,200
+     - none
      - none
      - none
      - -25.9 and 3.1 (10.9 sigma)
@@ -920,31 +927,33 @@ change candidate. A slower walk is partly absorbed by r and can stay below the l
      - 119,207
      - none
      - none
+     - none
      - -27.2 and 2.6 (13.8 sigma)
      - none
    * - 12 dB through the Q = 4 winding, 8,000 bits
-     - 46,344
+     - 46,203
      - none
      - none
+     - 1
      - -10.7 and 3.7 (5.0 sigma)
      - none
    * - 12 dB through the Q = 4 winding, four passages of 4,000 bits
-     - 90,337
+     - 90,163
      - none
-     - 1
-     - -10.9 and 3.6 (5.2 sigma)
+     - none
+     - 2
+     - -10.9 and 3.5 (5.4 sigma)
      - none
 
 No departure of the reference withdrew a confirmation in these runs. The first locked stamp came
 a median of 90 to 97 bits after slaving at 10 and 12 dB, 98 and 100 bits at 6.2 dB (24 slavings,
 at most 992 bits) and 114 and 129 bits through the winding (12 slavings, at most 278 bits).
 
-The same target displaced a locked strobe on the right candidate by one sample every 700 bits,
-without a move of the reference, as only a fault would do. All 158 displacements at 6.2 dB and
-162 at 12 dB were moved back by the first move, with a median delay of 141 to 146 bits and at most
-229 bits, and no first move went the wrong way. The gate withdrew each confirmation first, after
-about 67 locked stamps a candidate off. That is the delay of a withdrawal by the gate for an
-offset that the reference does not show.
+The same target displaced a locked strobe on the right candidate by one sample every 500 bits,
+without a move of the reference, as only a fault would do. All 220 displacements at 6.2 dB and
+228 at 12 dB were moved back by the first move of a confirmation or move window, with a median
+delay of 190 bits at 6.2 dB and 66 bits at 12 dB and at most 249 bits, and no first move went
+the wrong way. The watch withdrew each confirmation first (see Watch of a confirmed candidate).
 
 A window of 2^7 bits keeps a false move beyond six standard deviations at 6.2 dB (below 10^-9
 per window for a Gaussian sum) while a strobe one sample off is moved back within two windows.
@@ -971,14 +980,12 @@ The strobe stays slaved while ``carrier_lock_i`` is asserted:
 * A cycle slip of the carrier loop itself (a 180 degree walk of the reference against an
   unchanged carrier, from noise or a tracked phase ramp) adds a half turn to the sum of d, which
   moves the strobe by one sample while the boundaries stay. A walk within about six bits
-  withdraws the confirmation by the departure before the strobe lies half a sample off. The
-  confirmation window or the gate then moves the strobe back, and the candidate is confirmed
-  again. A slower walk is seen only by the gate sums, and the stamps between the point where the
-  strobe lies half a sample off and the withdrawal by the gate are marked locked a candidate off.
-  This is a limitation. With a walk over four bits every 700 bits at 12 dB and ±5 kHz, the
-  departure withdrew all 66 walks and no locked stamp was off. With walks over 16 bits the gate
-  withdrew all 66, after 66 locked stamps a candidate off per walk on average (4,333 in all,
-  ``make timing-strobe-study``).
+  withdraws the confirmation by the departure before the strobe lies half a sample off. A slower
+  walk is seen by the watch, which withdraws the confirmation within the bound of Watch of a
+  confirmed candidate. The confirmation window or the gate then moves the strobe back, and the
+  candidate is confirmed again. A carrier phase ramp that the bit boundaries follow and that the
+  carrier loop follows the other way displaces the strobe in the same way and is caught by the
+  watch too.
 * At 6.2 dB the strobe can be slaved with the crossing loop's boundary one or more samples from
   the true one. Such a candidate is not confirmed, because one gate sum rises for an offset of
   one to six samples and the reversal estimate lies more than two samples away near half a bit.
@@ -990,25 +997,118 @@ Watch of a confirmed candidate
 
 The move window's gate sums start from zero at its open and fall over up to 128 bits, so a strobe
 displaced late in a window needs many bits to raise them to the withdrawal level. While the
-candidate is confirmed, the strobe therefore also sums the two gate terms of every counted reversal
-(``-x_new · s`` and ``x_old · s``, as in the move window) over watch blocks of
-2^``watch_log2`` counted reversals, with ``A_w`` the sum of the running means a at those
-reversals. The first block opens at the counted reversal after the one that confirms the
-candidate, and each later block at the end of the one before. At the end of a block, with
-``W_late`` and ``W_early`` its sums, the confirmation is withdrawn when
+candidate is confirmed, two watch sums therefore follow the gate terms of every counted reversal,
+each with a floor at zero:
 
-``max(W_late, W_early) >= -watch_margin · A_w / 64``,
+``W_late = max(0, W_late - x_new · s - watch_margin · a / 64)``
 
-and ``watch_count`` adds one. A confirmation window then opens at the next sample and any pending
-move is cleared, as after a departure of the reference. A withdrawal by any other rule, a
-release or a restart ends the open block without a decision.
+``W_early = max(0, W_early + x_old · s - watch_margin · a / 64)``
 
-On the right candidate both sums fall by about 21/64 of a per reversal at 6.2 dB and 27/64 at
-12 dB, and on a strobe displaced by one candidate one of them rises by about as much. The watch
-therefore clears the locked mark of the bits within a stated bound after a displacement of the
-slaved strobe, whatever moved it (a cycle slip of the carrier loop, a carrier phase ramp that the
-loop tracks, a wrong move). The mark returns only when the candidate is confirmed again on the
-corrected strobe.
+where x_new, x_old and s are those of the move window and a is the running mean of
+\|``ref_i.i``\| at that reversal. The confirmation is withdrawn at the counted reversal at which
+either sum, so updated, reaches ``2^watch_log2 · a / 4`` (8·a at reset), and ``watch_count`` adds
+one. A confirmation window then opens at the next sample and any pending move is cleared, as after
+a departure of the reference. Both sums are zero while the candidate is not confirmed, and a
+withdrawal by any rule, a release or a restart clears them. The fields are read at each counted
+reversal.
+
+At one counted reversal the gate acts first. The reversal that confirms the candidate does not
+enter the watch sums, and neither does one at which the gate withdraws the confirmation, so
+``watch_count`` does not change then. When the strobe that ends a move window with a move is also
+a counted reversal, the move acts first: it withdraws the confirmation, the watch does not act,
+and the move is applied. A withdrawal by the watch and a departure of the reference at one sample
+count as a withdrawal by the watch. ``restart_i`` in the cycle of a watch decision cancels it.
+
+On the right candidate both gate terms have a mean of about -26/64 of a per reversal at 6.2 dB
+and -30/64 at 12 dB, with a sigma of 51/64 and 30/64, so each sum stays near zero. A strobe
+displaced by one candidate turns one term positive by about as much, and that sum climbs to the
+limit in about 20 counted reversals at reset. The watch therefore clears the locked mark within a
+bound after a displacement of the slaved strobe, whatever moved it: a cycle slip of the carrier
+loop, a carrier phase ramp that the loop tracks, or a wrong move. The mark returns only when the
+candidate is confirmed again on the corrected strobe. With the reset values, no bit is marked
+locked with its stamp a candidate off more than 128 reversals on air (bits sent as 1) after the
+first bit whose stamp lies a candidate off, and on random data more than 256 bits after it.
+Without reversals the watch sums do not change, so over a run of zeros no bound in bits holds.
+The framer's hold of the sync stamp's mark (see Hold of the locked mark) spans H = 3 ·
+2^``watch_log2`` reversals, 96 at reset, which covers the worst case measured below. The table
+gives the measured delays.
+
+.. list-table:: Watch with the reset values (``make timing-strobe-study``, double-precision model, three channels at each of +5 and -5 kHz, one event at a random point of every 500 bits, 16,000 bits, delays in bits from the first stamp a candidate off)
+   :header-rows: 1
+
+   * - Case
+     - Events that put a stamp a candidate off
+     - Clear of the mark, median and worst
+     - Last locked stamp a candidate off, worst, in bits and in reversals on air
+   * - Reference walk of half a turn over 4 bits, 12 dB
+     - 186 of 186
+     - 0 and 0 (the departure withdrew every one)
+     - none
+   * - Reference walk over 16 bits, 12 dB
+     - 186 of 186
+     - 34 and 68
+     - 67 and 28
+   * - Reference walk over 64 bits, 12 dB
+     - 186 of 186
+     - 46 and 80
+     - 79 and 36
+   * - Reference walk over 16 bits, 6.2 dB
+     - 186 of 186
+     - 32 and 84
+     - 83 and 40
+   * - Carrier-only ramp of 180° over 16 bits, 12 dB
+     - 72 of 186
+     - 29 and 54
+     - 53 and 27
+   * - Carrier-only ramp over 64 bits, 12 dB
+     - 186 of 186
+     - 47 and 84
+     - 83 and 40
+   * - Carrier-only ramp over 16 bits, 6.2 dB
+     - 11 of 186
+     - 34 and 58
+     - 57 and 31
+   * - Carrier-only ramp over 64 bits, 6.2 dB
+     - 174 of 186
+     - 34 and 394
+     - 110 and 57
+   * - Carrier ramp of 135° over one bit that the boundaries follow, 12 dB
+     - 144 of 144
+     - 34 and 58
+     - 57 and 29
+   * - The same, 6.2 dB
+     - 144 of 144
+     - 35 and 84
+     - 83 and 40
+   * - The same through the Q = 4 winding, 12 dB
+     - 144 of 144
+     - 58 and 182
+     - 181 and 91
+   * - Carrier-only ramp over 16 bits through the winding, 12 dB
+     - 50 of 186
+     - 64 and 145
+     - 144 and 64
+   * - Displacement of the strobe by one sample, 6.2 dB (20,000 bits)
+     - 220 of 220
+     - 35 and 127
+     - 126 and 55
+   * - The same, 12 dB (20,000 bits)
+     - 228 of 228
+     - 33 and 67
+     - 66 and 29
+
+A carrier-only ramp over 4 bits (62.5 kHz) put no stamp off in 186 events at 12 dB, and most
+ramps over 16 bits put none off either, because the carrier loop does not follow them as a slip.
+The one clear after 394 bits came after the strobe had returned to within half a sample of the
+boundaries by itself. In the runs without events, the watch withdrew a confirmation on the right
+candidate 11 times in 305,418 locked bits at 6.2 dB (3.6 per 10^5), 9 times in 156,016 in the
+eight passages at 6.2 dB (5.8 per 10^5), never in 238,407 at 10 and 12 dB, and 3 times in 136,366
+through the winding at 12 dB (2.2 per 10^5). A false withdrawal costs the locked mark of the bits
+until the candidate is confirmed again, about 90 bits. At 6.2 dB over 52,000 bits the watch cost
+1,013 of 306,431 locked stamps (0.33%). A limit of 4 running means halves the delays, but it
+withdrew 170 times per 10^5 locked bits at 6.2 dB. Blocks of 32 counted reversals, each judged
+against zero, cleared the mark a median of 51 bits after a walk over 16 bits and withdrew about 40
+times per 10^5 locked bits through the winding.
 
 Status (``status.st[c]``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1300,6 +1400,24 @@ are valid in that cycle.
      - Raw stamp of bit s-31, the first bit of the sync word
    * - ``stamp_locked``
      - ``bit_i.locked`` of bit s-31, so 1 when ``stamp`` was formed under timing lock
+   * - ``stamp_held``
+     - 1 when ``bit_i.locked`` was 1 on every bit from s-31 up to and including the bit that
+       carries the H-th hard 1 counted from bit s-31 (h(s-31) included), with H = 3 ·
+       2^``watch_log2_i``, limited to 1,023, and ``watch_log2_i`` taken in the cycle of the
+       ``bit_i.valid`` of the sync position s. It is 0 when the capture completes or ends before
+       that bit. See Hold of the locked mark below.
+
+Hold of the locked mark
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A stamp that is marked locked can still lie a candidate off, because the symbol timing clears the
+mark of a displaced strobe only within a bound counted in reversals (see Watch of a confirmed
+candidate). The framer therefore holds the sync stamp's mark over the reversals that follow it
+and reports the result as ``stamp_held``. A displacement of the strobe before or during the sync
+word is seen by the watch within the bound, so its sync stamp is never held. The hold ends long
+before the completion, so it adds no latency. H counts hard 1s, which are the reversals on air,
+because the watch counts reversals, and a telegram whose data has too few reversals after its sync
+word is not held. ``watch_log2_i`` is ``cfg.st.watch_log2``, used as it arrives.
 
 Status
 ~~~~~~
@@ -1433,15 +1551,15 @@ no record and pulses ``ev_reject``.
 Stamp comparison
 ~~~~~~~~~~~~~~~~
 
-The locked members of an accepted telegram are its agreeing members that have ``stamp_locked``
-set. Their stamps are compared in pairs. Two locked stamps agree when their distance (the signed
-64-bit difference) is at most ``stamp_tolerance`` ticks. A stamp a candidate (40 ticks) off then
-never agrees with one on its candidate, because stamps on their candidate lie within a few ticks
-of each other at the stamp target, while the tolerance stays below half a candidate.
+The locked members of an accepted telegram are its agreeing members whose completion has
+``stamp_locked`` set. A locked member is also held when its completion has ``stamp_held`` set
+(framer section, Hold of the locked mark). The locked members' stamps are compared in pairs. Two
+locked stamps agree when their distance (the signed 64-bit difference) is at most
+``stamp_tolerance`` ticks. Stamps on their candidate lie within a few ticks of each other, and the
+tolerance stays below half a candidate, so a stamp a candidate (40 ticks) off never agrees with
+one on its candidate.
 
-A locked member is apart when the comparison leaves its stamp out of the fused stamp or cannot
-decide between it and another one. The table gives the apart members and whether the fused stamp
-is trusted:
+A locked member is apart when the comparison leaves its stamp out:
 
 .. list-table::
    :header-rows: 1
@@ -1449,81 +1567,68 @@ is trusted:
    * - Locked members
      - Agreeing pairs among them
      - Apart
-     - Fused stamp trusted
    * - 3
      - 3 or 2
      - none
-     - yes
    * - 3
      - 1
      - the member outside the agreeing pair
-     - yes
    * - 3
      - 0
      - all three
-     - no
    * - 2
      - 1
      - none
-     - yes
    * - 2
      - 0
-     - both
-     - no
+     - the member that is not held when exactly one of the two is held, otherwise both
    * - 1 or 0
      - (no comparison)
      - none
-     - yes
 
-A member apart from an agreeing pair is decided by the majority of the locked members. Where no
-pair agrees, nothing decides which stamp is right, and the record says that its fused stamp is
-not trusted (``flags[FlagStampUntrusted]`` of the header). The apart members are in the header's
-``stamp_apart`` mask and in ``stamp_apart`` of the vote result, from which the safety monitor
-counts a stamp disagreement against each of them.
+A member apart from an agreeing pair is decided by the majority of the locked members. Between two
+locked members that disagree, the held one decides, because the other one's mark was cleared
+shortly after its sync word. Where nothing decides, both are apart. The apart members are in the
+header's ``stamp_apart`` mask and in ``stamp_apart`` of the vote result, from which the safety
+monitor counts a stamp disagreement against each of them.
 
 Fused stamp
 ~~~~~~~~~~~
 
-The fused stamp of an accepted telegram (record word W2) is the centre of the stamps of the locked
-members that are not apart, when there is one. With every locked member apart, it is the centre of
-the locked members' stamps. When no agreeing member has ``stamp_locked`` set, it is the centre of
-all the agreeing members' stamps.
+The fused stamp of an accepted telegram (record word W2) is the centre of the stamps of the held
+locked members that are not apart, when there is one. The record then says that the fused stamp
+is trusted. When there is none, the fused stamp is the centre of all the agreeing members'
+stamps, and the record says that it is not trusted (``flags[FlagStampUntrusted]`` of the header
+and ``stamp_untrusted`` of the vote result). This covers a telegram whose members were all
+stamped before timing lock, as the first telegram after field onset is, a telegram whose locked
+stamps were not held, as after a carrier phase ramp common to all channels, and a comparison that
+nothing decides.
 
 .. list-table::
    :header-rows: 1
 
-   * - Agreeing members
-     - Of them locked
+   * - Held locked members that are not apart
      - Fused stamp
+     - Trusted
    * - 3
-     - 3, at least two pairs agreeing
      - Median of the three
-   * - 3
-     - 3, one pair agreeing
-     - Mean of the agreeing pair
-   * - 3
-     - 3, no pair agreeing
-     - Median of the three (not trusted)
-   * - 3
-     - 2, agreeing
-     - Mean of the two locked stamps
-   * - 3 or 2
-     - 2, not agreeing
-     - Mean of the two locked stamps (not trusted)
-   * - 3 or 2
-     - 1
-     - The locked member's own stamp
-   * - 3 or 2
-     - 0
-     - Median of three or mean of two, over all of them
+     - yes
+   * - 2
+     - Mean of the two
+     - yes
+   * - 1
+     - Its own stamp
+     - yes
+   * - 0
+     - Median of three or mean of two over every agreeing member, or the single one
+     - no
 
-Pre-lock stamps are left out because a mean of two moves by half of any error.
-One stamp a candidate off puts a two-member fused stamp 20 ticks (62.5 ns) off.
-The header's ``prelock`` mask holds the members whose completion had
-``stamp_locked`` clear, and W3 to W5 still carry every joined channel's own
-stamp, pre-lock ones included, so you can form another estimate from the record
-if you need one. A record whose fused stamp is not trusted should not be used for
-odometry without that check.
+A stamp formed before timing lock, or not held, can lie a candidate off, and a mean of two moves
+by half of any error, so such stamps are left out while a held one is at hand. Use W2 for
+odometry only when the untrusted flag is clear. The header's ``prelock`` mask holds the members
+that are not held locked (``stamp_locked`` or ``stamp_held`` clear), and W3 to W5 still carry
+every joined channel's own stamp, so you can form another estimate from the record if you need
+one.
 
 Result and expected words
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1556,7 +1661,8 @@ values in that cycle only.
    * - ``stamp_apart``
      - The apart members of an accepted telegram (see Stamp comparison), 0 for a rejected group
    * - ``stamp_untrusted``
-     - The accepted telegram's fused stamp is not trusted, 0 for a rejected group
+     - The accepted telegram's fused stamp is not trusted (see Fused stamp), 0 for a rejected
+       group
 
 In every cycle of the first pass in which the members' words are read, ``expect_read_o.enable``
 is high and ``expect_read_o.word`` carries the same word number as the members' reads, 0 to 15.
@@ -1966,7 +2072,7 @@ Every record starts with a header word.
      - record sequence number, counting every record built, dropped ones included
    * - 37:32
      - flags
-     - telegram: bit 0 set for a self-test telegram outside a self-test, bit 1 set when the fused stamp is not trusted (voter section, Stamp comparison). Passage: bit 0 set when the centre is valid.
+     - telegram: bit 0 set for a self-test telegram outside a self-test, bit 1 set when the fused stamp is not trusted (voter section, Fused stamp). Passage: bit 0 set when the centre is valid.
    * - 31:29
      - member
      - channels in the vote, or channels that entered the passage
@@ -1984,10 +2090,10 @@ Every record starts with a header word.
      - channels that joined but lay outside the join tolerance
    * - 16:14
      - prelock
-     - telegram: members whose sync stamp was formed before timing lock (``stamp_locked`` clear). Passage: zero.
+     - telegram: members whose sync stamp is not held locked (``stamp_locked`` or ``stamp_held`` clear, voter section, Fused stamp). Passage: zero.
    * - 13:11
      - stamp_apart
-     - telegram: locked members whose stamp was left out of the fused stamp or disagrees with the other locked stamp (voter section, Stamp comparison). Passage: zero.
+     - telegram: locked members whose stamp the comparison left out (voter section, Stamp comparison). Passage: zero.
    * - 10:0
      - reserved
      - zero
@@ -2002,9 +2108,9 @@ Channel ``c`` is bit ``c`` of each three-bit mask.
    * - W0
      - header
    * - W1
-     - bits 63:32 the received CRC of the accepted copy, bits 10:8 the channels whose sync stamp was formed before timing lock (channel c in bit 8 + c, zero for a channel that did not join), bits 5:0 the sync errors of channels 2, 1, 0 (two bits each, channel 0 in bits 1:0)
+     - bits 63:32 the received CRC of the accepted copy, bits 10:8 the channels whose sync stamp is not held locked (channel c in bit 8 + c, zero for a channel that did not join), bits 5:0 the sync errors of channels 2, 1, 0 (two bits each, channel 0 in bits 1:0)
    * - W2
-     - fused timestamp of the sync word's first bit boundary, from the locked agreeing members that are not apart when there is one (voter section, Fused stamp)
+     - fused timestamp of the sync word's first bit boundary, from the held locked members that are not apart when there is one (voter section, Fused stamp)
    * - W3 to W5
      - timestamps of channels 0, 1 and 2 (zero for a channel that did not join)
    * - W6
@@ -2703,8 +2809,8 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - WATCH_LOG2
      - 7:4
      - RW
-     - 0x4
-     - Watch block of a confirmed strobe, log2 of counted reversals (cfg.st.watch_log2)
+     - 0x5
+     - Watch limit of a confirmed strobe, log2 of quarter running mean magnitudes (cfg.st.watch_log2)
    * -
      -
      - MOVE_WINDOW_LOG2
@@ -2725,7 +2831,7 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - 31:24
      - RW
      - 0x0
-     - Watch margin in 1/64 of the running mean magnitude per counted reversal (cfg.st.watch_margin)
+     - Watch margin subtracted per counted reversal, in 1/64 of the running mean magnitude (cfg.st.watch_margin)
    * - 0x17C
      - VOTE_CFG
      - WINDOW_CYCLES
@@ -4340,8 +4446,8 @@ cycle and channel for each count.
 
 A joined channel with a failed CRC in an accepted group adds to both crc and missing. The stamp
 count follows the voter's apart mask (voter section, Stamp comparison), so a locked stamp left out
-by the majority counts against its own channel only, while two or three locked stamps with no
-agreeing pair count against every one of them, because nothing decides which is wrong. The stamp
+by the majority or by the other member's hold counts against its own channel only, while locked
+stamps that nothing decides between count against every one of them. The stamp
 count does not wait for the channel's open state, because a locked stamp comes only from a channel
 that decodes. Lock loss
 and CRC events outside the channel's own open state are never counted, because a channel that
