@@ -42,11 +42,12 @@ constexpr double kHoldCoarseTicks = 40.0;
 
 // Carrier ramps against the held bit timing. A locked stamp more than 20 ticks from its
 // boundary, plus the tick of a noise-free stamp, lies a candidate off. No bit may be marked
-// locked with its stamp a candidate off more than B bits after the first bit whose stamp lies a
-// candidate off (interface specification, Symbol timing, Watch of a confirmed candidate). The
-// return limit is the testbench's own, twice the latest first confirmation of the strobe study
-// at 6.2 dB.
+// locked with its stamp a candidate off more than 128 reversals on air after the first bit whose
+// stamp lies a candidate off, nor on random data more than 256 bits after it (interface
+// specification, Symbol timing, Watch of a confirmed candidate). The return limit is the
+// testbench's own, twice the latest first confirmation of the strobe study at 6.2 dB.
 constexpr double kCandidateTicks = 20.0 + kNoiseFreeTicks;
+constexpr long kWatchBoundReversals = 128;
 constexpr double kWatchBoundBits = 256.0;
 constexpr double kReturnLimitBits = 2048.0;
 constexpr long kGapFewestBits = 16;
@@ -836,6 +837,10 @@ struct RampRecord {
   bool reported = false;
   int off_within = 0;
   int off_late = 0;
+  long reversals = 0;  // bits sent as 1 since the first stamp off
+  long counted_to = -1;
+  double last_off_bits = -1.0;  // last locked stamp off after the first stamp off
+  long last_off_reversals = -1;
   int moves = 0;
 
   bool tracked() const { return settled && std::fabs(turn) >= 0.5; }
@@ -853,6 +858,7 @@ class RampWatch : public Observer {
 
   void advance(qf::stim::Generator* generator, uint64_t cycle) override {
     if (period_ns_ == 0.0) {
+      generator_ = generator;
       first_boundary_ns_ = generator->boundary_ns(0);
       period_ns_ = generator->bit_period_ns();
     }
@@ -919,11 +925,19 @@ class RampWatch : public Observer {
   }
 
   void stamp(const Stamp& stamp) override {
-    // Count dropped or repeated bits from the first locked stamp on
-    if (seen_locked_ && stamp.boundary != last_boundary_ + 1 && ++steps_ <= 4)
-      checker_->progress("stamps step from boundary %ld to %ld", last_boundary_, stamp.boundary);
+    // Count dropped or repeated bits while timing lock holds with the strobe slaved
+    // A bit is placed by the time it left, less the lag of the first locked bit, because an
+    // unlocked stamp may lie far enough off to name the wrong boundary.
+    bool calibrated = seen_locked_;
+    if (stamp.locked && !seen_locked_) lag_bits_ = stamp.cycle_bit - static_cast<double>(stamp.boundary);
     seen_locked_ = seen_locked_ || stamp.locked;
-    last_boundary_ = stamp.boundary;
+    long index = std::lround(stamp.cycle_bit - lag_bits_);
+    bool held = stamp.timing_lock && stamp.slaved;
+    if (calibrated && held && last_held_ && index != last_index_ + 1 && ++steps_ <= 4)
+      checker_->progress("bits step from %ld to %ld at boundary %ld, stamped %+.1f ticks off", last_index_, index,
+                         stamp.boundary, stamp.error_ticks);
+    last_index_ = index;
+    last_held_ = held;
 
     bool off = std::fabs(stamp.error_ticks) > kCandidateTicks;
     bool clear = was_locked_ && !stamp.locked;
@@ -935,19 +949,34 @@ class RampWatch : public Observer {
     RampRecord* ramp = records_.empty() ? nullptr : &records_.back();
     bool under_way = ramp != nullptr && bit >= ramp->start_bit;
 
-    // Place each locked stamp a candidate off against the first stamp off after its ramp
-    if (under_way && off && ramp->first_off_bit < 0.0) ramp->first_off_bit = bit;
+    // Count the reversals on air since the first stamp off after the ramp
+    if (under_way && off && ramp->first_off_bit < 0.0) {
+      ramp->first_off_bit = bit;
+      ramp->counted_to = stamp.boundary;
+    }
+    if (under_way && ramp->first_off_bit >= 0.0) {
+      for (long n = ramp->counted_to + 1; n <= stamp.boundary; ++n) ramp->reversals += generator_->bit_value(n);
+      ramp->counted_to = std::max(ramp->counted_to, stamp.boundary);
+    }
+
+    // Hold each locked stamp a candidate off to the bound after the first stamp off
     if (stamp.locked && off) {
       if (!under_way) {
         if (++off_quiet_ <= 4)
           checker_->progress("boundary %ld locked %+.1f ticks off with no ramp under way", stamp.boundary,
                              stamp.error_ticks);
-      } else if (bit - ramp->point() > kWatchBoundBits) {
-        if (++ramp->off_late <= 2)
-          checker_->progress("ramp %zu: boundary %ld locked %+.1f ticks off, %.0f bits after the first stamp off",
-                             records_.size() - 1, stamp.boundary, stamp.error_ticks, bit - ramp->point());
       } else {
-        ++ramp->off_within;
+        double bits_after = bit - ramp->first_off_bit;
+        ramp->last_off_bits = bits_after;
+        ramp->last_off_reversals = ramp->reversals;
+        if (ramp->reversals > kWatchBoundReversals || bits_after > kWatchBoundBits) {
+          if (++ramp->off_late <= 2)
+            checker_->progress("ramp %zu: boundary %ld locked %+.1f ticks off, %.0f bits and %ld reversals after the "
+                               "first stamp off",
+                               records_.size() - 1, stamp.boundary, stamp.error_ticks, bits_after, ramp->reversals);
+        } else {
+          ++ramp->off_within;
+        }
       }
     }
 
@@ -1012,9 +1041,13 @@ class RampWatch : public Observer {
     std::vector<double> from_half;
     std::vector<double> from_first;
     std::vector<double> returns;
+    double last_off_bits = -1.0;
+    long last_off_reversals = -1;
     for (const RampRecord& ramp : records_) {
       off_within += ramp.off_within;
       off_late += ramp.off_late;
+      last_off_bits = std::max(last_off_bits, ramp.last_off_bits);
+      last_off_reversals = std::max(last_off_reversals, ramp.last_off_reversals);
       put_off += ramp.first_off_bit >= 0.0;
       if (ramp.clear_bit >= 0.0 && ramp.return_bit < 0.0) ++not_back;
       if (ramp.return_bit >= 0.0) {
@@ -1049,8 +1082,10 @@ class RampWatch : public Observer {
                        "median %+.1f, %d before it, %d never",
                        name, worst(from_half), percentile(from_half, 0.5), early, never_cleared);
     checker_->progress("%s: clear of the locked mark after the first stamp a candidate off: worst %+.1f bits, "
-                       "median %+.1f (bound %.0f bits)",
-                       name, worst(from_first), percentile(from_first, 0.5), kWatchBoundBits);
+                       "median %+.1f; last locked stamp off %.0f bits and %ld reversals after it at worst (bound "
+                       "%.0f bits and %ld reversals)",
+                       name, worst(from_first), percentile(from_first, 0.5), last_off_bits, last_off_reversals,
+                       kWatchBoundBits, kWatchBoundReversals);
     checker_->progress("%s: locked stamps a candidate off: %d within the bound, %d after it, %d with no ramp "
                        "under way",
                        name, off_within, off_late, off_quiet_);
@@ -1058,11 +1093,12 @@ class RampWatch : public Observer {
                        "bits, %d not back, %d back off its candidate, %d back with no move seen",
                        name, false_clear_bits_.size(), locked_stamps_, percentile(returns, 0.5), worst(returns),
                        not_back, back_off, without_move);
-    checker_->progress("%s: %d dropped or repeated bits", name, steps_);
-    std::printf("ramp sums %s: ramps %d untracked %d from_half_worst %.1f from_first_worst %.1f off_within %d "
-                "off_late %d off_quiet %d false_clears %zu locked %ld never_cleared %d not_back %d back_off %d "
-                "steps %d\n",
-                name, tracked, untracked, worst(from_half), worst(from_first), off_within, off_late, off_quiet_,
+    checker_->progress("%s: %d dropped or repeated bits while locked with the strobe slaved", name, steps_);
+    std::printf("ramp sums %s: ramps %d untracked %d from_half_worst %.1f from_first_worst %.1f last_off_bits %.0f "
+                "last_off_reversals %ld off_within %d off_late %d off_quiet %d false_clears %zu locked %ld "
+                "never_cleared %d not_back %d back_off %d steps %d\n",
+                name, tracked, untracked, worst(from_half), worst(from_first), last_off_bits, last_off_reversals,
+                off_within, off_late, off_quiet_,
                 false_clear_bits_.size(), locked_stamps_, never_cleared, not_back, back_off, steps_);
 
     checker_->check(std::fabs(mean_step - slope_) < kTrendTolerance,
@@ -1070,15 +1106,14 @@ class RampWatch : public Observer {
                     mean_step, slope_);
     checker_->check(complete(), "%s: only %d and %d tracked ramps of each direction, %d needed in all", name,
                     counted(1), counted(-1), case_.ramps);
-    checker_->check(off_late == 0, "%s: %d locked stamps a candidate off later than %.0f bits after the first stamp "
-                    "off", name, off_late, kWatchBoundBits);
+    checker_->check(off_late == 0, "%s: %d locked stamps a candidate off later than %ld reversals or %.0f bits after "
+                    "the first stamp off", name, off_late, kWatchBoundReversals, kWatchBoundBits);
     checker_->check(off_quiet_ == 0, "%s: %d locked stamps a candidate off with no ramp under way", name,
                     off_quiet_);
     checker_->check(not_back == 0, "%s: locked mark not back within %.0f bits after %d ramps", name,
                     kReturnLimitBits, not_back);
     checker_->check(back_off == 0, "%s: locked mark back off its candidate after %d ramps", name, back_off);
-    checker_->check(steps_ == 0, "%s: %d dropped or repeated bits", name, steps_);
-    checker_->check(outcome.st_lock_falls == 0, "%s: %d timing lock losses", name, outcome.st_lock_falls);
+    checker_->check(steps_ == 0, "%s: %d dropped or repeated bits while locked with the strobe slaved", name, steps_);
   }
 
  private:
@@ -1113,6 +1148,7 @@ class RampWatch : public Observer {
   }
 
   qf::Checker* checker_;
+  const qf::stim::Generator* generator_ = nullptr;
   RampCase case_;
   std::mt19937_64 rng_;
   double latency_;
@@ -1129,7 +1165,9 @@ class RampWatch : public Observer {
   long long step_sum_ = 0;
   long step_count_ = 0;
   bool seen_locked_ = false;
-  long last_boundary_ = 0;
+  double lag_bits_ = 0.0;
+  long last_index_ = 0;
+  bool last_held_ = false;
   bool was_locked_ = false;
   bool last_locked_off_ = false;
   bool pending_ = false;

@@ -22,10 +22,11 @@ constexpr double kPi = 3.14159265358979323846;
 constexpr long kSyncFirstBit = 56;
 
 // A locked stamp more than 20 ticks from its boundary, plus the tick of a noise-free stamp, lies a
-// candidate off. No bit may be marked locked with its stamp a candidate off more than B bits after
-// the first bit whose stamp lies a candidate off (interface specification, Symbol timing, Watch of
-// a confirmed candidate).
+// candidate off. No bit may be marked locked with its stamp a candidate off more than 128
+// reversals on air after the first bit whose stamp lies a candidate off, nor on random data more
+// than 256 bits after it (interface specification, Symbol timing, Watch of a confirmed candidate).
 constexpr double kCandidateTicks = 21.0;
+constexpr long kWatchBoundReversals = 128;
 constexpr double kWatchBoundBits = 256.0;
 constexpr int kQuarterTurn = 16384;
 
@@ -220,6 +221,8 @@ void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double o
   double fir_delay = chain_delay(bench->chain());
   double half_bit = -1.0;
   long first_off = -1;
+  long reversals = 0;
+  long last_off = -1;
   int watch_within = 0;
   int watch_late = 0;
   int after_watch = 0;
@@ -244,6 +247,7 @@ void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double o
                   stamp.locked ? 1 : 0, bench->slaved() ? 1 : 0, bench->samples());
     double error = stamp.antenna - stimulus->boundary_time(boundary);
     if (half_bit >= 0.0 && slaved && first_off < 0 && std::fabs(error) > kCandidateTicks) first_off = boundary;
+    if (first_off >= 0 && boundary > first_off) reversals += stimulus->bit_value(boundary);
     if (!(slaved ? stamp.locked : stamp.lock)) continue;
     if (boundary < kSyncFirstBit) continue;
 
@@ -251,13 +255,14 @@ void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double o
     if (half_bit >= 0.0 && slaved) {
       if (first_off < 0 && std::fabs(error) > kCandidateTicks) first_off = boundary;
       double reference = first_off >= 0 ? static_cast<double>(first_off) : half_bit;
-      bool late = boundary - reference > kWatchBoundBits;
+      bool late = boundary - reference > kWatchBoundBits || reversals > kWatchBoundReversals;
       if (std::fabs(error) > kCandidateTicks) {
+        last_off = boundary;
         if (!late) {
           ++watch_within;
         } else if (++watch_late <= 4) {
-          checker->progress("%s: boundary %ld locked %+.2f ticks off, %ld bits after the first stamp off", name,
-                            boundary, error, boundary - first_off);
+          checker->progress("%s: boundary %ld locked %+.2f ticks off, %ld bits and %ld reversals after the first "
+                            "stamp off", name, boundary, error, boundary - first_off, reversals);
         }
         continue;
       }
@@ -305,12 +310,13 @@ void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double o
                     settle ? " before the walk" : "");
   if (watch_sample >= 0) {
     checker->progress("%s at %+.0f Hz: strobe half a sample off at bit %.1f, first stamp a candidate off at boundary "
-                      "%ld, %d locked stamps a candidate off within %.0f bits of it, %d later, %d locked stamps on "
-                      "their candidate after the bound",
-                      name, offset_hz, half_bit, first_off, watch_within, kWatchBoundBits, watch_late, after_watch);
+                      "%ld, last locked one at %ld, %d locked stamps a candidate off within the bound, %d later, %d "
+                      "locked stamps on their candidate after the bound",
+                      name, offset_hz, half_bit, first_off, last_off, watch_within, watch_late, after_watch);
     checker->check(half_bit >= 0.0, "%s at %+.0f Hz: the reference never lay a quarter turn off", name, offset_hz);
-    checker->check(watch_late == 0, "%s at %+.0f Hz: %d locked stamps a candidate off later than %.0f bits after the "
-                   "strobe lay half a sample off", name, offset_hz, watch_late, kWatchBoundBits);
+    checker->check(watch_late == 0, "%s at %+.0f Hz: %d locked stamps a candidate off later than %ld reversals or %.0f "
+                   "bits after the first stamp off", name, offset_hz, watch_late, kWatchBoundReversals,
+                   kWatchBoundBits);
     checker->check(after_watch > 100, "%s at %+.0f Hz: only %d locked stamps after the bound", name, offset_hz,
                    after_watch);
   }
