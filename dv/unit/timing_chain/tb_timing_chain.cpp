@@ -843,8 +843,10 @@ struct RampRecord {
   long last_off_reversals = -1;
   int moves = 0;
 
-  bool tracked() const { return settled && std::fabs(turn) >= 0.5; }
-  bool closed() const { return settled && (return_bit >= 0.0 || given_up || (!tracked() && clear_bit < 0.0)); }
+  // The loop at 6.2 dB can slip a further half turn or more on top of a ramp
+  bool displaced() const { return settled && std::fabs(turn) >= 0.5; }
+  bool tracked() const { return displaced() && std::fabs(turn) < 1.5; }
+  bool closed() const { return settled && (return_bit >= 0.0 || given_up || (!displaced() && clear_bit < 0.0)); }
   double point() const { return first_off_bit >= 0.0 ? first_off_bit : (half_bit >= 0.0 ? half_bit : start_bit); }
 };
 
@@ -1030,6 +1032,7 @@ class RampWatch : public Observer {
     // Sum the ramps that turned the reference, and so the strobe, by half a turn
     int tracked = 0;
     int untracked = 0;
+    int further = 0;
     int put_off = 0;
     int early = 0;
     int never_cleared = 0;
@@ -1052,14 +1055,15 @@ class RampWatch : public Observer {
       if (ramp.clear_bit >= 0.0 && ramp.return_bit < 0.0) ++not_back;
       if (ramp.return_bit >= 0.0) {
         back_off += ramp.returned_off;
-        without_move += ramp.tracked() && ramp.moves == 0;
+        without_move += ramp.displaced() && ramp.moves == 0;
       }
       if (!ramp.settled) continue;
-      if (!ramp.tracked()) {
+      if (!ramp.displaced()) {
         ++untracked;
         continue;
       }
-      ++tracked;
+      tracked += ramp.tracked();
+      further += !ramp.tracked();
       if (ramp.clear_bit < 0.0) {
         ++never_cleared;
         continue;
@@ -1075,9 +1079,10 @@ class RampWatch : public Observer {
     double mean_step = step_count_ ? static_cast<double>(step_sum_) / step_count_ : 0.0;
     checker_->progress("%s: reference step %.3f units a sample over %ld samples between ramps (offset %.3f)", name,
                        mean_step, step_count_, slope_);
-    checker_->progress("%s: %zu ramps, %d tracked by the carrier loop, %d not, %d put a stamp a candidate off; "
-                       "timing lock losses %d, %d moves",
-                       name, records_.size(), tracked, untracked, put_off, outcome.st_lock_falls, outcome.moves);
+    checker_->progress("%s: %zu ramps, %d tracked by the carrier loop, %d with further slips, %d not followed, %d "
+                       "put a stamp a candidate off; timing lock losses %d, %d moves",
+                       name, records_.size(), tracked, further, untracked, put_off, outcome.st_lock_falls,
+                       outcome.moves);
     checker_->progress("%s: clear of the locked mark after the strobe lay half a sample off: worst %+.1f bits, "
                        "median %+.1f, %d before it, %d never",
                        name, worst(from_half), percentile(from_half, 0.5), early, never_cleared);
@@ -1094,10 +1099,10 @@ class RampWatch : public Observer {
                        name, false_clear_bits_.size(), locked_stamps_, percentile(returns, 0.5), worst(returns),
                        not_back, back_off, without_move);
     checker_->progress("%s: %d dropped or repeated bits while locked with the strobe slaved", name, steps_);
-    std::printf("ramp sums %s: ramps %d untracked %d from_half_worst %.1f from_first_worst %.1f last_off_bits %.0f "
+    std::printf("ramp sums %s: ramps %d further %d untracked %d from_half_worst %.1f from_first_worst %.1f last_off_bits %.0f "
                 "last_off_reversals %ld off_within %d off_late %d off_quiet %d false_clears %zu locked %ld "
                 "never_cleared %d not_back %d back_off %d steps %d\n",
-                name, tracked, untracked, worst(from_half), worst(from_first), last_off_bits, last_off_reversals,
+                name, tracked, further, untracked, worst(from_half), worst(from_first), last_off_bits, last_off_reversals,
                 off_within, off_late, off_quiet_,
                 false_clear_bits_.size(), locked_stamps_, never_cleared, not_back, back_off, steps_);
 
@@ -1255,12 +1260,13 @@ int main(int argc, char** argv) {
     ramp_case.ebn0_db = qf::plusarg(argc, argv, "ebn0_centi_db", 1200) / 100.0;
     ramp_case.offset_hz = static_cast<double>(qf::plusarg(argc, argv, "offset_hz", 5000));
     ramp_case.ramps = static_cast<int>(qf::plusarg(argc, argv, "ramps", 24));
-    // Take the ramps twice as slow at 6.2 dB, where the loop's noise slips most faster ones back
+    // Take the ramps about three times as slow at 6.2 dB, where the loop's noise slips faster
+    // ones back or a further half turn on
     bool weak = ramp_case.ebn0_db < 10.0;
-    ramp_case.against_bits[0] = static_cast<double>(qf::plusarg(argc, argv, "against_shortest", weak ? 32 : 16));
-    ramp_case.against_bits[1] = static_cast<double>(qf::plusarg(argc, argv, "against_longest", weak ? 64 : 32));
-    ramp_case.along_bits[0] = static_cast<double>(qf::plusarg(argc, argv, "along_shortest", weak ? 64 : 32));
-    ramp_case.along_bits[1] = static_cast<double>(qf::plusarg(argc, argv, "along_longest", weak ? 96 : 48));
+    ramp_case.against_bits[0] = static_cast<double>(qf::plusarg(argc, argv, "against_shortest", weak ? 48 : 16));
+    ramp_case.against_bits[1] = static_cast<double>(qf::plusarg(argc, argv, "against_longest", weak ? 96 : 32));
+    ramp_case.along_bits[0] = static_cast<double>(qf::plusarg(argc, argv, "along_shortest", weak ? 96 : 32));
+    ramp_case.along_bits[1] = static_cast<double>(qf::plusarg(argc, argv, "along_longest", weak ? 128 : 48));
     ramp_case.seed = static_cast<uint64_t>(qf::plusarg(argc, argv, "seed", 3000));
     test_ramp(checker, chain, ramp_case, qf::plusarg(argc, argv, "bits", 12000));
   } else if (test == "jitter") {

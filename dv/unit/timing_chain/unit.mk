@@ -99,10 +99,11 @@ timing-strobe-study: $(BUILD)/loops/strobe_study
 	  $(addprefix $(BUILD)/logs/timing-strobe-study.,$(addsuffix .log,$(STROBE_STUDY_PARTS))) | wc -l); \
 	  echo "timing-strobe-study: $$passed of $$parts parts passed"; test $$passed -eq $$parts
 
-# Carrier ramps of half a turn against the held bit timing, each case in parts of about two
-# minutes: two parts of 26 ramps at 12 dB and three of 18 at 6.2 dB for each offset
+# Carrier ramps of half a turn against the held bit timing, each case in parts of at most about
+# three minutes on the simulator: two parts of 26 ramps at 12 dB and four of 14 at 6.2 dB for each
+# offset
 TIMING_CHAIN_RAMP_PARTS := plus0 plus1 minus0 minus1
-TIMING_CHAIN_RAMP_WEAK_PARTS := plus0 plus1 plus2 minus0 minus1 minus2
+TIMING_CHAIN_RAMP_WEAK_PARTS := plus0 plus1 plus2 plus3 minus0 minus1 minus2 minus3
 TIMING_CHAIN_RAMP_TESTS := $(addprefix timing_chain_ramp.,$(TIMING_CHAIN_RAMP_PARTS)) \
   $(addprefix timing_chain_ramp_weak.,$(TIMING_CHAIN_RAMP_WEAK_PARTS))
 UNIT_TESTS += $(TIMING_CHAIN_RAMP_TESTS)
@@ -113,7 +114,7 @@ $(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_CPP := dv/unit/timing_chain/t
 $(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_DEPS := dv/model/stim/stim.h))
 
 TIMING_CHAIN_RAMP_ARGS := +test=ramp +ebn0_centi_db=1200 +ramps=26 +bits=12000
-TIMING_CHAIN_RAMP_WEAK_ARGS := +test=ramp +ebn0_centi_db=620 +ramps=18 +bits=12000
+TIMING_CHAIN_RAMP_WEAK_ARGS := +test=ramp +ebn0_centi_db=620 +ramps=14 +bits=12000
 timing_chain_ramp.plus0_ARGS := $(TIMING_CHAIN_RAMP_ARGS) +offset_hz=5000 +seed=3100
 timing_chain_ramp.plus1_ARGS := $(TIMING_CHAIN_RAMP_ARGS) +offset_hz=5000 +seed=3101
 timing_chain_ramp.minus0_ARGS := $(TIMING_CHAIN_RAMP_ARGS) +offset_hz=-5000 +seed=3150
@@ -121,6 +122,8 @@ timing_chain_ramp.minus1_ARGS := $(TIMING_CHAIN_RAMP_ARGS) +offset_hz=-5000 +see
 timing_chain_ramp_weak.plus0_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=5000 +seed=3200
 timing_chain_ramp_weak.plus1_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=5000 +seed=3201
 timing_chain_ramp_weak.plus2_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=5000 +seed=3202
+timing_chain_ramp_weak.plus3_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=5000 +seed=3203
 timing_chain_ramp_weak.minus0_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=-5000 +seed=3250
 timing_chain_ramp_weak.minus1_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=-5000 +seed=3251
 timing_chain_ramp_weak.minus2_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=-5000 +seed=3252
+timing_chain_ramp_weak.minus3_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=-5000 +seed=3253
