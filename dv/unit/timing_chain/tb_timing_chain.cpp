@@ -84,6 +84,7 @@ struct Stamp {
   bool locked = false;  // stamp formed under timing lock on a confirmed candidate
   bool timing_lock = false;  // timing lock when the stamp left
   bool slaved = false;
+  unsigned watch_count = 0;  // withdrawals by the watch when the stamp left
 };
 
 struct Outcome {
@@ -308,6 +309,7 @@ class Chain {
       stamp.locked = dut_->comp_locked_o;
       stamp.timing_lock = dut_->st_lock_o;
       stamp.slaved = dut_->st_slaved_o;
+      stamp.watch_count = dut_->st_watch_count_o;
       if (stamp.locked && outcome.locked_bit < 0.0) outcome.locked_bit = bit_now;
       stamp.sent = generator.bit_value(stamp.boundary);
       outcome.stamps.push_back(stamp);
@@ -831,6 +833,7 @@ struct RampRecord {
   bool settled = false;
   double turn = 0.0;  // reference turn after the ramp, in half turns
   double clear_bit = -1.0;
+  bool by_watch = false;
   double return_bit = -1.0;
   bool returned_off = false;
   bool given_up = false;
@@ -944,6 +947,8 @@ class RampWatch : public Observer {
     bool off = std::fabs(stamp.error_ticks) > kCandidateTicks;
     bool clear = was_locked_ && !stamp.locked;
     bool cleared_off = last_locked_off_;
+    bool by_watch = stamp.watch_count != watch_count_;
+    watch_count_ = stamp.watch_count;
     was_locked_ = stamp.locked;
     locked_stamps_ += stamp.locked;
     if (stamp.locked) last_locked_off_ = off;
@@ -987,11 +992,13 @@ class RampWatch : public Observer {
       if (!under_way || ramp->return_bit >= 0.0) {
         if (!cleared_off) {
           false_clear_bits_.push_back(bit);
+          false_by_watch_ += by_watch;
           checker_->progress("locked mark cleared at boundary %ld with the strobe on its candidate and no ramp "
-                             "under way", stamp.boundary);
+                             "under way%s", stamp.boundary, by_watch ? ", by the watch" : "");
         }
       } else if (ramp->clear_bit < 0.0) {
         ramp->clear_bit = bit;
+        ramp->by_watch = by_watch;
       }
     }
     if (under_way && stamp.locked && ramp->clear_bit >= 0.0 && ramp->return_bit < 0.0) {
@@ -1033,6 +1040,7 @@ class RampWatch : public Observer {
     int tracked = 0;
     int untracked = 0;
     int further = 0;
+    int watch_clears = 0;
     int put_off = 0;
     int early = 0;
     int never_cleared = 0;
@@ -1068,6 +1076,7 @@ class RampWatch : public Observer {
         ++never_cleared;
         continue;
       }
+      watch_clears += ramp.by_watch;
       if (ramp.half_bit >= 0.0) from_half.push_back(ramp.clear_bit - ramp.half_bit);
       if (ramp.first_off_bit >= 0.0) from_first.push_back(ramp.clear_bit - ramp.first_off_bit);
       early += ramp.half_bit < 0.0 || ramp.clear_bit < ramp.half_bit;
@@ -1084,8 +1093,8 @@ class RampWatch : public Observer {
                        name, records_.size(), tracked, further, untracked, put_off, outcome.st_lock_falls,
                        outcome.moves);
     checker_->progress("%s: clear of the locked mark after the strobe lay half a sample off: worst %+.1f bits, "
-                       "median %+.1f, %d before it, %d never",
-                       name, worst(from_half), percentile(from_half, 0.5), early, never_cleared);
+                       "median %+.1f, %d before it, %d never, %d by the watch",
+                       name, worst(from_half), percentile(from_half, 0.5), early, never_cleared, watch_clears);
     checker_->progress("%s: clear of the locked mark after the first stamp a candidate off: worst %+.1f bits, "
                        "median %+.1f; last locked stamp off %.0f bits and %ld reversals after it at worst (bound "
                        "%.0f bits and %ld reversals)",
@@ -1094,17 +1103,17 @@ class RampWatch : public Observer {
     checker_->progress("%s: locked stamps a candidate off: %d within the bound, %d after it, %d with no ramp "
                        "under way",
                        name, off_within, off_late, off_quiet_);
-    checker_->progress("%s: %zu false clears in %ld locked stamps, mark back after a median %.1f and at most %.1f "
-                       "bits, %d not back, %d back off its candidate, %d back with no move seen",
-                       name, false_clear_bits_.size(), locked_stamps_, percentile(returns, 0.5), worst(returns),
-                       not_back, back_off, without_move);
+    checker_->progress("%s: %zu false clears (%d by the watch) in %ld locked stamps, mark back after a median %.1f "
+                       "and at most %.1f bits, %d not back, %d back off its candidate, %d back with no move seen",
+                       name, false_clear_bits_.size(), false_by_watch_, locked_stamps_, percentile(returns, 0.5),
+                       worst(returns), not_back, back_off, without_move);
     checker_->progress("%s: %d dropped or repeated bits while locked with the strobe slaved", name, steps_);
-    std::printf("ramp sums %s: ramps %d further %d untracked %d from_half_worst %.1f from_first_worst %.1f last_off_bits %.0f "
-                "last_off_reversals %ld off_within %d off_late %d off_quiet %d false_clears %zu locked %ld "
-                "never_cleared %d not_back %d back_off %d steps %d\n",
-                name, tracked, further, untracked, worst(from_half), worst(from_first), last_off_bits, last_off_reversals,
-                off_within, off_late, off_quiet_,
-                false_clear_bits_.size(), locked_stamps_, never_cleared, not_back, back_off, steps_);
+    std::printf("ramp sums %s: ramps %d further %d untracked %d watch_clears %d from_half_worst %.1f "
+                "from_first_worst %.1f last_off_bits %.0f last_off_reversals %ld off_within %d off_late %d "
+                "off_quiet %d false_clears %zu locked %ld never_cleared %d not_back %d back_off %d steps %d\n",
+                name, tracked, further, untracked, watch_clears, worst(from_half), worst(from_first), last_off_bits,
+                last_off_reversals, off_within, off_late, off_quiet_, false_clear_bits_.size(), locked_stamps_,
+                never_cleared, not_back, back_off, steps_);
 
     checker_->check(std::fabs(mean_step - slope_) < kTrendTolerance,
                     "%s: reference steps %.3f units a sample between ramps, the offset gives %.3f", name,
@@ -1144,11 +1153,12 @@ class RampWatch : public Observer {
     ramp.reported = true;
     auto since = [](double bit, double from) { return bit < 0.0 || from < 0.0 ? -1.0 : bit - from; };
     checker_->progress("ramp %zu: %+.0f degrees over %.1f bits from bit %.1f, reference turned %+.2f half turns; "
-                       "strobe half a sample off %.1f and first stamp off %.1f bits into it; mark cleared %.1f and "
+                       "strobe half a sample off %.1f and first stamp off %.1f bits into it; mark cleared%s %.1f and "
                        "back %.1f bits after that stamp; %d locked stamps a candidate off, %d moves",
                        index, ramp.direction * 180.0, ramp.length_bits, ramp.start_bit, ramp.turn * ramp.direction,
                        since(ramp.half_bit, ramp.start_bit), since(ramp.first_off_bit, ramp.start_bit),
-                       since(ramp.clear_bit, ramp.first_off_bit), since(ramp.return_bit, ramp.first_off_bit),
+                       ramp.by_watch ? " by the watch" : "", since(ramp.clear_bit, ramp.first_off_bit),
+                       since(ramp.return_bit, ramp.first_off_bit),
                        ramp.off_within + ramp.off_late, ramp.moves);
   }
 
@@ -1180,6 +1190,8 @@ class RampWatch : public Observer {
   long gap_ = 0;
   int steps_ = 0;
   int off_quiet_ = 0;
+  unsigned watch_count_ = 0;
+  int false_by_watch_ = 0;
   long locked_stamps_ = 0;
   std::vector<double> false_clear_bits_;
 };

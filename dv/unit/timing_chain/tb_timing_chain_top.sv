@@ -24,6 +24,7 @@ module tb_timing_chain_top
     output logic                        st_slaved_o,
     output logic                        st_moved_o,
     output logic        [         15:0] st_quality_o,
+    output logic        [         15:0] st_watch_count_o,
     output logic                        cr_lock_o,
     output logic                        ref_valid_o,
     output logic        [         15:0] ref_phase_o,
@@ -120,6 +121,7 @@ module tb_timing_chain_top
   assign st_slaved_o = u_timing.u_strobe.slaved_q;
   assign st_moved_o = u_timing.u_strobe.move_apply_q != '0 && u_timing.step_q == 5'd7;
   assign st_quality_o = st_status.quality;
+  assign st_watch_count_o = st_status.watch_count;
   assign cr_lock_o = cr_status.lock;
   assign ref_valid_o = cr_ref.valid;
   assign ref_phase_o = cr_ref.phase;
