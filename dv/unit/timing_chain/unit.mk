@@ -103,7 +103,7 @@ timing-strobe-study: $(BUILD)/loops/strobe_study
 # three minutes on the simulator: two parts of 26 ramps at 12 dB and four of 14 at 6.2 dB for each
 # offset
 TIMING_CHAIN_RAMP_PARTS := plus0 plus1 minus0 minus1
-TIMING_CHAIN_RAMP_WEAK_PARTS := plus0 plus1 plus2 plus3 minus0 minus1 minus2 minus3
+TIMING_CHAIN_RAMP_WEAK_PARTS := plus0 plus1 plus2 plus3 minus0 minus1 minus2 minus3 fast
 TIMING_CHAIN_RAMP_TESTS := $(addprefix timing_chain_ramp.,$(TIMING_CHAIN_RAMP_PARTS)) \
   $(addprefix timing_chain_ramp_weak.,$(TIMING_CHAIN_RAMP_WEAK_PARTS))
 UNIT_TESTS += $(TIMING_CHAIN_RAMP_TESTS)
@@ -127,3 +127,8 @@ timing_chain_ramp_weak.minus0_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=
 timing_chain_ramp_weak.minus1_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=-5000 +seed=3251
 timing_chain_ramp_weak.minus2_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=-5000 +seed=3252
 timing_chain_ramp_weak.minus3_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=-5000 +seed=3253
+
+# Faster ramps at 6.2 dB, which slip the carrier loop further and drop its lock under a confirmed
+# strobe, kept apart from the four parts of the case
+timing_chain_ramp_weak.fast_ARGS := +test=ramp +ebn0_centi_db=620 +ramps=10 +bits=7000 +offset_hz=-5000 +seed=3250 \
+  +against_shortest=32 +against_longest=64 +along_shortest=64 +along_longest=96

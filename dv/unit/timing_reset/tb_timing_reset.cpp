@@ -342,15 +342,22 @@ void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double o
   bench->set_carrier_lock(false);
 }
 
-// Drop carrier lock while the candidate is confirmed, then regain it, at eight points of a bit
+// Drop carrier lock while the candidate is confirmed, then regain it
 // The drop releases the strobe and withdraws the confirmation at that sample, so no bit whose
 // first sample reaches the unit while carrier lock is low may be marked locked, and the mark
-// returns only after the strobe is slaved and confirmed again.
-void check_release(qf::Checker* checker, Bench* bench, double offset_hz, uint64_t seed) {
-  const int drops = 8;
+// returns only after the strobe is slaved and confirmed again. The plain case drops at eight
+// points of a bit. The walked case first walks the reference by half a turn over 16 bits, which
+// the departure does not see, and drops 11 to 14 bits after the walk starts, at every sample, so
+// that the release meets a displaced strobe at each point of its gate and move windows.
+void check_release(qf::Checker* checker, Bench* bench, double offset_hz, uint64_t seed, bool walked) {
+  // A regained strobe opens a confirmation window of 2^confirm_window_log2 bits (32 at reset) and
+  // is confirmed only in a move window after it, so the mark cannot return sooner
+  const double confirm_window_bits = 32.0;
+  const int drops = walked ? 48 : 8;
   const long hold_bits = 40;
   const long drop_bits = 50;
-  const long bits = 2400;
+  const long bits = walked ? 12000 : 2400;
+  const char* name = walked ? "carrier lock drop after a walk" : "carrier lock drop";
   auto stimulus = bench->start(clean_stimulus(4.1, offset_hz, bits, seed));
   Stamp stamp;
   bench->set_carrier_lock(true);
@@ -361,6 +368,8 @@ void check_release(qf::Checker* checker, Bench* bench, double offset_hz, uint64_
   double period = stimulus->bit_period();
   double latency = bench->chain().lat_boundary;
   int done = 0;
+  double walk_time = -1.0;
+  long walk_sample = -1;
   double drop_time = -1.0;
   double regain_time = -1.0;
   long run_start = -1;
@@ -368,45 +377,80 @@ void check_release(qf::Checker* checker, Bench* bench, double offset_hz, uint64_
   int steps = 0;
   int locked_in_drop = 0;
   int locked_total = 0;
+  int locked_walked = 0;
   int misplaced = 0;
+  int early_returns = 0;
   int released = 0;
   bool was_slaved = false;
+  double walk_end = -1.0;
+
+  // Hold the reference half a turn on for every finished walk
+  auto jitter = [&](long sample) {
+    int base = walked ? (done % 2) * 32768 : 0;
+    if (walk_sample < 0 || sample < walk_sample) return base;
+    return base + static_cast<int>(std::min<long>(sample - walk_sample, 256) * 128);
+  };
+
   while (bench->cycle() < end && done < drops) {
-    // Drop carrier lock a set part of a bit into each confirmed run, and raise it again
+    // Walk, then drop carrier lock at the set point of each confirmed run, and raise it again
     double now = bench->now();
-    if (run_start >= 0 && drop_time < 0.0 &&
-        now >= stimulus->boundary_time(run_start + hold_bits) + latency + period * done / drops) {
+    double armed = run_start >= 0 ? stimulus->boundary_time(run_start + hold_bits) + latency : -1.0;
+    if (walked && armed >= 0.0 && walk_time < 0.0 && now >= armed) {
+      walk_time = now;
+      walk_sample = bench->samples();
+      walk_end = walk_time + 16.0 * period;
+    }
+    double drop_at = walked ? walk_time + (11.0 + done / 16.0) * period : armed + period * done / drops;
+    if (armed >= 0.0 && (!walked || walk_time >= 0.0) && drop_time < 0.0 && now >= drop_at) {
       bench->set_carrier_lock(false);
       drop_time = now;
+      if (trace)
+        std::printf("%s %d: carrier lock low at sample %ld, %.3f bits after the %s\n", name, done, bench->samples(),
+                    (now - (walked ? walk_time : armed)) / period, walked ? "walk started" : "run was armed");
     }
     if (drop_time >= 0.0 && regain_time < 0.0 && now >= drop_time + drop_bits * period) {
       bench->set_carrier_lock(true);
       regain_time = now;
     }
-    bool emitted = bench->step(stimulus.get(), no_jitter, &stamp);
+    bool emitted = bench->step(stimulus.get(), jitter, &stamp);
     released += was_slaved && !bench->slaved() && drop_time >= 0.0;
     was_slaved = bench->slaved();
     if (!emitted) continue;
 
     long boundary = stimulus->nearest_boundary(stamp.antenna);
     if (last_boundary >= kSyncFirstBit && boundary != last_boundary + 1 && ++steps <= 4)
-      checker->progress("carrier lock drop: stamps step from boundary %ld to %ld", last_boundary, boundary);
+      checker->progress("%s: stamps step from boundary %ld to %ld", name, last_boundary, boundary);
     last_boundary = boundary;
     if (!stamp.locked) continue;
     ++locked_total;
-    double error = stamp.antenna - stimulus->boundary_time(boundary);
-    if (std::fabs(error) > 1.0 && ++misplaced <= 4)
-      checker->progress("carrier lock drop: boundary %ld locked %+.2f ticks off", boundary, error);
 
-    // Sort the locked bits by when their first sample reached the unit against the drop
+    // Sort the locked bits by when their first sample reached the unit against the walk and drop
     double first_sample = stimulus->boundary_time(boundary) + latency;
-    if (drop_time >= 0.0 && first_sample >= drop_time && (regain_time < 0.0 || first_sample < regain_time)) {
+    double error = stamp.antenna - stimulus->boundary_time(boundary);
+    bool in_drop = drop_time >= 0.0 && first_sample >= drop_time && (regain_time < 0.0 || first_sample < regain_time);
+    bool in_walk = walk_time >= 0.0 && first_sample >= walk_time && (drop_time < 0.0 || first_sample < drop_time);
+    if (in_drop) {
       if (++locked_in_drop <= 4)
-        checker->progress("carrier lock drop %d: boundary %ld marked locked with carrier lock low", done, boundary);
-    } else if (regain_time >= 0.0 && first_sample >= regain_time) {
-      checker->progress("carrier lock drop %d at %d/%d of a bit: mark back at boundary %ld, %.1f bits after the regain",
-                        done, done, drops, boundary, (first_sample - regain_time) / period);
+        checker->progress("%s %d: boundary %ld marked locked with carrier lock low", name, done, boundary);
+    } else if (in_walk) {
+      ++locked_walked;
+    } else {
+      // Hold the stamps after a walk to the settling bound of the stamp
+      double bound = walk_end >= 0.0 ? settling_bound(std::lround((first_sample - walk_end) / period)) : 1.0;
+      if (std::fabs(error) > bound && ++misplaced <= 4)
+        checker->progress("%s: boundary %ld locked %+.2f ticks off, bound %.2f", name, boundary, error, bound);
+    }
+    if (regain_time >= 0.0 && first_sample >= regain_time) {
+      double back = (first_sample - regain_time) / period;
+      if (back < confirm_window_bits && ++early_returns <= 4)
+        checker->progress("%s %d: mark back %.1f bits after the regain, before a confirmation can end", name, done,
+                          back);
+      if (done % 8 == 7)
+        checker->progress("%s %d: mark back at boundary %ld, %.1f bits after the regain", name, done, boundary,
+                          (first_sample - regain_time) / period);
       ++done;
+      walk_time = -1.0;
+      walk_sample = -1;
       drop_time = -1.0;
       regain_time = -1.0;
       run_start = boundary;
@@ -414,15 +458,16 @@ void check_release(qf::Checker* checker, Bench* bench, double offset_hz, uint64_
       run_start = boundary;
     }
   }
-  checker->progress("carrier lock drop at %+.0f Hz: %d of %d drops with the mark back, %d releases, %d locked bits, "
-                    "%d of them with carrier lock low",
-                    offset_hz, done, drops, released, locked_total, locked_in_drop);
-  checker->check(done == drops, "carrier lock drop: mark back after only %d of %d drops", done, drops);
-  checker->check(released >= done, "carrier lock drop: strobe released %d times in %d drops", released, done);
-  checker->check(locked_in_drop == 0, "carrier lock drop: %d bits marked locked with carrier lock low",
-                 locked_in_drop);
-  checker->check(misplaced == 0, "carrier lock drop: %d locked stamps off by more than 1 tick", misplaced);
-  checker->check(steps == 0, "carrier lock drop: %d dropped or repeated bits", steps);
+  checker->progress("%s at %+.0f Hz: %d of %d drops with the mark back, %d releases, %d locked bits, %d of them "
+                    "during a walk and %d with carrier lock low",
+                    name, offset_hz, done, drops, released, locked_total, locked_walked, locked_in_drop);
+  checker->check(done == drops, "%s: mark back after only %d of %d drops", name, done, drops);
+  checker->check(released >= done, "%s: strobe released %d times in %d drops", name, released, done);
+  checker->check(locked_in_drop == 0, "%s: %d bits marked locked with carrier lock low", name, locked_in_drop);
+  checker->check(early_returns == 0, "%s: mark back within %.0f bits of the regain after %d drops", name,
+                 confirm_window_bits, early_returns);
+  checker->check(misplaced == 0, "%s: %d locked stamps off their bound outside the walks", name, misplaced);
+  checker->check(steps == 0, "%s: %d dropped or repeated bits", name, steps);
   bench->set_carrier_lock(false);
 }
 
@@ -540,7 +585,8 @@ int main(int argc, char** argv) {
     return static_cast<int>(std::min<long>(sample - from, 64) * 512);
   };
   if (qf::plusarg(argc, argv, "release_only", 0) != 0) {
-    check_release(&checker, &bench, offset_hz, seed + 50);
+    check_release(&checker, &bench, offset_hz, seed + 50, false);
+    check_release(&checker, &bench, offset_hz, seed + 51, true);
     return checker.finish();
   }
   if (qf::plusarg(argc, argv, "reference_slip_only", 0) != 0) {
