@@ -310,9 +310,9 @@ double Generator::ramp_phase(int64_t grid) const {
   return phase;
 }
 
-double Generator::carrier_ramp(double t_tx) const {
+double Generator::channel_ramp(int channel, double t_tx) const {
   double phase = 0.0;
-  for (const PhaseRamp& ramp : setup_.carrier_ramps) {
+  for (const PhaseRamp& ramp : setup_.channel[channel].carrier_ramps) {
     if (t_tx <= ramp.start_ns) continue;
     double share = ramp.duration_ns > 0.0 ? std::min(1.0, (t_tx - ramp.start_ns) / ramp.duration_ns) : 1.0;
     phase += share * ramp.degrees * kPi / 180.0;
@@ -372,7 +372,7 @@ void Generator::recent_events(int channel, double t_tx, std::vector<Event>& even
   double horizon = t_tx - lookback_bits_[channel] * bit_period_ns_;
   auto phase_at = [&](double tau) {
     double cycles = (tau - setup_.start_ns) * omega_ / (2.0 * kPi);
-    return 2.0 * kPi * (cycles - std::floor(cycles)) + phase_noise(tau) + carrier_ramp(tau);
+    return 2.0 * kPi * (cycles - std::floor(cycles)) + phase_noise(tau) + channel_ramp(channel, tau);
   };
 
   // Field onset and end
@@ -407,7 +407,8 @@ double Generator::analog(int channel, double t_ns) {
   double level = 0.0;
   if (t_tx < field_off_) {
     double cycles = (t_tx - setup_.start_ns) * omega_ / (2.0 * kPi);
-    double theta = 2.0 * kPi * (cycles - std::floor(cycles)) + phase_noise(t_tx) + carrier_ramp(t_tx);
+    // Take a channel ramp through the path as steady, because it turns the phase over many bits
+    double theta = 2.0 * kPi * (cycles - std::floor(cycles)) + phase_noise(t_tx) + channel_ramp(channel, t_tx);
     level = sign_at(channel, t_tx) * std::imag(steady_[channel] * std::polar(1.0, theta));
   }
   if (setup_.path[channel].direct()) return ch.amplitude * profile(t_tx) * level + ch.dc_offset;

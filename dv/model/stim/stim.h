@@ -66,6 +66,14 @@ class AnalogPath {
   void finish();
 };
 
+// Carrier phase ramp, linear over its duration. A ramp of the transponder moves the bit boundaries
+// with it, as the phase noise does, while a ramp of one channel's carrier leaves them in place.
+struct PhaseRamp {
+  double start_ns = 0.0;         // transmitter time
+  double duration_ns = 0.0;
+  double degrees = 0.0;
+};
+
 // Channel faults applied at the ADC
 
 enum class Fault { None, StuckBit, FrozenWord, NoiseOnly, Overdrive, NoSignal };
@@ -83,21 +91,13 @@ struct ChannelSetup {
   int stuck_value = 1;
   double overdrive = 4.0;        // amplitude factor for Fault::Overdrive
   std::vector<double> phase_steps_ns;  // 180 degree steps of this channel's carrier (transmitter time)
-};
-
-// Carrier phase ramp of the transponder, linear over its duration. The bit boundaries follow it,
-// as they follow the phase noise.
-struct PhaseRamp {
-  double start_ns = 0.0;         // transmitter time
-  double duration_ns = 0.0;
-  double degrees = 0.0;
+  std::vector<PhaseRamp> carrier_ramps;  // ramps of this channel's carrier alone, the boundaries stay
 };
 
 struct Setup {
   double carrier_offset_hz = 0.0;
   double linewidth_hz = 0.0;     // phase noise as a Wiener process of this Lorentzian width
   std::vector<PhaseRamp> phase_ramps;  // common to the three channels
-  std::vector<PhaseRamp> carrier_ramps;  // the carrier alone, the bit boundaries stay
   double start_ns = 1000.0;      // first bit of the preamble at the antenna plane
   double field_on_ns = -1.0;     // field onset, below start_ns means at start_ns
   double field_off_ns = -1.0;    // field end, negative means never
@@ -141,9 +141,8 @@ class Generator {
   const Payload& payload_of(int64_t telegram) const;
 
   const Setup& setup() const { return setup_; }
-  // Add a carrier ramp while running. It must start after every sample already taken.
-  void add_carrier_ramp(const PhaseRamp& ramp) { setup_.carrier_ramps.push_back(ramp); }
-  double carrier_ramp(double t_tx) const;  // summed carrier ramps, in rad
+  // Add a ramp of one channel's carrier while running. It must start after every sample taken.
+  void add_carrier_ramp(int channel, const PhaseRamp& ramp) { setup_.channel[channel].carrier_ramps.push_back(ramp); }
   double noise_sigma(int channel) const { return sigma_[channel]; }
 
  private:
@@ -152,6 +151,7 @@ class Generator {
   double phase_noise(double t_tx) const;
   double ramp_phase(int64_t grid) const;  // summed ramps at a point of the phase grid, in rad
   double carrier_phase(double t_tx) const;  // total phase since the first boundary, in rad
+  double channel_ramp(int channel, double t_tx) const;  // the channel's own carrier ramps, in rad
   void extend_walk(int64_t index) const;
 
   struct Event {

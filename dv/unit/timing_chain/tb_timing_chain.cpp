@@ -884,7 +884,7 @@ class RampWatch : public Observer {
     double sum = 0.0;
     for (double value : recent_) sum += value;
     ramp.anchor = sum / static_cast<double>(recent_.size());
-    generator->add_carrier_ramp({start_ns, ramp.length_bits * period_ns_, ramp.direction * 180.0});
+    generator->add_carrier_ramp(0, {start_ns, ramp.length_bits * period_ns_, ramp.direction * 180.0});
     checker_->progress("ramp %zu: %+.0f degrees over %.1f bits from bit %.1f", records_.size(),
                        ramp.direction * 180.0, ramp.length_bits, ramp.start_bit);
     records_.push_back(ramp);

@@ -1,6 +1,5 @@
 // Stimulus generator self-checks
 
-#include <algorithm>
 #include <cmath>
 #include <complex>
 #include <cstring>
@@ -212,45 +211,76 @@ void check_phase_ramps(qf::Checker& checker) {
 }
 
 void check_carrier_ramps(qf::Checker& checker) {
-  // A carrier ramp turns the carrier alone, so the boundaries keep their times and the carrier
-  // at each boundary stands at the ramp's share of its angle
-  for (double degrees : {180.0, -180.0, 90.0}) {
-    Setup setup;
-    std::mt19937_64 rng(37);
-    setup.telegrams = {random_payload(rng)};
-    setup.carrier_offset_hz = -5000.0;
-    setup.start_ns = 876.5;
-    setup.seed = 41;
-    for (auto& path : setup.path) path = AnalogPath::identity();
-    for (auto& ch : setup.channel) {
-      ch.noise = false;
-      ch.amplitude = 1.0;
-    }
-    Generator plain(setup);
-    const double period = plain.bit_period_ns();
-    const double ramp_start = setup.start_ns + 300.4 * period;
-    const double ramp_ns = 16.0 * period;
-    Generator ramped(setup);
-    ramped.add_carrier_ramp({ramp_start, ramp_ns, degrees});
-
-    // Walk the boundaries before, across and after the ramp
-    int moved = 0;
-    int wrong_level = 0;
-    int polarity = 1;
-    for (int64_t n = 1; n < 600; ++n) {
-      if (ramped.bit_value(n)) polarity = -polarity;
-      double tau = plain.boundary_ns(n);
-      if (std::abs(ramped.boundary_ns(n) - tau) > 1e-9 || ramped.bit_at(tau + 0.01) != n) ++moved;
-      double share = std::clamp((tau - ramp_start) / ramp_ns, 0.0, 1.0);
-      double expected = polarity * std::sin(share * degrees * kPi / 180.0);
-      if (std::abs(ramped.analog(0, tau) - expected) > 1e-6) ++wrong_level;
-    }
-    checker.progress("carrier ramp of %+.0f degrees: %d boundaries moved, %d boundaries off the ramped carrier",
-                     degrees, moved, wrong_level);
-    checker.check(moved == 0, "carrier ramp of %+.0f degrees moved %d boundaries", degrees, moved);
-    checker.check(wrong_level == 0, "carrier ramp of %+.0f degrees: carrier wrong at %d boundaries", degrees,
-                  wrong_level);
+  // A ramp of one channel's carrier turns that channel alone and leaves every boundary in place
+  Setup setup;
+  std::mt19937_64 rng(37);
+  setup.telegrams = {random_payload(rng)};
+  setup.carrier_offset_hz = -5000.0;
+  setup.start_ns = 1234.5;
+  setup.seed = 41;
+  for (auto& path : setup.path) path = AnalogPath::identity();
+  for (auto& ch : setup.channel) {
+    ch.noise = false;
+    ch.amplitude = 1.0;
   }
+  Generator plain(setup);
+  const double period = plain.bit_period_ns();
+  const double ramp_start = setup.start_ns + 300.4 * period;
+  const double ramp_length = 24.0 * period;
+  setup.channel[1].carrier_ramps.push_back({ramp_start, ramp_length, 180.0});
+  Generator ramped(setup);
+
+  // Compare boundaries and samples before, during and after the ramp
+  int moved = 0;
+  for (int64_t n = 1; n < 600; ++n) moved += ramped.boundary_ns(n) != plain.boundary_ns(n);
+  double before = 0.0;
+  double after = 0.0;
+  double others = 0.0;
+  for (int i = 0; i < 4000; ++i) {
+    const double early = setup.start_ns + 10.0 * period + i * 0.731;
+    const double late = ramp_start + ramp_length + 5.0 * period + i * 0.731;
+    const double mid = ramp_start + 0.5 * ramp_length + i * 0.0731;
+    before = std::max(before, std::abs(ramped.analog(1, early) - plain.analog(1, early)));
+    after = std::max(after, std::abs(ramped.analog(1, late) + plain.analog(1, late)));
+    others = std::max(others, std::abs(ramped.analog(0, late) - plain.analog(0, late)) +
+                                  std::abs(ramped.analog(2, mid) - plain.analog(2, mid)));
+  }
+  checker.progress("carrier ramp of 180 degrees on channel 1: %d boundaries moved, worst differences %.2e before, "
+                   "%.2e after (inverted), %.2e on the other channels",
+                   moved, before, after, others);
+  checker.check(moved == 0, "carrier ramp moved %d boundaries", moved);
+  checker.check(before < 1e-9 && after < 1e-9 && others < 1e-9,
+                "carrier ramp: differences %.2e before, %.2e after, %.2e on other channels", before, after, others);
+
+  // Half way through, the channel lies a quarter turn from the plain carrier
+  const double mid = ramp_start + 0.5 * ramp_length;
+  const double turned = std::hypot(ramped.analog(1, mid), plain.analog(1, mid));
+  checker.check(std::abs(turned - 1.0) < 1e-9, "carrier ramp half way: magnitude %.9f of the pair, expected 1", turned);
+}
+
+void check_added_carrier_ramps(qf::Checker& checker) {
+  // A ramp added while running gives the samples of the same ramp set up from the start
+  Setup setup;
+  std::mt19937_64 rng(43);
+  setup.telegrams = {random_payload(rng)};
+  setup.carrier_offset_hz = 5000.0;
+  setup.start_ns = 876.5;
+  setup.seed = 47;
+  for (auto& path : setup.path) path = AnalogPath::identity();
+  Generator running(setup);
+  const double period = running.bit_period_ns();
+  const PhaseRamp ramp = {setup.start_ns + 200.7 * period, 20.0 * period, -180.0};
+  setup.channel[0].carrier_ramps.push_back(ramp);
+  Generator planned(setup);
+
+  // Add the ramp between samples, before it starts
+  int differ = 0;
+  for (uint64_t tick = 0; tick < 200000; tick += 10) {
+    if (tick == 100000) running.add_carrier_ramp(0, ramp);
+    differ += running.sample(tick) != planned.sample(tick);
+  }
+  checker.progress("carrier ramp added while running: %d of 20000 samples differ from the ramp set up", differ);
+  checker.check(differ == 0, "carrier ramp added while running: %d samples differ", differ);
 }
 
 void check_noise(qf::Checker& checker) {
@@ -392,8 +422,10 @@ int main() {
   check_noisy_boundaries(checker);
   checker.progress("bit boundaries with a carrier phase ramp");
   check_phase_ramps(checker);
-  checker.progress("bit boundaries under a carrier ramp");
+  checker.progress("carrier phase ramp of one channel");
   check_carrier_ramps(checker);
+  checker.progress("carrier phase ramp added while running");
+  check_added_carrier_ramps(checker);
   checker.progress("noise");
   check_noise(checker);
   checker.progress("analog paths");
