@@ -258,31 +258,6 @@ void check_carrier_ramps(qf::Checker& checker) {
   checker.check(std::abs(turned - 1.0) < 1e-9, "carrier ramp half way: magnitude %.9f of the pair, expected 1", turned);
 }
 
-void check_added_carrier_ramps(qf::Checker& checker) {
-  // A ramp added while running gives the samples of the same ramp set up from the start
-  Setup setup;
-  std::mt19937_64 rng(43);
-  setup.telegrams = {random_payload(rng)};
-  setup.carrier_offset_hz = 5000.0;
-  setup.start_ns = 876.5;
-  setup.seed = 47;
-  for (auto& path : setup.path) path = AnalogPath::identity();
-  Generator running(setup);
-  const double period = running.bit_period_ns();
-  const PhaseRamp ramp = {setup.start_ns + 200.7 * period, 20.0 * period, -180.0};
-  setup.channel[0].carrier_ramps.push_back(ramp);
-  Generator planned(setup);
-
-  // Add the ramp between samples, before it starts
-  int differ = 0;
-  for (uint64_t tick = 0; tick < 200000; tick += 10) {
-    if (tick == 100000) running.add_carrier_ramp(0, ramp);
-    differ += running.sample(tick) != planned.sample(tick);
-  }
-  checker.progress("carrier ramp added while running: %d of 20000 samples differ from the ramp set up", differ);
-  checker.check(differ == 0, "carrier ramp added while running: %d samples differ", differ);
-}
-
 void check_noise(qf::Checker& checker) {
   // Measure the noise variance before onset
   Setup setup;
@@ -408,6 +383,31 @@ void check_profile(qf::Checker& checker) {
   checker.check(std::abs(generator.analog(0, on + contact + 2000.0)) < 1e-6, "no field after the passage");
 }
 
+void check_added_carrier_ramps(qf::Checker& checker) {
+  // A ramp added while running gives the samples of the same ramp set up from the start
+  Setup setup;
+  std::mt19937_64 rng(43);
+  setup.telegrams = {random_payload(rng)};
+  setup.carrier_offset_hz = 5000.0;
+  setup.start_ns = 876.5;
+  setup.seed = 47;
+  for (auto& path : setup.path) path = AnalogPath::identity();
+  Generator running(setup);
+  const double period = running.bit_period_ns();
+  const PhaseRamp ramp = {setup.start_ns + 200.7 * period, 20.0 * period, -180.0};
+  setup.channel[0].carrier_ramps.push_back(ramp);
+  Generator planned(setup);
+
+  // Add the ramp between samples, before it starts
+  int differ = 0;
+  for (uint64_t tick = 0; tick < 200000; tick += 10) {
+    if (tick == 100000) running.add_carrier_ramp(0, ramp);
+    differ += running.sample(tick) != planned.sample(tick);
+  }
+  checker.progress("carrier ramp added while running: %d of 20000 samples differ from the ramp set up", differ);
+  checker.check(differ == 0, "carrier ramp added while running: %d samples differ", differ);
+}
+
 }  // namespace
 
 int main() {
@@ -424,8 +424,6 @@ int main() {
   check_phase_ramps(checker);
   checker.progress("carrier phase ramp of one channel");
   check_carrier_ramps(checker);
-  checker.progress("carrier phase ramp added while running");
-  check_added_carrier_ramps(checker);
   checker.progress("noise");
   check_noise(checker);
   checker.progress("analog paths");
@@ -434,5 +432,7 @@ int main() {
   check_transients(checker);
   checker.progress("passage profile");
   check_profile(checker);
+  checker.progress("carrier phase ramp added while running");
+  check_added_carrier_ramps(checker);
   return checker.finish();
 }
