@@ -141,6 +141,8 @@ class Generator {
   const Payload& payload_of(int64_t telegram) const;
 
   const Setup& setup() const { return setup_; }
+  // Add a ramp of one channel's carrier while running. It must start after every sample taken.
+  void add_carrier_ramp(int channel, const PhaseRamp& ramp) { setup_.channel[channel].carrier_ramps.push_back(ramp); }
   double noise_sigma(int channel) const { return sigma_[channel]; }
 
  private:

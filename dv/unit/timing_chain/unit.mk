@@ -98,3 +98,37 @@ timing-strobe-study: $(BUILD)/loops/strobe_study
 	@parts=$(words $(STROBE_STUDY_PARTS)); passed=$$(grep -l "[1-9][0-9]* passed, 0 failed" \
 	  $(addprefix $(BUILD)/logs/timing-strobe-study.,$(addsuffix .log,$(STROBE_STUDY_PARTS))) | wc -l); \
 	  echo "timing-strobe-study: $$passed of $$parts parts passed"; test $$passed -eq $$parts
+
+# Carrier ramps of half a turn against the held bit timing, each case in parts of at most about
+# three minutes on the simulator: two parts of 26 ramps at 12 dB and four of 14 at 6.2 dB for each
+# offset
+TIMING_CHAIN_RAMP_PARTS := plus0 plus1 minus0 minus1
+TIMING_CHAIN_RAMP_WEAK_PARTS := plus0 plus1 plus2 plus3 minus0 minus1 minus2 minus3 fast
+TIMING_CHAIN_RAMP_TESTS := $(addprefix timing_chain_ramp.,$(TIMING_CHAIN_RAMP_PARTS)) \
+  $(addprefix timing_chain_ramp_weak.,$(TIMING_CHAIN_RAMP_WEAK_PARTS))
+UNIT_TESTS += $(TIMING_CHAIN_RAMP_TESTS)
+$(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_TOP := tb_timing_chain_top))
+$(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_BIN := timing_chain))
+$(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_FLIST := dv/unit/timing_chain/timing_chain.f))
+$(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_CPP := dv/unit/timing_chain/tb_timing_chain.cpp dv/model/stim/stim.cpp))
+$(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_DEPS := dv/model/stim/stim.h))
+
+TIMING_CHAIN_RAMP_ARGS := +test=ramp +ebn0_centi_db=1200 +ramps=26 +bits=12000
+TIMING_CHAIN_RAMP_WEAK_ARGS := +test=ramp +ebn0_centi_db=620 +ramps=14 +bits=12000
+timing_chain_ramp.plus0_ARGS := $(TIMING_CHAIN_RAMP_ARGS) +offset_hz=5000 +seed=3100
+timing_chain_ramp.plus1_ARGS := $(TIMING_CHAIN_RAMP_ARGS) +offset_hz=5000 +seed=3101
+timing_chain_ramp.minus0_ARGS := $(TIMING_CHAIN_RAMP_ARGS) +offset_hz=-5000 +seed=3150
+timing_chain_ramp.minus1_ARGS := $(TIMING_CHAIN_RAMP_ARGS) +offset_hz=-5000 +seed=3151
+timing_chain_ramp_weak.plus0_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=5000 +seed=3200
+timing_chain_ramp_weak.plus1_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=5000 +seed=3201
+timing_chain_ramp_weak.plus2_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=5000 +seed=3202
+timing_chain_ramp_weak.plus3_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=5000 +seed=3203
+timing_chain_ramp_weak.minus0_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=-5000 +seed=3250
+timing_chain_ramp_weak.minus1_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=-5000 +seed=3251
+timing_chain_ramp_weak.minus2_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=-5000 +seed=3252
+timing_chain_ramp_weak.minus3_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=-5000 +seed=3253
+
+# Faster ramps at 6.2 dB, which slip the carrier loop further and drop its lock under a confirmed
+# strobe, kept apart from the four parts of the case
+timing_chain_ramp_weak.fast_ARGS := +test=ramp +ebn0_centi_db=620 +ramps=10 +bits=7000 +offset_hz=-5000 +seed=3250 \
+  +against_shortest=32 +against_longest=64 +along_shortest=64 +along_longest=96

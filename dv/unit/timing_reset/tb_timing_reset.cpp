@@ -21,6 +21,15 @@ constexpr int kCyclesPerIqSample = 40;
 constexpr double kPi = 3.14159265358979323846;
 constexpr long kSyncFirstBit = 56;
 
+// A locked stamp more than 20 ticks from its boundary, plus the tick of a noise-free stamp, lies a
+// candidate off. No bit may be marked locked with its stamp a candidate off more than 128
+// reversals on air after the first bit whose stamp lies a candidate off, nor on random data more
+// than 256 bits after it (interface specification, Symbol timing, Watch of a confirmed candidate).
+constexpr double kCandidateTicks = 21.0;
+constexpr long kWatchBoundReversals = 128;
+constexpr double kWatchBoundBits = 256.0;
+constexpr int kQuarterTurn = 16384;
+
 struct Stamp {
   uint64_t cycle = 0;
   double antenna = 0.0;
@@ -48,6 +57,7 @@ class Bench {
   const qf::ChainConstants& chain() const { return chain_; }
   uint64_t cycle() const { return cycle_; }
   long samples() const { return sample_; }
+  double last_capture() const { return last_capture_; }
   double now() const { return static_cast<double>(cycle_ + time_offset_); }
 
   // Start a passage whose first sample reaches the unit a few cycles from now, with the sample
@@ -84,6 +94,7 @@ class Bench {
       dut_->ref_i_i = static_cast<int16_t>(std::lround(i));
       dut_->ref_q_i = static_cast<int16_t>(std::lround(q));
       dut_->ref_phase_i = static_cast<uint16_t>(ref.phase + offset);
+      last_capture_ = capture;
       ++sample_;
     }
     dut_->time_i = cycle_ + time_offset_;
@@ -116,6 +127,7 @@ class Bench {
   uint64_t first_valid_ = 0;
   uint64_t time_offset_ = 0x0000'7654'3210'0000ull;
   long sample_ = 0;
+  double last_capture_ = 0.0;
 };
 
 qf::TimingStimulusConfig clean_stimulus(double position, double offset_hz, long bits, uint64_t seed) {
@@ -163,13 +175,26 @@ std::vector<int> read_jitter(const std::string& file) {
   return values;
 }
 
+// Group delay of the front-end filter, from a sample's capture back to the antenna plane
+double chain_delay(const qf::ChainConstants& chain) {
+  return static_cast<double>(chain.lat_boundary - chain.lat_front_end - chain.lat_carrier);
+}
+
+// First sample at which the reference lies a quarter turn from where it stood at sample 0
+template <typename Jitter>
+long quarter_turn_sample(Jitter jitter, long samples) {
+  for (long sample = 0; sample < samples; ++sample)
+    if (std::abs(jitter(sample) - jitter(0)) >= kQuarterTurn) return sample;
+  return -1;
+}
+
 // Run one jitter case from reset and score the locked stamps from the sync word on
 // With settle set, a stamp whose estimate window held a sample with the reference beyond the
 // residual limit is not scored, and the stamps after such a stamp are held to the settling bound.
 template <typename Jitter>
 void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double offset_hz, uint64_t seed,
                   Jitter jitter, long skip_from = -1, long skip_to = -1, bool slaved = false, long bits = 400,
-                  bool settle = false) {
+                  bool settle = false, long watch_sample = -1) {
   auto stimulus = bench->start(clean_stimulus(2.3, offset_hz, bits, seed));
   bench->set_carrier_lock(slaved);
   Stamp stamp;
@@ -193,8 +218,21 @@ void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double o
   int over_bound = 0;
   long last_beyond_tick = -1;
   double least_margin = 1e9;
+  double fir_delay = chain_delay(bench->chain());
+  double half_bit = -1.0;
+  long first_off = -1;
+  long reversals = 0;
+  long last_off = -1;
+  int watch_within = 0;
+  int watch_late = 0;
+  int after_watch = 0;
   while (bench->cycle() < end) {
-    if (!bench->step(stimulus.get(), jitter, &stamp)) continue;
+    bool emitted = bench->step(stimulus.get(), jitter, &stamp);
+
+    // Place the sample at which the reference, and the slaved strobe with it, lies half a sample off
+    if (watch_sample >= 0 && half_bit < 0.0 && bench->samples() > watch_sample)
+      half_bit = (bench->last_capture() - fir_delay - stimulus->boundary_time(0)) / stimulus->bit_period();
+    if (!emitted) continue;
     was_slaved = was_slaved || bench->slaved();
 
     // Count dropped or repeated bits by the level's true boundary, which a stamp a candidate off
@@ -207,9 +245,29 @@ void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double o
       std::printf("%s: boundary %ld stamped %+.2f ticks off, lock %d, locked %d, slaved %d, sample %ld\n", name,
                   boundary, stamp.antenna - stimulus->boundary_time(boundary), stamp.lock ? 1 : 0,
                   stamp.locked ? 1 : 0, bench->slaved() ? 1 : 0, bench->samples());
+    double error = stamp.antenna - stimulus->boundary_time(boundary);
+    if (half_bit >= 0.0 && slaved && first_off < 0 && std::fabs(error) > kCandidateTicks) first_off = boundary;
+    if (first_off >= 0 && boundary > first_off) reversals += stimulus->bit_value(boundary);
     if (!(slaved ? stamp.locked : stamp.lock)) continue;
     if (boundary < kSyncFirstBit) continue;
-    double error = stamp.antenna - stimulus->boundary_time(boundary);
+
+    // Excuse a locked stamp a candidate off within the watch bound, and count any later one
+    if (half_bit >= 0.0 && slaved) {
+      if (first_off < 0 && std::fabs(error) > kCandidateTicks) first_off = boundary;
+      double reference = first_off >= 0 ? static_cast<double>(first_off) : half_bit;
+      bool late = boundary - reference > kWatchBoundBits || reversals > kWatchBoundReversals;
+      if (std::fabs(error) > kCandidateTicks) {
+        last_off = boundary;
+        if (!late) {
+          ++watch_within;
+        } else if (++watch_late <= 4) {
+          checker->progress("%s: boundary %ld locked %+.2f ticks off, %ld bits and %ld reversals after the first "
+                            "stamp off", name, boundary, error, boundary - first_off, reversals);
+        }
+        continue;
+      }
+      after_watch += late;
+    }
     if (boundary >= skip_from && boundary < skip_to) {
       ++skipped;
       skipped_off += std::fabs(error) > 1.0;
@@ -250,6 +308,18 @@ void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double o
   }
   checker->progress("%s at %+.0f Hz: %d locked bits, worst stamp error %.2f ticks%s", name, offset_hz, checked, worst,
                     settle ? " before the walk" : "");
+  if (watch_sample >= 0) {
+    checker->progress("%s at %+.0f Hz: strobe half a sample off at bit %.1f, first stamp a candidate off at boundary "
+                      "%ld, last locked one at %ld, %d locked stamps a candidate off within the bound, %d later, %d "
+                      "locked stamps on their candidate after the bound",
+                      name, offset_hz, half_bit, first_off, last_off, watch_within, watch_late, after_watch);
+    checker->check(half_bit >= 0.0, "%s at %+.0f Hz: the reference never lay a quarter turn off", name, offset_hz);
+    checker->check(watch_late == 0, "%s at %+.0f Hz: %d locked stamps a candidate off later than %ld reversals or %.0f "
+                   "bits after the first stamp off", name, offset_hz, watch_late, kWatchBoundReversals,
+                   kWatchBoundBits);
+    checker->check(after_watch > 100, "%s at %+.0f Hz: only %d locked stamps after the bound", name, offset_hz,
+                   after_watch);
+  }
   if (skip_from >= 0)
     checker->progress("%s at %+.0f Hz: %d of %d locked stamps from boundary %ld to %ld off by more than 1 tick", name,
                       offset_hz, skipped_off, skipped, skip_from, skip_to - 1);
@@ -269,6 +339,135 @@ void check_jitter(qf::Checker* checker, Bench* bench, const char* name, double o
   checker->check(misplaced == 0, "%s at %+.0f Hz: %d stamps off by more than 1 tick", name, offset_hz, misplaced);
   checker->check(steps == 0, "%s at %+.0f Hz: %d dropped or repeated bits", name, offset_hz, steps);
   checker->check(was_slaved == slaved, "%s at %+.0f Hz: strobe %s", name, offset_hz, was_slaved ? "slaved" : "never slaved");
+  bench->set_carrier_lock(false);
+}
+
+// Drop carrier lock while the candidate is confirmed, then regain it
+// The drop releases the strobe and withdraws the confirmation at that sample, so no bit whose
+// first sample reaches the unit while carrier lock is low may be marked locked, and the mark
+// returns only after the strobe is slaved and confirmed again. The plain case drops at eight
+// points of a bit. The walked case first walks the reference by half a turn over 16 bits, which
+// the departure does not see, and drops 11 to 14 bits after the walk starts, at every sample, so
+// that the release meets a displaced strobe at each point of its gate and move windows.
+void check_release(qf::Checker* checker, Bench* bench, double offset_hz, uint64_t seed, bool walked) {
+  // A regained strobe opens a confirmation window of 2^confirm_window_log2 bits (32 at reset) and
+  // is confirmed only in a move window after it, so the mark cannot return sooner
+  const double confirm_window_bits = 32.0;
+  const int drops = walked ? 48 : 8;
+  const long hold_bits = 40;
+  const long drop_bits = 50;
+  const long bits = walked ? 12000 : 2400;
+  const char* name = walked ? "carrier lock drop after a walk" : "carrier lock drop";
+  auto stimulus = bench->start(clean_stimulus(4.1, offset_hz, bits, seed));
+  Stamp stamp;
+  bench->set_carrier_lock(true);
+  bench->set_reset(true);
+  for (int i = 0; i < 20; ++i) bench->step(nullptr, no_jitter, &stamp);
+  bench->set_reset(false);
+  uint64_t end = bench->cycle() + static_cast<uint64_t>(bits * stimulus->bit_period());
+  double period = stimulus->bit_period();
+  double latency = bench->chain().lat_boundary;
+  int done = 0;
+  double walk_time = -1.0;
+  long walk_sample = -1;
+  double drop_time = -1.0;
+  double regain_time = -1.0;
+  long run_start = -1;
+  long last_boundary = -1;
+  int steps = 0;
+  int locked_in_drop = 0;
+  int locked_total = 0;
+  int locked_walked = 0;
+  int misplaced = 0;
+  int early_returns = 0;
+  int released = 0;
+  bool was_slaved = false;
+  double walk_end = -1.0;
+
+  // Hold the reference half a turn on for every finished walk
+  auto jitter = [&](long sample) {
+    int base = walked ? (done % 2) * 32768 : 0;
+    if (walk_sample < 0 || sample < walk_sample) return base;
+    return base + static_cast<int>(std::min<long>(sample - walk_sample, 256) * 128);
+  };
+
+  while (bench->cycle() < end && done < drops) {
+    // Walk, then drop carrier lock at the set point of each confirmed run, and raise it again
+    double now = bench->now();
+    double armed = run_start >= 0 ? stimulus->boundary_time(run_start + hold_bits) + latency : -1.0;
+    if (walked && armed >= 0.0 && walk_time < 0.0 && now >= armed) {
+      walk_time = now;
+      walk_sample = bench->samples();
+      walk_end = walk_time + 16.0 * period;
+    }
+    double drop_at = walked ? walk_time + (11.0 + done / 16.0) * period : armed + period * done / drops;
+    if (armed >= 0.0 && (!walked || walk_time >= 0.0) && drop_time < 0.0 && now >= drop_at) {
+      bench->set_carrier_lock(false);
+      drop_time = now;
+      if (trace)
+        std::printf("%s %d: carrier lock low at sample %ld, %.3f bits after the %s\n", name, done, bench->samples(),
+                    (now - (walked ? walk_time : armed)) / period, walked ? "walk started" : "run was armed");
+    }
+    if (drop_time >= 0.0 && regain_time < 0.0 && now >= drop_time + drop_bits * period) {
+      bench->set_carrier_lock(true);
+      regain_time = now;
+    }
+    bool emitted = bench->step(stimulus.get(), jitter, &stamp);
+    released += was_slaved && !bench->slaved() && drop_time >= 0.0;
+    was_slaved = bench->slaved();
+    if (!emitted) continue;
+
+    long boundary = stimulus->nearest_boundary(stamp.antenna);
+    if (last_boundary >= kSyncFirstBit && boundary != last_boundary + 1 && ++steps <= 4)
+      checker->progress("%s: stamps step from boundary %ld to %ld", name, last_boundary, boundary);
+    last_boundary = boundary;
+    if (!stamp.locked) continue;
+    ++locked_total;
+
+    // Sort the locked bits by when their first sample reached the unit against the walk and drop
+    double first_sample = stimulus->boundary_time(boundary) + latency;
+    double error = stamp.antenna - stimulus->boundary_time(boundary);
+    bool in_drop = drop_time >= 0.0 && first_sample >= drop_time && (regain_time < 0.0 || first_sample < regain_time);
+    bool in_walk = walk_time >= 0.0 && first_sample >= walk_time && (drop_time < 0.0 || first_sample < drop_time);
+    if (in_drop) {
+      if (++locked_in_drop <= 4)
+        checker->progress("%s %d: boundary %ld marked locked with carrier lock low", name, done, boundary);
+    } else if (in_walk) {
+      ++locked_walked;
+    } else {
+      // Hold the stamps after a walk to the settling bound of the stamp
+      double bound = walk_end >= 0.0 ? settling_bound(std::lround((first_sample - walk_end) / period)) : 1.0;
+      if (std::fabs(error) > bound && ++misplaced <= 4)
+        checker->progress("%s: boundary %ld locked %+.2f ticks off, bound %.2f", name, boundary, error, bound);
+    }
+    if (regain_time >= 0.0 && first_sample >= regain_time) {
+      double back = (first_sample - regain_time) / period;
+      if (back < confirm_window_bits && ++early_returns <= 4)
+        checker->progress("%s %d: mark back %.1f bits after the regain, before a confirmation can end", name, done,
+                          back);
+      if (done % 8 == 7)
+        checker->progress("%s %d: mark back at boundary %ld, %.1f bits after the regain", name, done, boundary,
+                          (first_sample - regain_time) / period);
+      ++done;
+      walk_time = -1.0;
+      walk_sample = -1;
+      drop_time = -1.0;
+      regain_time = -1.0;
+      run_start = boundary;
+    } else if (run_start < 0) {
+      run_start = boundary;
+    }
+  }
+  checker->progress("%s at %+.0f Hz: %d of %d drops with the mark back, %d releases, %d locked bits, %d of them "
+                    "during a walk and %d with carrier lock low",
+                    name, offset_hz, done, drops, released, locked_total, locked_walked, locked_in_drop);
+  checker->check(done == drops, "%s: mark back after only %d of %d drops", name, done, drops);
+  checker->check(released >= done, "%s: strobe released %d times in %d drops", name, released, done);
+  checker->check(locked_in_drop == 0, "%s: %d bits marked locked with carrier lock low", name, locked_in_drop);
+  checker->check(early_returns == 0, "%s: mark back within %.0f bits of the regain after %d drops", name,
+                 confirm_window_bits, early_returns);
+  checker->check(misplaced == 0, "%s: %d locked stamps off their bound outside the walks", name, misplaced);
+  checker->check(steps == 0, "%s: %d dropped or repeated bits", name, steps);
   bench->set_carrier_lock(false);
 }
 
@@ -385,6 +584,11 @@ int main(int argc, char** argv) {
     if (sample < from) return 0;
     return static_cast<int>(std::min<long>(sample - from, 64) * 512);
   };
+  if (qf::plusarg(argc, argv, "release_only", 0) != 0) {
+    check_release(&checker, &bench, offset_hz, seed + 50, false);
+    check_release(&checker, &bench, offset_hz, seed + 51, true);
+    return checker.finish();
+  }
   if (qf::plusarg(argc, argv, "reference_slip_only", 0) != 0) {
     check_jitter(&checker, &bench, "reference slip of 180 degrees", offset_hz, seed + 30, slip, -1, -1, false, 400,
                  true);
@@ -441,10 +645,19 @@ int main(int argc, char** argv) {
 
   // Walk the reference with the strobe slaved
   // The departure of the reference withdraws the confirmation before the strobe lies half a
-  // sample off, so every locked stamp must lie on its boundary.
+  // sample off, so every locked stamp must lie on its boundary. A walk over 16 bits stays below
+  // the departure limit, so the watch must clear the mark of the stamps a candidate off, and the
+  // stamps on their candidate are held to the settling bound.
   {
     check_jitter(&checker, &bench, "reference slip of 180 degrees while slaved", offset_hz, seed + 31, slip, -1,
-                 -1, true, 800);
+                 -1, true, 800, false, quarter_turn_sample(slip, 800 * 16));
+    auto slow_slip = [](long sample) {
+      long from = 200 * 16;
+      if (sample < from) return 0;
+      return static_cast<int>(std::min<long>(sample - from, 256) * 128);
+    };
+    check_jitter(&checker, &bench, "reference slip of 180 degrees over 16 bits while slaved", offset_hz, seed + 32,
+                 slow_slip, -1, -1, true, 800, true, quarter_turn_sample(slow_slip, 800 * 16));
   }
 
   // Jitter with the strobe slaved
