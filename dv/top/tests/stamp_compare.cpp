@@ -26,12 +26,17 @@ constexpr double kChannelLimitTicks = kCandidateTicks / 2 + kNoiseFreeTicks;
 // Ramps of one channel's carrier end this many bits or more before the sync word
 constexpr int kRampGapBits = 2;
 
+// Bits after the first stamp a candidate off beyond which the watch allows no locked stamp a
+// candidate off (B of the symbol timing's watch)
+constexpr double kWatchBoundBits = 256.0;
+
 struct Ramp {
   int64_t telegram = 0;
   int channel = 0;
   double bits = 0.0;         // duration
   double lead_bits = 0.0;    // from the ramp's middle, where the strobe lies half a sample off, to the sync word
   double degrees = 0.0;
+  bool beyond_bound = false;  // the ramp ends more than the watch bound before the sync word
 };
 
 struct Scene {
@@ -42,6 +47,7 @@ struct Scene {
   int telegrams = 20;
   bool ramps = true;
   double ramp_share = 0.9;    // even telegrams from the second on that follow a ramp
+  double far_share = 0.25;    // ramps that end beyond the watch bound before their sync word
   bool leak = false;          // reset leak per good telegram; otherwise no leak, so the stamp count can latch
   uint64_t salt = 0;
 };
@@ -72,6 +78,8 @@ struct Tally {
   std::array<int, 5> marks{};
   std::vector<double> apart_lead_bits;  // lead of every ramp whose channel was still locked a candidate off
   std::vector<double> prelock_lead_bits;
+  int beyond_bound = 0;             // ramps that ended more than the watch bound before their sync word
+  int beyond_bound_off = 0;         // of them, with the channel still locked a candidate off
 };
 
 // Monitor's stamp count, kept by the model from the records' masks
@@ -158,8 +166,10 @@ stim::Setup draw(const Scene& scene, std::mt19937_64& rng, std::vector<Ramp>& ra
     do {
       ramp.channel = static_cast<int>(rng() % kChannels);
     } while (ramp.channel == scene.disabled);
-    ramp.bits = uniform(12.0, 40.0);
-    ramp.lead_bits = ramp.bits / 2 + kRampGapBits + uniform(0.0, 48.0);
+    ramp.bits = uniform(16.0, 48.0);
+    ramp.beyond_bound = uniform(0.0, 1.0) < scene.far_share;
+    ramp.lead_bits = ramp.bits / 2 + (ramp.beyond_bound ? kWatchBoundBits + uniform(8.0, 300.0)
+                                                         : kRampGapBits + uniform(0.0, 48.0));
     ramp.degrees = rng() % 2 ? 180.0 : -180.0;
     const double middle = timing.sync_ns(k) - ramp.lead_bits * period;
     setup.channel[ramp.channel].carrier_ramps.push_back(
@@ -233,8 +243,20 @@ int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, c
         mark = (apart >> c & 1u) ? Mark::Apart : Mark::Unmarked;
     }
     ++tally.marks[static_cast<int>(mark)];
-    if (mark == Mark::Apart || mark == Mark::Unmarked) tally.apart_lead_bits.push_back(ramp.lead_bits);
-    if (mark == Mark::Prelock) tally.prelock_lead_bits.push_back(ramp.lead_bits);
+
+    // Expect the watch to have cleared the mark of a displaced strobe within its bound
+    const bool locked_off = mark == Mark::Apart || mark == Mark::Unmarked;
+    if (ramp.beyond_bound) {
+      ++tally.beyond_bound;
+      tally.beyond_bound_off += locked_off ? 1 : 0;
+      checker.check(!locked_off,
+                    "record %u telegram %lld: channel %d locked %+.1f ticks off, its ramp ended %.1f bits before the "
+                    "sync word, beyond the watch bound of %.0f bits",
+                    record.sequence(), static_cast<long long>(telegram), c, error[c], ramp.lead_bits - ramp.bits / 2,
+                    kWatchBoundBits);
+    }
+    if (locked_off && !ramp.beyond_bound) tally.apart_lead_bits.push_back(ramp.lead_bits);
+    if (mark == Mark::Prelock && !ramp.beyond_bound) tally.prelock_lead_bits.push_back(ramp.lead_bits);
     char text[160];
     std::snprintf(text, sizeof text, ", ramp of %+.0f degrees over %.1f bits on channel %d, middle %.1f bits before: %s",
                   ramp.degrees, ramp.bits, c, ramp.lead_bits, mark_name(mark));
@@ -361,8 +383,10 @@ void run(Harness& tb, const Scene& scene) {
   checker.progress("ramped channels: %d prelock, %d apart, %d locked on their candidate, %d locked a candidate off and "
                    "not apart, %d without a stamp",
                    tally.marks[0], tally.marks[1], tally.marks[2], tally.marks[3], tally.marks[4]);
-  checker.progress("ramp middle before the sync word: %s for a channel still locked a candidate off, %s for a prelock one",
-                   span(tally.apart_lead_bits).c_str(), span(tally.prelock_lead_bits).c_str());
+  checker.progress("ramp middle before the sync word, within the watch bound: %s for a channel still locked a candidate "
+                   "off, %s for a prelock one; %d of %d ramps beyond the bound left the channel locked a candidate off",
+                   span(tally.apart_lead_bits).c_str(), span(tally.prelock_lead_bits).c_str(), tally.beyond_bound_off,
+                   tally.beyond_bound);
   checker.progress("fused stamp RMS %.2f ns over %zu records, %.2f ns over the %zu trusted ones", fused_rms,
                    tally.fused_ns.size(), trusted_rms, tally.fused_trusted_ns.size());
   checker.check(required > 0 && !tally.fused_trusted_ns.empty(), "no telegram was required or no fused stamp checked");
