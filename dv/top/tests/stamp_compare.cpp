@@ -37,6 +37,7 @@ struct Ramp {
   double lead_bits = 0.0;    // from the ramp's middle, where the strobe lies half a sample off, to the sync word
   double degrees = 0.0;
   bool beyond_bound = false;  // the ramp ends more than the watch bound before the sync word
+  bool partner = false;       // a fast ramp of another channel before the same sync word
 };
 
 struct Scene {
@@ -48,6 +49,7 @@ struct Scene {
   bool ramps = true;
   double ramp_share = 0.9;    // even telegrams from the second on that follow a ramp
   double far_share = 0.25;    // ramps that end beyond the watch bound before their sync word
+  bool partners = false;      // add a fast ramp of another channel, for the departure to clear its mark
   bool leak = false;          // reset leak per good telegram; otherwise no leak, so the stamp count can latch
   uint64_t salt = 0;
 };
@@ -76,6 +78,7 @@ struct Tally {
   std::vector<double> fused_ns;         // every record with a locked agreeing member
   std::vector<double> fused_trusted_ns;
   std::array<int, 5> marks{};
+  std::array<int, 5> partner_marks{};
   std::vector<double> apart_lead_bits;  // lead of every ramp whose channel was still locked a candidate off
   std::vector<double> prelock_lead_bits;
   int beyond_bound = 0;             // ramps that ended more than the watch bound before their sync word
@@ -175,6 +178,22 @@ stim::Setup draw(const Scene& scene, std::mt19937_64& rng, std::vector<Ramp>& ra
     setup.channel[ramp.channel].carrier_ramps.push_back(
         {middle - ramp.bits * period / 2, ramp.bits * period, ramp.degrees});
     ramps.push_back(ramp);
+    if (!scene.partners || ramp.beyond_bound) continue;
+
+    // Walk a second channel within a few bits, so that its mark is likely cleared at the sync word
+    Ramp partner;
+    partner.telegram = k;
+    partner.partner = true;
+    do {
+      partner.channel = static_cast<int>(rng() % kChannels);
+    } while (partner.channel == scene.disabled || partner.channel == ramp.channel);
+    partner.bits = 6.0;
+    partner.lead_bits = partner.bits / 2 + kRampGapBits + uniform(0.0, 32.0);
+    partner.degrees = rng() % 2 ? 180.0 : -180.0;
+    const double partner_middle = timing.sync_ns(k) - partner.lead_bits * period;
+    setup.channel[partner.channel].carrier_ramps.push_back(
+        {partner_middle - partner.bits * period / 2, partner.bits * period, partner.degrees});
+    ramps.push_back(partner);
   }
   return setup;
 }
@@ -228,7 +247,7 @@ int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, c
                 record.sequence(), static_cast<long long>(telegram), fused, flow::mask_text(record.agree()).c_str(),
                 flow::mask_text(prelock).c_str(), flow::mask_text(apart).c_str(), error[0], error[1], error[2]);
 
-  // Classify the ramped channel
+  // Classify the ramped channels
   std::string ramp_text;
   for (const Ramp& ramp : ramps) {
     if (ramp.telegram != telegram) continue;
@@ -242,7 +261,11 @@ int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, c
       else
         mark = (apart >> c & 1u) ? Mark::Apart : Mark::Unmarked;
     }
-    ++tally.marks[static_cast<int>(mark)];
+    if (ramp.partner) {
+      ++tally.partner_marks[static_cast<int>(mark)];
+    } else {
+      ++tally.marks[static_cast<int>(mark)];
+    }
 
     // Expect the watch to have cleared the mark of a displaced strobe within its bound
     const bool locked_off = mark == Mark::Apart || mark == Mark::Unmarked;
@@ -255,12 +278,13 @@ int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, c
                     record.sequence(), static_cast<long long>(telegram), c, error[c], ramp.lead_bits - ramp.bits / 2,
                     kWatchBoundBits);
     }
-    if (locked_off && !ramp.beyond_bound) tally.apart_lead_bits.push_back(ramp.lead_bits);
-    if (mark == Mark::Prelock && !ramp.beyond_bound) tally.prelock_lead_bits.push_back(ramp.lead_bits);
     char text[160];
     std::snprintf(text, sizeof text, ", ramp of %+.0f degrees over %.1f bits on channel %d, middle %.1f bits before: %s",
                   ramp.degrees, ramp.bits, c, ramp.lead_bits, mark_name(mark));
-    ramp_text = text;
+    ramp_text += text;
+    if (ramp.partner) continue;
+    if (locked_off && !ramp.beyond_bound) tally.apart_lead_bits.push_back(ramp.lead_bits);
+    if (mark == Mark::Prelock && !ramp.beyond_bound) tally.prelock_lead_bits.push_back(ramp.lead_bits);
   }
   checker.progress("record %u telegram %lld: fused %+.1f, channels %+.1f/%+.1f/%+.1f ticks, member %s agree %s prelock "
                    "%s apart %s%s%s",
@@ -383,6 +407,11 @@ void run(Harness& tb, const Scene& scene) {
   checker.progress("ramped channels: %d prelock, %d apart, %d locked on their candidate, %d locked a candidate off and "
                    "not apart, %d without a stamp",
                    tally.marks[0], tally.marks[1], tally.marks[2], tally.marks[3], tally.marks[4]);
+  if (scene.partners)
+    checker.progress("channels of the fast ramps: %d prelock, %d apart, %d locked on their candidate, %d locked a "
+                     "candidate off and not apart, %d without a stamp",
+                     tally.partner_marks[0], tally.partner_marks[1], tally.partner_marks[2], tally.partner_marks[3],
+                     tally.partner_marks[4]);
   checker.progress("ramp middle before the sync word, within the watch bound: %s for a channel still locked a candidate "
                    "off, %s for a prelock one; %d of %d ramps beyond the bound left the channel locked a candidate off",
                    span(tally.apart_lead_bits).c_str(), span(tally.prelock_lead_bits).c_str(), tally.beyond_bound_off,
@@ -423,6 +452,20 @@ QF_TEST(stamp_compare_masked) {
   scene.offset_hz = tb.args().value("offset_hz", -5000);
   scene.disabled = static_cast<int>(tb.args().value("disabled", 1));
   scene.salt = 10 + static_cast<uint64_t>(scene.disabled);
+  run(tb, scene);
+}
+
+// The masked scene with a fast ramp of the other channel before each sync word that follows a
+// slow one. The fast ramp is meant to clear that channel's mark by a departure, which leaves the
+// displaced stamp as the only locked one.
+QF_TEST(stamp_compare_pair) {
+  Scene scene;
+  scene.name = "slow and fast carrier ramps on two channels, one channel disabled";
+  scene.offset_hz = tb.args().value("offset_hz", 5000);
+  scene.disabled = static_cast<int>(tb.args().value("disabled", 0));
+  scene.partners = true;
+  scene.far_share = 0.0;
+  scene.salt = 30 + static_cast<uint64_t>(scene.disabled);
   run(tb, scene);
 }
 
