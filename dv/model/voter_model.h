@@ -26,6 +26,7 @@ struct VoteCompletion {
   uint16_t quality = 0;
   uint64_t stamp = 0;
   bool stamp_locked = true;
+  bool stamp_held = true;
   std::array<uint64_t, kVoteBankWords> words{};
 };
 
@@ -51,7 +52,7 @@ struct VoteOutcome {
   unsigned outlier = 0;
   unsigned crc_ok = 0;
   unsigned agree = 0;
-  unsigned prelock = 0;         // members whose stamp was formed before timing lock
+  unsigned prelock = 0;         // members whose stamp is not held locked
   unsigned joined_prelock = 0;  // the same for every joined channel, outliers included
   unsigned fused_from = 0;
   unsigned expect_match = 0;
@@ -106,15 +107,16 @@ struct StampComparison {
   unsigned fused_from = 0;
 };
 
-// Compare the locked stamps in pairs and choose the stamps of the fused stamp
-inline StampComparison compare_stamps(unsigned agree, unsigned locked, const std::array<uint64_t, kChannels>& stamps,
-                                      unsigned tolerance) {
+// Compare the locked agreeing stamps in pairs and choose the stamps of the fused stamp
+inline StampComparison compare_stamps(unsigned agree, unsigned locked, unsigned held,
+                                      const std::array<uint64_t, kChannels>& stamps, unsigned tolerance) {
   StampComparison out;
   locked &= agree;
+  held &= locked;
   int count = 0;
   for (int c = 0; c < kChannels; ++c) count += (locked >> c) & 1u;
 
-  // Pairs within the tolerance, by the signed 64-bit difference
+  // Pairs within the tolerance, by the magnitude of the signed 64-bit difference
   unsigned paired = 0;
   int pairs = 0;
   for (int a = 0; a < kChannels; ++a) {
@@ -129,20 +131,28 @@ inline StampComparison compare_stamps(unsigned agree, unsigned locked, const std
     }
   }
 
-  // Apart members and trust by the number of agreeing pairs
+  // Apart members by the number of agreeing pairs; between two, the held one decides
   if (count == 3 && pairs == 1) {
     out.apart = locked & ~paired;
-  } else if (count >= 2 && pairs == 0) {
+  } else if (count == 3 && pairs == 0) {
     out.apart = locked;
-    out.untrusted = true;
+  } else if (count == 2 && pairs == 0) {
+    const unsigned unheld = locked & ~held;
+    const bool one_held = held != 0 && unheld != 0;
+    out.apart = one_held ? unheld : locked;
   }
-  const unsigned kept = locked & ~out.apart;
-  out.fused_from = kept ? kept : locked ? locked : agree;
+
+  // Fuse the held members kept, or every agreeing one without trust
+  const unsigned kept = held & ~out.apart;
+  out.untrusted = kept == 0;
+  out.fused_from = kept ? kept : agree;
   return out;
 }
 
 class VoterModel {
  public:
+  static bool held_locked(const VoteCompletion& completion) { return completion.stamp_locked && completion.stamp_held; }
+
   void reset() { status_ = VoterStatus{}; }
   const VoterStatus& status() const { return status_; }
 
@@ -195,7 +205,7 @@ class VoterModel {
     // Collect the stamps and the joined pre-lock mask
     for (int c = 0; c < kChannels; ++c) {
       stamps[c] = group.completion[c].stamp;
-      if (((group.joined >> c) & 1u) && !group.completion[c].stamp_locked) out.joined_prelock |= 1u << c;
+      if (((group.joined >> c) & 1u) && !held_locked(group.completion[c])) out.joined_prelock |= 1u << c;
     }
 
     // Drop members too far from the centre
@@ -277,12 +287,18 @@ class VoterModel {
       if ((out.member >> c) & 1u) {
         if (group.completion[c].crc_ok) crc_mask |= 1u << c;
         if (group.completion[c].repeat_match) repeat_mask |= 1u << c;
-        if (!group.completion[c].stamp_locked) out.prelock |= 1u << c;
+        if (!held_locked(group.completion[c])) out.prelock |= 1u << c;
       }
     }
 
     // Compare the locked agreeing stamps and fuse the ones kept
-    const StampComparison comparison = compare_stamps(out.agree, out.agree & ~out.prelock, stamps, stamp_tolerance);
+    unsigned locked = 0;
+    unsigned held = 0;
+    for (int c = 0; c < kChannels; ++c) {
+      if (group.completion[c].stamp_locked) locked |= 1u << c;
+      if (group.completion[c].stamp_held) held |= 1u << c;
+    }
+    const StampComparison comparison = compare_stamps(out.agree, locked, held, stamps, stamp_tolerance);
     out.fused_from = comparison.fused_from;
     out.stamp_apart = comparison.apart;
     out.stamp_untrusted = comparison.untrusted;

@@ -196,8 +196,10 @@ class MonitorModel {
       const bool open = seen.chan_open & bit;
       const MonitorResult& r = seen.result;
 
-      // Leak on the channel's own good telegrams, or on time while that is off
-      const bool good = r.valid && r.accepted && !r.selftest && (r.member & r.crc_ok & r.agree & bit);
+      // Leak on the channel's own good telegrams, or on time while that is off. A telegram that
+      // counts the channel's stamp apart is not a good one.
+      const bool good =
+          r.valid && r.accepted && !r.selftest && (r.member & r.crc_ok & r.agree & bit) && !(r.stamp_apart & bit);
       bool chan_leak = leak;
       if (in.cfg.leak_telegrams != 0) {
         chan_leak = good && good_count_[c] + 1u >= in.cfg.leak_telegrams;

@@ -133,20 +133,27 @@ inline std::vector<uint64_t> passage_record(const PassageEvent& event, uint16_t 
   return words;
 }
 
-// Fused value of the channels in a mask: median of three, mean of two
+// Fused value of the channels in a mask: median of three, mean of two rounded down. Passage
+// times are taken in unsigned order, as the passage fusion forms them.
 inline uint64_t fuse(const std::array<uint64_t, kChannels>& values, uint8_t mask) {
   std::vector<uint64_t> chosen;
   for (int c = 0; c < kChannels; ++c)
     if (mask >> c & 1u) chosen.push_back(values[c]);
   if (chosen.empty()) return 0;
-  return median_stamp(chosen);
+  std::sort(chosen.begin(), chosen.end());
+  if (chosen.size() == 2) return chosen[0] + (chosen[1] - chosen[0]) / 2;
+  return chosen[chosen.size() / 2];
 }
 
-// Fused stamp of a telegram: the locked agreeing channels that the stamp comparison keeps, all locked
-// ones when it keeps none, or every agreeing one when none is locked
+// Fused stamp of a telegram record from its masks: the held locked members outside the apart
+// mask, or every agreeing member when there is none, in the modular order of the time base
 inline uint64_t fuse_telegram(const std::array<uint64_t, kChannels>& stamps, uint8_t agree, uint8_t prelock,
-                              uint64_t tolerance = VoteRules{}.stamp_tolerance) {
-  return fuse(stamps, check_stamps(stamps, agree, agree & ~prelock & 7u, tolerance).fused_from);
+                              uint8_t apart) {
+  const uint8_t kept = agree & ~prelock & ~apart & 7u;
+  std::vector<uint64_t> chosen;
+  for (int c = 0; c < kChannels; ++c)
+    if ((kept ? kept : agree) >> c & 1u) chosen.push_back(stamps[c]);
+  return chosen.empty() ? 0 : median_stamp(chosen);
 }
 
 // Eight-slot buffer: a record that finds every slot full is dropped but keeps its number

@@ -36,11 +36,12 @@ struct VoteResult {
   uint8_t agree = 0;
   uint8_t repeat = 0;
   uint8_t outlier = 0;
-  uint8_t prelock = 0;         // members whose sync stamp was formed before timing lock
+  uint8_t prelock = 0;         // members whose sync stamp is not held locked
   uint8_t joined_prelock = 0;  // joined channels, outliers included, with such a stamp
   bool prelock_known = true;   // false when a joined channel's lock flag was not given to the model
   uint8_t stamp_apart = 0;      // locked agreeing members whose stamp the comparison leaves out
   bool stamp_untrusted = false;
+  bool stamp_known = true;      // false when an agreeing member's lock or hold flag was not given
   uint64_t start_cycle = 0;
   uint64_t fused = 0;
   Telegram copy;
@@ -73,11 +74,12 @@ struct StampCheck {
   uint8_t fused_from = 0;  // channels whose stamps form the fused stamp
 };
 
-// Stamp comparison of the locked agreeing members
+// Stamp comparison of the locked agreeing members, with the held ones deciding
 inline StampCheck check_stamps(const std::array<uint64_t, kChannels>& stamps, uint8_t agree, uint8_t locked,
-                               uint64_t tolerance) {
+                               uint8_t held, uint64_t tolerance) {
   StampCheck out;
   locked &= agree & 7u;
+  held &= locked;
   std::vector<int> channels;
   for (int c = 0; c < kChannels; ++c)
     if (locked >> c & 1u) channels.push_back(c);
@@ -93,16 +95,28 @@ inline StampCheck check_stamps(const std::array<uint64_t, kChannels>& stamps, ui
         ++partners[channels[j]];
       }
 
-  if (channels.size() >= 2 && pairs == 0) {
-    out.apart = locked;
-    out.untrusted = true;
-  } else if (channels.size() == 3 && pairs == 1) {
+  if (channels.size() == 3 && pairs == 1) {
     for (int c : channels)
       if (partners[c] == 0) out.apart |= uint8_t(1u << c);
+  } else if (channels.size() == 3 && pairs == 0) {
+    out.apart = locked;
+  } else if (channels.size() == 2 && pairs == 0) {
+    const int held_count = __builtin_popcount(held);
+    out.apart = held_count == 1 ? uint8_t(locked & ~held) : locked;
   }
-  const uint8_t kept = locked & ~out.apart;
-  out.fused_from = kept ? kept : (locked ? locked : agree);
+
+  // Trust the fused stamp only when a held member is kept
+  const uint8_t kept = held & ~out.apart & 7u;
+  out.untrusted = kept == 0;
+  out.fused_from = kept ? kept : agree;
   return out;
+}
+
+// Whether a completion's sync stamp is held locked, unknown when a flag that decides it was not given
+inline std::optional<bool> held_locked(const FrameDone& done) {
+  if ((done.stamp_locked && !*done.stamp_locked) || (done.stamp_held && !*done.stamp_held)) return false;
+  if (done.stamp_locked && done.stamp_held) return true;
+  return std::nullopt;
 }
 
 // Bits of a copy that differ from another, payload and CRC
@@ -141,9 +155,10 @@ inline VoteResult vote_group(const std::vector<Arrival>& group, const VoteRules&
     const int c = arrival.done.channel;
     result.sync_errors[c] = arrival.done.sync_errors;
     result.coasted[c] = arrival.done.coasted;
-    if (!arrival.done.stamp_locked)
+    const std::optional<bool> held = held_locked(arrival.done);
+    if (!held)
       result.prelock_known = false;
-    else if (!*arrival.done.stamp_locked)
+    else if (!*held)
       result.joined_prelock |= uint8_t(1u << c);
   }
 
@@ -167,7 +182,8 @@ inline VoteResult vote_group(const std::vector<Arrival>& group, const VoteRules&
     copies.push_back(&done.copy);
     if (done.crc_ok) result.crc_ok |= uint8_t(1u << c);
     if (done.repeat) result.repeat |= uint8_t(1u << c);
-    if (done.stamp_locked && !*done.stamp_locked) result.prelock |= uint8_t(1u << c);
+    const std::optional<bool> held = held_locked(done);
+    if (held && !*held) result.prelock |= uint8_t(1u << c);
   }
   if (copies.empty()) return result;
   const Telegram majority = majority_of(copies);
@@ -188,30 +204,31 @@ inline VoteResult vote_group(const std::vector<Arrival>& group, const VoteRules&
   }
   if (!result.accepted) return result;
 
-  // Compare the locked agreeing stamps and fuse the ones kept; with a lock flag unknown fuse them all
+  // Compare the locked agreeing stamps and fuse the held ones kept; with a flag unknown fuse them all
   uint8_t locked = 0;
+  uint8_t held = 0;
   bool agree_known = true;
   for (int c = 0; c < kChannels; ++c) {
     if ((result.member >> c & 1u) && by_channel[c]->copy == result.copy) {
-      const std::optional<bool>& flag = by_channel[c]->stamp_locked;
+      const FrameDone& done = *by_channel[c];
       result.agree |= uint8_t(1u << c);
-      if (!flag)
+      if (!done.stamp_locked || (*done.stamp_locked && !done.stamp_held)) {
         agree_known = false;
-      else if (*flag)
-        locked |= uint8_t(1u << c);
+        continue;
+      }
+      if (*done.stamp_locked) locked |= uint8_t(1u << c);
+      if (*done.stamp_locked && *done.stamp_held) held |= uint8_t(1u << c);
     }
   }
+  result.stamp_known = agree_known;
   std::vector<uint64_t> fused_stamps;
+  const StampCheck check = check_stamps(result.stamp, result.agree, locked, held, rules.stamp_tolerance);
   if (agree_known) {
-    const StampCheck check = check_stamps(result.stamp, result.agree, locked, rules.stamp_tolerance);
     result.stamp_apart = check.apart;
     result.stamp_untrusted = check.untrusted;
-    for (int c = 0; c < kChannels; ++c)
-      if (check.fused_from >> c & 1u) fused_stamps.push_back(result.stamp[c]);
-  } else {
-    for (int c = 0; c < kChannels; ++c)
-      if (result.agree >> c & 1u) fused_stamps.push_back(result.stamp[c]);
   }
+  for (int c = 0; c < kChannels; ++c)
+    if ((agree_known ? check.fused_from : result.agree) >> c & 1u) fused_stamps.push_back(result.stamp[c]);
   result.fused = median_stamp(fused_stamps);
   return result;
 }

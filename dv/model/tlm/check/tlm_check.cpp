@@ -196,6 +196,7 @@ FrameDone done_of(int channel, const Telegram& copy, uint64_t stamp) {
 FrameDone locked_done(int channel, const Telegram& copy, uint64_t stamp, bool locked) {
   FrameDone done = done_of(channel, copy, stamp);
   done.stamp_locked = locked;
+  done.stamp_held = locked;
   return done;
 }
 
@@ -307,14 +308,18 @@ void test_voter(qf::Checker& checker) {
   checker.check(vote_all(late, rules).size() == 1, "completion during the vote is ignored");
 }
 
-// One accepted group of three equal copies with the given stamps and lock flags
-VoteResult vote_stamps(const std::array<uint64_t, kChannels>& stamps, uint8_t locked, uint8_t joined = 7,
+// One accepted group of equal copies with the given stamps, lock and hold flags
+VoteResult vote_stamps(const std::array<uint64_t, kChannels>& stamps, uint8_t locked, uint8_t held, uint8_t joined = 7,
                        uint64_t tolerance = 16) {
   std::mt19937_64 rng(23);
   const Telegram good = make_telegram(0x0100, rng);
   std::vector<Arrival> group;
-  for (int c = 0; c < kChannels; ++c)
-    if (joined >> c & 1u) group.push_back({locked_done(c, good, stamps[c], locked >> c & 1u), 0});
+  for (int c = 0; c < kChannels; ++c) {
+    if (!(joined >> c & 1u)) continue;
+    FrameDone done = locked_done(c, good, stamps[c], locked >> c & 1u);
+    done.stamp_held = (held >> c & 1u) != 0;
+    group.push_back({done, 0});
+  }
   VoteRules rules;
   rules.stamp_tolerance = tolerance;
   return vote_group(group, rules);
@@ -325,6 +330,7 @@ void test_stamp_comparison(qf::Checker& checker) {
     const char* what;
     std::array<uint64_t, kChannels> stamps;
     uint8_t locked;
+    uint8_t held;
     uint8_t joined;
     uint8_t apart;
     bool untrusted;
@@ -332,42 +338,70 @@ void test_stamp_comparison(qf::Checker& checker) {
   };
   const uint64_t base = 500000;
   const std::vector<Row> rows = {
-      {"three locked, three pairs", {base, base + 4, base + 9}, 7, 7, 0, false, base + 4},
-      {"three locked, two pairs", {base, base + 16, base + 32}, 7, 7, 0, false, base + 16},
-      {"three locked, one pair, channel 2 a candidate late", {base, base + 3, base + 43}, 7, 7, 4, false, base + 1},
-      {"three locked, one pair, channel 0 a candidate early", {base - 40, base + 3, base}, 7, 7, 1, false, base + 1},
-      {"three locked, no pair", {base, base + 40, base + 80}, 7, 7, 7, true, base + 40},
-      {"three locked, tolerance edge", {base, base + 16, base + 33}, 7, 7, 4, false, base + 8},
-      {"two locked agreeing, one pre-lock", {base, base + 40, base + 10}, 5, 7, 0, false, base + 5},
-      {"two locked apart, one pre-lock", {base, base + 5, base + 40}, 5, 7, 5, true, base + 20},
-      {"two locked apart, two members", {base + 40, 0, base}, 5, 5, 5, true, base + 20},
-      {"two locked agreeing, two members", {base + 16, 0, base}, 5, 5, 0, false, base + 8},
-      {"one locked", {base, base + 40, base + 80}, 2, 7, 0, false, base + 40},
-      {"none locked", {base, base + 40, base + 81}, 0, 7, 0, false, base + 40},
-      {"none locked, two members", {base, base + 41, 0}, 0, 3, 0, false, base + 20},
+      {"three held, three pairs", {base, base + 4, base + 9}, 7, 7, 7, 0, false, base + 4},
+      {"three held, two pairs", {base, base + 16, base + 32}, 7, 7, 7, 0, false, base + 16},
+      {"three held, one pair, channel 2 a candidate late", {base, base + 3, base + 43}, 7, 7, 7, 4, false, base + 1},
+      {"three held, one pair, channel 0 a candidate early", {base - 40, base + 3, base}, 7, 7, 7, 1, false, base + 1},
+      {"three held, no pair", {base, base + 40, base + 80}, 7, 7, 7, 7, true, base + 40},
+      {"three held, tolerance edge", {base, base + 16, base + 33}, 7, 7, 7, 4, false, base + 8},
+      {"three locked, none held", {base, base + 4, base + 9}, 7, 0, 7, 0, true, base + 4},
+      {"three locked, one held, one pair", {base, base + 3, base + 43}, 7, 4, 7, 4, true, base + 3},
+      {"two held agreeing, one pre-lock", {base, base + 40, base + 10}, 5, 5, 7, 0, false, base + 5},
+      {"two held apart, one pre-lock", {base, base + 5, base + 40}, 5, 5, 7, 5, true, base + 5},
+      {"two held apart, two members", {base + 40, 0, base}, 5, 5, 5, 5, true, base + 20},
+      {"two locked apart, channel 0 held", {base, 0, base + 40}, 5, 1, 5, 4, false, base},
+      {"two locked apart, channel 2 held", {base, base + 7, base + 40}, 5, 4, 7, 1, false, base + 40},
+      {"two locked apart, none held", {base, 0, base + 40}, 5, 0, 5, 5, true, base + 20},
+      {"two held agreeing, two members", {base + 16, 0, base}, 5, 5, 5, 0, false, base + 8},
+      {"one held", {base, base + 40, base + 80}, 2, 2, 7, 0, false, base + 40},
+      {"one locked, not held", {base, base + 40, base + 81}, 2, 0, 7, 0, true, base + 40},
+      {"none locked", {base, base + 40, base + 81}, 0, 0, 7, 0, true, base + 40},
+      {"none locked, two members", {base, base + 41, 0}, 0, 0, 3, 0, true, base + 20},
   };
   for (const Row& row : rows) {
-    const VoteResult vote = vote_stamps(row.stamps, row.locked, row.joined);
-    checker.check(vote.accepted && vote.stamp_apart == row.apart && vote.stamp_untrusted == row.untrusted &&
-                      vote.fused == row.fused,
-                  "%s: apart %u untrusted %d fused %+lld, expected %u %d %+lld", row.what, vote.stamp_apart,
-                  vote.stamp_untrusted, static_cast<long long>(vote.fused - base), row.apart, row.untrusted,
-                  static_cast<long long>(row.fused - base));
+    const VoteResult vote = vote_stamps(row.stamps, row.locked, row.held, row.joined);
+    const uint8_t prelock = row.joined & ~(row.locked & row.held) & 7u;
+    checker.check(vote.accepted && vote.stamp_known && vote.stamp_apart == row.apart &&
+                      vote.stamp_untrusted == row.untrusted && vote.fused == row.fused && vote.prelock == prelock,
+                  "%s: apart %u untrusted %d fused %+lld prelock %u, expected %u %d %+lld %u", row.what,
+                  vote.stamp_apart, vote.stamp_untrusted, static_cast<long long>(vote.fused - base), vote.prelock,
+                  row.apart, row.untrusted, static_cast<long long>(row.fused - base), prelock);
     const Header header = Header::unpack(telegram_record(vote, 0, {})[0]);
     checker.check(header.stamp_apart == row.apart && bool(header.flags >> kFlagStampUntrusted & 1u) == row.untrusted &&
-                      header.reserved == 0,
-                  "%s: header apart %u flags %u", row.what, header.stamp_apart, header.flags);
-    checker.check(fuse_telegram(vote.stamp, vote.agree, vote.prelock) == row.fused, "%s: fused from the record",
-                  row.what);
+                      header.prelock == prelock && header.reserved == 0,
+                  "%s: header apart %u flags %u prelock %u", row.what, header.stamp_apart, header.flags,
+                  header.prelock);
+    checker.check(fuse_telegram(vote.stamp, vote.agree, vote.prelock, vote.stamp_apart) == row.fused,
+                  "%s: fused from the record", row.what);
+  }
+
+  // A hold flag that is not given leaves the comparison unpredicted
+  {
+    std::mt19937_64 rng(23);
+    const Telegram good = make_telegram(0x0100, rng);
+    FrameDone unknown = locked_done(1, good, base + 40, true);
+    unknown.stamp_held.reset();
+    const VoteResult vote =
+        vote_group({{locked_done(0, good, base, true), 0}, {unknown, 0}, {locked_done(2, good, base + 2, true), 0}}, {});
+    checker.check(!vote.stamp_known && !vote.prelock_known && vote.stamp_apart == 0 && vote.fused == base + 2,
+                  "unknown hold flag: known %d apart %u fused %+lld", vote.stamp_known, vote.stamp_apart,
+                  static_cast<long long>(vote.fused - base));
+    FrameDone unheld = locked_done(1, good, base + 40, false);
+    unheld.stamp_held.reset();
+    const VoteResult decided =
+        vote_group({{locked_done(0, good, base, true), 0}, {unheld, 0}, {locked_done(2, good, base + 2, true), 0}}, {});
+    checker.check(decided.stamp_known && decided.prelock == 2 && decided.stamp_apart == 0 && decided.fused == base + 1,
+                  "unlocked member without a hold flag: known %d prelock %u fused %+lld", decided.stamp_known,
+                  decided.prelock, static_cast<long long>(decided.fused - base));
   }
 
   // A wider tolerance joins the candidate-off stamp again
-  const VoteResult wide = vote_stamps({base, base + 3, base + 43}, 7, 7, 40);
+  const VoteResult wide = vote_stamps({base, base + 3, base + 43}, 7, 7, 7, 40);
   checker.check(wide.stamp_apart == 0 && wide.fused == base + 3, "tolerance 40: apart %u", wide.stamp_apart);
 
   // Distances across the wrap of the time base
   const uint64_t wrap = ~uint64_t(0) - 5;
-  const VoteResult wrapped = vote_stamps({wrap, wrap + 10, wrap + 50}, 7);
+  const VoteResult wrapped = vote_stamps({wrap, wrap + 10, wrap + 50}, 7, 7);
   checker.check(wrapped.stamp_apart == 4 && !wrapped.stamp_untrusted && wrapped.fused == wrap + 5,
                 "stamps across the wrap: apart %u fused %+lld", wrapped.stamp_apart,
                 static_cast<long long>(wrapped.fused - wrap));
@@ -393,9 +427,10 @@ void test_stamp_comparison(qf::Checker& checker) {
     for (int c = 0; c < kChannels; ++c) stamps[c] = start + draw() % 100 - 50;
     const uint8_t agree = static_cast<uint8_t>(draw() % 8);
     const uint8_t locked = static_cast<uint8_t>(draw() % 8);
+    const uint8_t held = static_cast<uint8_t>(draw() % 8);
     const unsigned tolerance = static_cast<unsigned>(draw() % 48);
-    const StampCheck model = check_stamps(stamps, agree, locked, tolerance);
-    const qf::StampComparison unit = qf::compare_stamps(agree, locked, stamps, tolerance);
+    const StampCheck model = check_stamps(stamps, agree, locked, held, tolerance);
+    const qf::StampComparison unit = qf::compare_stamps(agree, locked, held, stamps, tolerance);
     if (model.apart != unit.apart || model.untrusted != unit.untrusted || model.fused_from != unit.fused_from)
       ++differences;
   }
@@ -452,19 +487,7 @@ void test_monitor_stamp(qf::Checker& checker) {
   auto level = [&](int channel) { return model.outputs().level[channel][mon::kCountStamp]; };
   model.clock(idle);
 
-  // An apart member agrees, so its own good telegram leaks the count in the same update cycle
-  for (int n = 1; n <= 6; ++n) model.clock(result(4, true));
-  settle();
-  checker.check(level(2) == 1 && model.outputs().fault == 0,
-                "leak per good telegram: level %u fault %08X after six apart records", level(2),
-                model.outputs().fault);
-  model.clock(result(0, true));
-  settle();
-  checker.check(level(2) == 0, "a record with channel 2 kept leaks its level to %u", level(2));
-
-  // Without the telegram leak the count reaches the limit
-  idle.cfg.leak_telegrams = 0;
-  idle.cfg.leak_period = 0;
+  // An apart member agrees, but its telegram is not a good one, so its count climbs at the reset leak
   for (int n = 1; n <= 3; ++n) {
     model.clock(result(4, true));
     settle();
@@ -473,6 +496,12 @@ void test_monitor_stamp(qf::Checker& checker) {
   model.clock(result(4, false));
   settle();
   checker.check(level(2) == 3, "rejected group counted: level %u", level(2));
+  model.clock(result(0, true));
+  settle();
+  checker.check(level(2) == 2, "a record with channel 2 kept leaks its level to %u", level(2));
+  model.clock(result(4, true));
+  settle();
+  checker.check(level(2) == 3 && model.outputs().fault == 0, "stamp level %u after a fourth apart record", level(2));
   model.clock(result(4, true));
   settle();
   checker.check(model.outputs().fault == mon::chan_bit(2, mon::kStamp) && model.outputs().healthy == 3,
@@ -493,6 +522,8 @@ void test_monitor_stamp(qf::Checker& checker) {
 
   // Limit 0 turns the rule off
   idle.cfg.stamp_limit = 0;
+  idle.cfg.leak_telegrams = 0;
+  idle.cfg.leak_period = 0;
   for (int n = 0; n < 300; ++n) model.clock(result(2, true));
   settle();
   checker.check(level(1) == 255 && model.outputs().fault == 0, "level %u fault %08X with the rule off", level(1),
@@ -553,9 +584,12 @@ void test_records(qf::Checker& checker) {
   // Fused values
   checker.check(fuse({10, 30, 20}, 7) == 20 && fuse({10, 31, 20}, 3) == 20 && fuse({5, 0, 9}, 5) == 7,
                 "median of three and mean of two");
-  checker.check(fuse_telegram({10, 50, 20}, 7, 2) == 15 && fuse_telegram({10, 50, 20}, 7, 6) == 10 &&
-                    fuse_telegram({10, 50, 20}, 7, 7) == 20 && fuse_telegram({10, 50, 20}, 3, 4) == 30,
-                "telegram fusion over the locked agreeing stamps");
+  checker.check(fuse_telegram({10, 50, 20}, 7, 2, 0) == 15 && fuse_telegram({10, 50, 20}, 7, 6, 0) == 10 &&
+                    fuse_telegram({10, 50, 20}, 7, 7, 0) == 20 && fuse_telegram({10, 50, 20}, 3, 4, 2) == 10 &&
+                    fuse_telegram({10, 50, 20}, 3, 4, 3) == 30,
+                "telegram fusion over the held stamps kept");
+  checker.check(fuse({5, 0, ~uint64_t(0) - 1}, 5) == (~uint64_t(0) - 1) / 2 + 2,
+                "passage times in unsigned order");
 
   // Stream rule on a stall
   StreamMonitor monitor;
@@ -1078,13 +1112,15 @@ void test_predict(qf::Checker& checker) {
   for (size_t i = 0; i < locked.size(); ++i) {
     const VoteResult& vote = *locked[i];
     const uint64_t first = 50000 + (kPreambleBits + i * kTelegramBits) * kBitTicks;
+    // The held stamps lie a bit or more apart, so nothing decides and every agreeing stamp is fused
     const uint8_t want_prelock = i < 2 ? 4 : 0;
-    const uint64_t want_fused = i < 2 ? first + kBitTicks / 2 : first + kBitTicks;
+    const uint8_t want_apart = i < 2 ? 3 : 7;
+    const uint64_t want_fused = first + kBitTicks;
     checker.check(vote.prelock_known && vote.prelock == want_prelock && vote.joined_prelock == want_prelock &&
-                      vote.fused == want_fused,
-                  "telegram %zu prelock %u fused %llu, expected %u %llu", i, vote.prelock,
-                  static_cast<unsigned long long>(vote.fused), want_prelock,
-                  static_cast<unsigned long long>(want_fused));
+                      vote.stamp_apart == want_apart && vote.stamp_untrusted && vote.fused == want_fused,
+                  "telegram %zu prelock %u apart %u untrusted %d fused %llu, expected %u %u 1 %llu", i, vote.prelock,
+                  vote.stamp_apart, vote.stamp_untrusted, static_cast<unsigned long long>(vote.fused), want_prelock,
+                  want_apart, static_cast<unsigned long long>(want_fused));
   }
 }
 
