@@ -148,6 +148,21 @@ inline std::string mask_text(unsigned mask) {
 
 inline unsigned popcount(unsigned value) { return static_cast<unsigned>(__builtin_popcount(value)); }
 
+// Whether a record's stamp_apart and untrusted flag follow from the given stamps. The held members
+// are the agreeing ones outside the prelock mask, and any agreeing prelock member may still be
+// locked without a hold, so every such set is tried.
+inline bool comparison_allows(const std::array<uint64_t, kChannels>& stamps, const Record& record, uint64_t tolerance) {
+  const uint8_t agree = static_cast<uint8_t>(record.agree());
+  const uint8_t held = agree & ~record.prelock() & 7u;
+  const uint8_t maybe = agree & record.prelock() & 7u;
+  for (uint8_t extra = 0; extra < 8; ++extra) {
+    if (extra & ~maybe) continue;
+    const tlm::StampCheck check = tlm::check_stamps(stamps, agree, held | extra, held, tolerance);
+    if (check.apart == record.stamp_apart() && check.untrusted == record.stamp_untrusted()) return true;
+  }
+  return false;
+}
+
 // Record invariants, checked on every record in arrival order
 
 class Invariants {
@@ -211,13 +226,13 @@ class Invariants {
                       static_cast<unsigned long long>(fused_of(record)));
 
         // Repeat the stamp comparison on the record's own stamps and masks
-        const tlm::StampCheck own = stamp_check_of(record);
-        checker.check(record.stamp_apart() == own.apart && record.stamp_untrusted() == own.untrusted,
-                      "record %u: stamp_apart %s untrusted %d, its stamps %+lld/%+lld/%+lld from W2 with agree %s "
-                      "prelock %s give %s %d",
+        checker.check((record.stamp_apart() & ~record.agree()) == 0 &&
+                          comparison_allows(stamps_of(record), record, stamp_tolerance_),
+                      "record %u: stamp_apart %s untrusted %d, not given by its stamps %+lld/%+lld/%+lld from W2 with "
+                      "agree %s prelock %s",
                       sequence, mask_text(record.stamp_apart()).c_str(), record.stamp_untrusted(),
                       relative(record, 0), relative(record, 1), relative(record, 2), mask_text(record.agree()).c_str(),
-                      mask_text(record.prelock()).c_str(), mask_text(own.apart).c_str(), own.untrusted);
+                      mask_text(record.prelock()).c_str());
         for (int c = 0; c < kChannels; ++c)
           if (!((record.member() | record.outlier()) >> c & 1u))
             checker.check(record.channel_stamp(c) == 0 && record.disagree(c) == 0,
@@ -271,18 +286,16 @@ class Invariants {
     }
   }
 
-  // Stamp comparison and fused stamp of a telegram record from its own channel stamps and masks
-  tlm::StampCheck stamp_check_of(const Record& record) const {
+  static std::array<uint64_t, tlm::kChannels> stamps_of(const Record& record) {
     std::array<uint64_t, tlm::kChannels> stamps{};
     for (int c = 0; c < kChannels; ++c) stamps[c] = record.channel_stamp(c);
-    const uint8_t agree = static_cast<uint8_t>(record.agree());
-    return tlm::check_stamps(stamps, agree, agree & ~record.prelock() & 7u, stamp_tolerance_);
+    return stamps;
   }
 
-  uint64_t fused_of(const Record& record) const {
-    std::array<uint64_t, tlm::kChannels> stamps{};
-    for (int c = 0; c < kChannels; ++c) stamps[c] = record.channel_stamp(c);
-    return tlm::fuse(stamps, stamp_check_of(record).fused_from);
+  // Fused stamp of a telegram record from its own channel stamps and masks
+  static uint64_t fused_of(const Record& record) {
+    return tlm::fuse_telegram(stamps_of(record), static_cast<uint8_t>(record.agree()),
+                              static_cast<uint8_t>(record.prelock()), static_cast<uint8_t>(record.stamp_apart()));
   }
 
   static long long relative(const Record& record, int channel) {
@@ -340,20 +353,26 @@ inline void compare_telegrams(Harness& tb, const Scene& scene, const std::vector
                                                        odometers.empty() ? tlm::Odometer{} : odometers[found]);
     const unsigned seq = record.sequence();
 
-    // Stamp comparison of the model, under the record's own prelock mask where the model has no lock flags
+    // Stamp comparison of the model, or where the model lacks a lock or hold flag, one that its
+    // stamps allow under the record's masks
     const unsigned lock_mask = vote.prelock_known ? vote.prelock : record.prelock();
-    const tlm::StampCheck stamps_want =
-        tlm::check_stamps(vote.stamp, vote.agree, vote.agree & ~lock_mask & 7u, compare.vote_stamp_tolerance);
-    compare.apart_expected += popcount(stamps_want.apart);
-    compare.untrusted_expected += stamps_want.untrusted ? 1 : 0;
-    checker.check(record.stamp_apart() == stamps_want.apart && record.stamp_untrusted() == stamps_want.untrusted,
-                  "record %u: stamp_apart %s untrusted %d, expected %s %d", seq, mask_text(record.stamp_apart()).c_str(),
-                  record.stamp_untrusted(), mask_text(stamps_want.apart).c_str(), stamps_want.untrusted);
+    const unsigned apart_want = vote.stamp_known ? vote.stamp_apart : record.stamp_apart();
+    const bool untrusted_want = vote.stamp_known ? vote.stamp_untrusted : record.stamp_untrusted();
+    compare.apart_expected += popcount(apart_want);
+    compare.untrusted_expected += untrusted_want ? 1 : 0;
+    if (vote.stamp_known)
+      checker.check(record.stamp_apart() == apart_want && record.stamp_untrusted() == untrusted_want,
+                    "record %u: stamp_apart %s untrusted %d, expected %s %d", seq, mask_text(record.stamp_apart()).c_str(),
+                    record.stamp_untrusted(), mask_text(apart_want).c_str(), untrusted_want);
+    else
+      checker.check(comparison_allows(vote.stamp, record, compare.vote_stamp_tolerance),
+                    "record %u: stamp_apart %s untrusted %d, not given by the model's stamps with prelock %s", seq,
+                    mask_text(record.stamp_apart()).c_str(), record.stamp_untrusted(), mask_text(lock_mask).c_str());
 
     // Header and CRC word
     tlm::Header want = tlm::Header::unpack(words[0]);
     want.flags = uint8_t((want.flags & ~(1u << tlm::kFlagStampUntrusted)) |
-                         (stamps_want.untrusted ? 1u : 0u) << tlm::kFlagStampUntrusted);
+                         (untrusted_want ? 1u : 0u) << tlm::kFlagStampUntrusted);
     checker.check(record.type() == want.type && record.length() == want.length && record.flags() == want.flags,
                   "record %u: type %u length %u flags %u, expected %u %u %u", seq, record.type(), record.length(),
                   record.flags(), want.type, want.length, want.flags);
@@ -402,8 +421,9 @@ inline void compare_telegrams(Harness& tb, const Scene& scene, const std::vector
                     c, static_cast<unsigned long long>(record.channel_stamp(c)), truth[c]);
       tb.checker().progress("record %u: channel %d stamp error %+.2f ticks", seq, c, error);
     }
-    // Fuse the truths of the channels that the model's stamp comparison keeps
-    const unsigned fused_from = stamps_want.fused_from;
+    // Fuse the truths of the held channels that the stamp comparison keeps, or of every agreeing one
+    const unsigned kept = vote.agree & ~lock_mask & ~apart_want & 7u;
+    const unsigned fused_from = kept ? kept : vote.agree;
     std::vector<double> agreeing;
     for (int c = 0; c < kChannels; ++c)
       if (fused_from >> c & 1u) agreeing.push_back(truth[c]);

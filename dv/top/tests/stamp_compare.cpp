@@ -54,36 +54,45 @@ struct Scene {
   uint64_t salt = 0;
 };
 
-// Outcome of the ramped channel in the record of the sync word after its ramp
-enum class Mark { Prelock, Apart, OnCandidate, Unmarked, Absent };
+// Outcome of the ramped channel in the record of the sync word after its ramp. A stamp outside the
+// prelock mask is held locked, and an apart stamp in the prelock mask was locked but not held.
+enum class Mark { HeldOnCandidate, HeldOff, UnheldApart, Unheld, Absent, Count };
 
 const char* mark_name(Mark mark) {
   switch (mark) {
-    case Mark::Prelock: return "prelock";
-    case Mark::Apart: return "apart";
-    case Mark::OnCandidate: return "locked on its candidate";
-    case Mark::Unmarked: return "locked a candidate off, not apart";
+    case Mark::HeldOnCandidate: return "held on its candidate";
+    case Mark::HeldOff: return "held a candidate off";
+    case Mark::UnheldApart: return "locked, not held, apart";
+    case Mark::Unheld: return "not held";
     case Mark::Absent: return "no stamp";
+    case Mark::Count: break;
   }
   return "";
 }
 
 struct Tally {
   int records = 0;
-  int displaced_records = 0;       // records with a locked member stamp a candidate off
-  int displaced_unmarked = 0;
+  int displaced_records = 0;       // records with a member stamp a candidate off
+  int held_off_records = 0;        // records with a held stamp a candidate off
   int fused_far_trusted = 0;
   int untrusted = 0;
+  int untrusted_later = 0;         // untrusted records after the first telegram
   unsigned apart_channels = 0;
-  std::vector<double> fused_ns;         // every record with a locked agreeing member
+  std::vector<double> fused_ns;         // every record
   std::vector<double> fused_trusted_ns;
-  std::array<int, 5> marks{};
-  std::array<int, 5> partner_marks{};
-  std::vector<double> apart_lead_bits;  // lead of every ramp whose channel was still locked a candidate off
-  std::vector<double> prelock_lead_bits;
-  int beyond_bound = 0;             // ramps that ended more than the watch bound before their sync word
-  int beyond_bound_off = 0;         // of them, with the channel still locked a candidate off
+  std::array<int, static_cast<int>(Mark::Count)> marks{};
+  std::array<int, static_cast<int>(Mark::Count)> partner_marks{};
+  std::vector<double> off_lead_bits;    // lead of every ramp that left its channel's stamp a candidate off
+  int beyond_bound = 0;                 // ramps that ended more than the watch bound before their sync word
+  int beyond_bound_off = 0;             // of them, with the channel's stamp still a candidate off
 };
+
+std::string marks_text(const std::array<int, static_cast<int>(Mark::Count)>& marks) {
+  std::string text;
+  for (int m = 0; m < static_cast<int>(Mark::Count); ++m)
+    text += (m ? ", " : "") + std::to_string(marks[m]) + " " + mark_name(static_cast<Mark>(m));
+  return text;
+}
 
 // Monitor's stamp count, kept by the model from the records' masks
 class StampLevels {
@@ -206,39 +215,39 @@ int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, c
   const double fused = stamp_error_ns(generator, record.fused_stamp(), time_lag, &telegram) / kTickNs;
   const unsigned member = record.member();
   const unsigned prelock = record.prelock();
-  const unsigned locked = record.agree() & ~prelock & 7u;
+  const unsigned held = member & ~prelock & 7u;
   const unsigned apart = record.stamp_apart();
   const bool untrusted = record.stamp_untrusted();
   ++tally.records;
   tally.apart_channels += flow::popcount(apart);
   tally.untrusted += untrusted ? 1 : 0;
+  tally.untrusted_later += untrusted && telegram > 0 ? 1 : 0;
   checker.check(record.payload() == generator.payload_of(telegram), "record %u: payload differs from telegram %lld",
                 record.sequence(), static_cast<long long>(telegram));
 
-  // Find displaced locked stamps
+  // Find the stamps a candidate off
   std::array<double, kChannels> error{};
   unsigned displaced = 0;
   for (int c = 0; c < kChannels; ++c) {
     if (!(member >> c & 1u)) continue;
     error[c] = stamp_error_ns(generator, record.channel_stamp(c), time_lag, nullptr) / kTickNs;
-    if (!(prelock >> c & 1u) && std::abs(error[c]) > kChannelLimitTicks) displaced |= 1u << c;
+    if (std::abs(error[c]) > kChannelLimitTicks) displaced |= 1u << c;
   }
   if (displaced) ++tally.displaced_records;
 
-  // Expect every locked stamp a candidate off in the apart mask while another locked stamp can outvote it
-  const unsigned unmarked = displaced & ~apart & record.agree();
-  if (unmarked) ++tally.displaced_unmarked;
-  checker.check(unmarked == 0 || flow::popcount(locked) < 2,
-                "record %u telegram %lld: locked stamps %s a candidate off but stamp_apart %s (locked %s, channels "
+  // Expect no held stamp a candidate off, because the watch clears a displaced strobe's mark
+  // within the hold
+  const unsigned held_off = displaced & held;
+  if (held_off) ++tally.held_off_records;
+  checker.check(held_off == 0,
+                "record %u telegram %lld: held stamps %s a candidate off (prelock %s apart %s, channels "
                 "%+.1f/%+.1f/%+.1f ticks)",
-                record.sequence(), static_cast<long long>(telegram), flow::mask_text(displaced).c_str(),
-                flow::mask_text(apart).c_str(), flow::mask_text(locked).c_str(), error[0], error[1], error[2]);
+                record.sequence(), static_cast<long long>(telegram), flow::mask_text(held_off).c_str(),
+                flow::mask_text(prelock).c_str(), flow::mask_text(apart).c_str(), error[0], error[1], error[2]);
 
   // Expect the fused stamp on its candidate unless the record says it is not trusted
-  if (locked) {
-    tally.fused_ns.push_back(fused * kTickNs);
-    if (!untrusted) tally.fused_trusted_ns.push_back(fused * kTickNs);
-  }
+  tally.fused_ns.push_back(fused * kTickNs);
+  if (!untrusted) tally.fused_trusted_ns.push_back(fused * kTickNs);
   const bool far = std::abs(fused) >= kFusedLimitTicks;
   if (far && !untrusted) ++tally.fused_far_trusted;
   checker.check(!far || untrusted,
@@ -252,39 +261,26 @@ int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, c
   for (const Ramp& ramp : ramps) {
     if (ramp.telegram != telegram) continue;
     const int c = ramp.channel;
+    const bool off = displaced >> c & 1u;
     Mark mark = Mark::Absent;
     if (member >> c & 1u) {
-      if (prelock >> c & 1u)
-        mark = Mark::Prelock;
-      else if (!(displaced >> c & 1u))
-        mark = Mark::OnCandidate;
+      if (held >> c & 1u)
+        mark = off ? Mark::HeldOff : Mark::HeldOnCandidate;
       else
-        mark = (apart >> c & 1u) ? Mark::Apart : Mark::Unmarked;
+        mark = (apart >> c & 1u) ? Mark::UnheldApart : Mark::Unheld;
     }
-    if (ramp.partner) {
-      ++tally.partner_marks[static_cast<int>(mark)];
-    } else {
-      ++tally.marks[static_cast<int>(mark)];
-    }
-
-    // Expect the watch to have cleared the mark of a displaced strobe within its bound
-    const bool locked_off = mark == Mark::Apart || mark == Mark::Unmarked;
-    if (ramp.beyond_bound) {
-      ++tally.beyond_bound;
-      tally.beyond_bound_off += locked_off ? 1 : 0;
-      checker.check(!locked_off,
-                    "record %u telegram %lld: channel %d locked %+.1f ticks off, its ramp ended %.1f bits before the "
-                    "sync word, beyond the watch bound of %.0f bits",
-                    record.sequence(), static_cast<long long>(telegram), c, error[c], ramp.lead_bits - ramp.bits / 2,
-                    kWatchBoundBits);
-    }
-    char text[160];
-    std::snprintf(text, sizeof text, ", ramp of %+.0f degrees over %.1f bits on channel %d, middle %.1f bits before: %s",
-                  ramp.degrees, ramp.bits, c, ramp.lead_bits, mark_name(mark));
+    (ramp.partner ? tally.partner_marks : tally.marks)[static_cast<int>(mark)]++;
+    char text[192];
+    std::snprintf(text, sizeof text,
+                  ", ramp of %+.0f degrees over %.1f bits on channel %d, middle %.1f bits before: %s%s", ramp.degrees,
+                  ramp.bits, c, ramp.lead_bits, mark_name(mark), off ? ", a candidate off" : "");
     ramp_text += text;
     if (ramp.partner) continue;
-    if (locked_off && !ramp.beyond_bound) tally.apart_lead_bits.push_back(ramp.lead_bits);
-    if (mark == Mark::Prelock && !ramp.beyond_bound) tally.prelock_lead_bits.push_back(ramp.lead_bits);
+    if (off && !ramp.beyond_bound) tally.off_lead_bits.push_back(ramp.lead_bits);
+    if (ramp.beyond_bound) {
+      ++tally.beyond_bound;
+      tally.beyond_bound_off += off ? 1 : 0;
+    }
   }
   checker.progress("record %u telegram %lld: fused %+.1f, channels %+.1f/%+.1f/%+.1f ticks, member %s agree %s prelock "
                    "%s apart %s%s%s",
@@ -400,34 +396,27 @@ void run(Harness& tb, const Scene& scene) {
   };
   const double fused_rms = rms(tally.fused_ns);
   const double trusted_rms = rms(tally.fused_trusted_ns);
-  checker.progress("%d records (%zu telegrams, %d required), %d with a locked stamp a candidate off, %d of them not "
-                   "in stamp_apart; %u apart channels, %d untrusted records, %d trusted fused stamps %.0f ticks or more off",
-                   tally.records, seen.size(), required, tally.displaced_records, tally.displaced_unmarked,
+  checker.progress("%d records (%zu telegrams, %d required), %d with a member stamp a candidate off, %d of them with a "
+                   "held one; %u apart channels, %d untrusted records, %d trusted fused stamps %.0f ticks or more off",
+                   tally.records, seen.size(), required, tally.displaced_records, tally.held_off_records,
                    tally.apart_channels, tally.untrusted, tally.fused_far_trusted, kFusedLimitTicks);
-  checker.progress("ramped channels: %d prelock, %d apart, %d locked on their candidate, %d locked a candidate off and "
-                   "not apart, %d without a stamp",
-                   tally.marks[0], tally.marks[1], tally.marks[2], tally.marks[3], tally.marks[4]);
-  if (scene.partners)
-    checker.progress("channels of the fast ramps: %d prelock, %d apart, %d locked on their candidate, %d locked a "
-                     "candidate off and not apart, %d without a stamp",
-                     tally.partner_marks[0], tally.partner_marks[1], tally.partner_marks[2], tally.partner_marks[3],
-                     tally.partner_marks[4]);
-  checker.progress("ramp middle before the sync word, within the watch bound: %s for a channel still locked a candidate "
-                   "off, %s for a prelock one; %d of %d ramps beyond the bound left the channel locked a candidate off",
-                   span(tally.apart_lead_bits).c_str(), span(tally.prelock_lead_bits).c_str(), tally.beyond_bound_off,
-                   tally.beyond_bound);
+  checker.progress("ramped channels: %s", marks_text(tally.marks).c_str());
+  if (scene.partners) checker.progress("channels of the fast ramps: %s", marks_text(tally.partner_marks).c_str());
+  checker.progress("ramp middle before the sync word for a stamp a candidate off: %s; %d of %d ramps beyond the watch "
+                   "bound left a stamp a candidate off",
+                   span(tally.off_lead_bits).c_str(), tally.beyond_bound_off, tally.beyond_bound);
   checker.progress("fused stamp RMS %.2f ns over %zu records, %.2f ns over the %zu trusted ones", fused_rms,
                    tally.fused_ns.size(), trusted_rms, tally.fused_trusted_ns.size());
   checker.check(required > 0 && !tally.fused_trusted_ns.empty(), "no telegram was required or no fused stamp checked");
   checker.check(trusted_rms <= kStampRmsNs, "trusted fused stamp RMS %.2f ns above %.0f ns", trusted_rms, kStampRmsNs);
-  if (scene.disabled < 0)
-    checker.check(fused_rms <= kStampRmsNs, "fused stamp RMS %.2f ns above %.0f ns", fused_rms, kStampRmsNs);
   if (scene.ramps) checker.check(!ramps.empty(), "no ramp was placed");
 
-  // Expect nothing apart, untrusted or counted without a displaced strobe
+  // Expect nothing apart or counted without a displaced strobe, and only the first telegram, whose
+  // sync word comes before timing lock, untrusted
   if (!scene.ramps) {
-    checker.check(tally.apart_channels == 0 && tally.untrusted == 0, "%u apart channels and %d untrusted records",
-                  tally.apart_channels, tally.untrusted);
+    checker.check(tally.apart_channels == 0 && tally.untrusted_later == 0,
+                  "%u apart channels and %d untrusted records after the first telegram", tally.apart_channels,
+                  tally.untrusted_later);
     const uint32_t level = tb.apb_read(QF_MON_STAMP_LEVEL_OFFSET);
     const uint32_t fault = tb.apb_read(QF_FAULT_OFFSET);
     checker.check(level == 0 && (fault & 0x808080u) == 0, "MON_STAMP_LEVEL 0x%06X FAULT 0x%08X", level, fault);

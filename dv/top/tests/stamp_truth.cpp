@@ -95,7 +95,8 @@ int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, c
       checker.check(stamps[c] == 0, "record %u: channel %d did not join but has a stamp", record.sequence(), c);
   }
   checker.check(record.fused_stamp() == tlm::fuse_telegram(stamps, static_cast<uint8_t>(record.agree()),
-                                                            static_cast<uint8_t>(prelock)),
+                                                            static_cast<uint8_t>(prelock),
+                                                            static_cast<uint8_t>(record.stamp_apart())),
                 "record %u: fused stamp %llu is not the centre of the locked agreeing stamps", record.sequence(),
                 static_cast<unsigned long long>(record.fused_stamp()));
 
@@ -129,8 +130,8 @@ int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, c
                   record.sequence(), static_cast<long long>(telegram), c, error[c], prelock);
   }
 
-  // Check the fused stamp when a locked member agrees
-  const bool fused_locked = (record.agree() & ~prelock & 0x7u) != 0;
+  // Check the fused stamp when the record trusts it
+  const bool fused_locked = !record.stamp_untrusted();
   if (fused_locked) {
     ++tally.fused_checked;
     tally.fused_ns.push_back(fused * kTickNs);
