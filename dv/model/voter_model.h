@@ -56,7 +56,7 @@ struct VoteOutcome {
   unsigned joined_prelock = 0;  // the same for every joined channel, outliers included
   unsigned fused_from = 0;
   unsigned expect_match = 0;
-  unsigned stamp_apart = 0;  // locked members left out of the fused stamp or undecided
+  unsigned stamp_apart = 0;  // locked members that the comparison leaves out
   bool stamp_untrusted = false;
   bool selftest_outside = false;
   std::vector<uint64_t> record;
@@ -107,16 +107,15 @@ struct StampComparison {
   unsigned fused_from = 0;
 };
 
-// Compare the locked agreeing stamps in pairs and choose the stamps of the fused stamp
+// Compare the locked stamps in pairs and choose the stamps of the fused stamp
 inline StampComparison compare_stamps(unsigned agree, unsigned locked, unsigned held,
                                       const std::array<uint64_t, kChannels>& stamps, unsigned tolerance) {
   StampComparison out;
   locked &= agree;
   held &= locked;
-  int count = 0;
-  for (int c = 0; c < kChannels; ++c) count += (locked >> c) & 1u;
+  const int count = __builtin_popcount(locked);
 
-  // Pairs within the tolerance, by the magnitude of the signed 64-bit difference
+  // Pairs within the tolerance, by the signed 64-bit difference
   unsigned paired = 0;
   int pairs = 0;
   for (int a = 0; a < kChannels; ++a) {
@@ -131,18 +130,16 @@ inline StampComparison compare_stamps(unsigned agree, unsigned locked, unsigned 
     }
   }
 
-  // Apart members by the number of agreeing pairs; between two, the held one decides
+  // Apart members by the number of agreeing pairs, and by the hold between two
   if (count == 3 && pairs == 1) {
     out.apart = locked & ~paired;
   } else if (count == 3 && pairs == 0) {
     out.apart = locked;
   } else if (count == 2 && pairs == 0) {
-    const unsigned unheld = locked & ~held;
-    const bool one_held = held != 0 && unheld != 0;
-    out.apart = one_held ? unheld : locked;
+    out.apart = __builtin_popcount(held) == 1 ? locked & ~held : locked;
   }
 
-  // Fuse the held members kept, or every agreeing one without trust
+  // Fuse the held members that are kept, else every agreeing one untrusted
   const unsigned kept = held & ~out.apart;
   out.untrusted = kept == 0;
   out.fused_from = kept ? kept : agree;
@@ -151,8 +148,6 @@ inline StampComparison compare_stamps(unsigned agree, unsigned locked, unsigned 
 
 class VoterModel {
  public:
-  static bool held_locked(const VoteCompletion& completion) { return completion.stamp_locked && completion.stamp_held; }
-
   void reset() { status_ = VoterStatus{}; }
   const VoterStatus& status() const { return status_; }
 
@@ -202,10 +197,11 @@ class VoterModel {
     out.joined = group.joined;
     std::array<uint64_t, kChannels> stamps{};
 
-    // Collect the stamps and the joined pre-lock mask
+    // Collect the stamps and the joined channels not held locked
+    auto held_locked = [&](int c) { return group.completion[c].stamp_locked && group.completion[c].stamp_held; };
     for (int c = 0; c < kChannels; ++c) {
       stamps[c] = group.completion[c].stamp;
-      if (((group.joined >> c) & 1u) && !held_locked(group.completion[c])) out.joined_prelock |= 1u << c;
+      if (((group.joined >> c) & 1u) && !held_locked(c)) out.joined_prelock |= 1u << c;
     }
 
     // Drop members too far from the centre
@@ -283,22 +279,19 @@ class VoterModel {
     // Header masks of the members
     unsigned crc_mask = 0;
     unsigned repeat_mask = 0;
+    unsigned locked = 0;
     for (int c = 0; c < kChannels; ++c) {
       if ((out.member >> c) & 1u) {
         if (group.completion[c].crc_ok) crc_mask |= 1u << c;
         if (group.completion[c].repeat_match) repeat_mask |= 1u << c;
-        if (!held_locked(group.completion[c])) out.prelock |= 1u << c;
+        if (group.completion[c].stamp_locked) locked |= 1u << c;
+        if (!held_locked(c)) out.prelock |= 1u << c;
       }
     }
 
-    // Compare the locked agreeing stamps and fuse the ones kept
-    unsigned locked = 0;
-    unsigned held = 0;
-    for (int c = 0; c < kChannels; ++c) {
-      if (group.completion[c].stamp_locked) locked |= 1u << c;
-      if (group.completion[c].stamp_held) held |= 1u << c;
-    }
-    const StampComparison comparison = compare_stamps(out.agree, locked, held, stamps, stamp_tolerance);
+    // Compare the locked agreeing stamps and fuse the held ones kept
+    const StampComparison comparison =
+        compare_stamps(out.agree, out.agree & locked, out.agree & ~out.prelock, stamps, stamp_tolerance);
     out.fused_from = comparison.fused_from;
     out.stamp_apart = comparison.apart;
     out.stamp_untrusted = comparison.untrusted;

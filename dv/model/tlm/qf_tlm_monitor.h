@@ -196,8 +196,8 @@ class MonitorModel {
       const bool open = seen.chan_open & bit;
       const MonitorResult& r = seen.result;
 
-      // Leak on the channel's own good telegrams, or on time while that is off. A telegram that
-      // counts the channel's stamp apart is not a good one.
+      // Leak on the channel's own good telegrams, or on time while that is off. A telegram whose
+      // stamp of this channel is apart is not a good one, so the stamp count can rise.
       const bool good =
           r.valid && r.accepted && !r.selftest && (r.member & r.crc_ok & r.agree & bit) && !(r.stamp_apart & bit);
       bool chan_leak = leak;

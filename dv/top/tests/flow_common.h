@@ -148,19 +148,11 @@ inline std::string mask_text(unsigned mask) {
 
 inline unsigned popcount(unsigned value) { return static_cast<unsigned>(__builtin_popcount(value)); }
 
-// Whether a record's stamp_apart and untrusted flag follow from the given stamps. The held members
-// are the agreeing ones outside the prelock mask, and any agreeing prelock member may still be
-// locked without a hold, so every such set is tried.
-inline bool comparison_allows(const std::array<uint64_t, kChannels>& stamps, const Record& record, uint64_t tolerance) {
-  const uint8_t agree = static_cast<uint8_t>(record.agree());
-  const uint8_t held = agree & ~record.prelock() & 7u;
-  const uint8_t maybe = agree & record.prelock() & 7u;
-  for (uint8_t extra = 0; extra < 8; ++extra) {
-    if (extra & ~maybe) continue;
-    const tlm::StampCheck check = tlm::check_stamps(stamps, agree, held | extra, held, tolerance);
-    if (check.apart == record.stamp_apart() && check.untrusted == record.stamp_untrusted()) return true;
-  }
-  return false;
+inline std::string outcome_text(const tlm::StampOutcomes& outcomes) {
+  std::string text;
+  for (const tlm::StampCheck& check : outcomes.outcomes)
+    text += (text.empty() ? "" : " or ") + mask_text(check.apart) + (check.untrusted ? " untrusted" : "");
+  return text;
 }
 
 // Record invariants, checked on every record in arrival order
@@ -225,14 +217,21 @@ class Invariants {
                       sequence, static_cast<unsigned long long>(record.fused_stamp()),
                       static_cast<unsigned long long>(fused_of(record)));
 
-        // Repeat the stamp comparison on the record's own stamps and masks
-        checker.check((record.stamp_apart() & ~record.agree()) == 0 &&
-                          comparison_allows(stamps_of(record), record, stamp_tolerance_),
-                      "record %u: stamp_apart %s untrusted %d, not given by its stamps %+lld/%+lld/%+lld from W2 with "
-                      "agree %s prelock %s",
+        // Trust the fused stamp exactly when a held locked member is kept
+        const unsigned kept = record.agree() & ~record.prelock() & ~record.stamp_apart() & 7u;
+        checker.check((record.stamp_apart() & ~record.agree()) == 0 && record.stamp_untrusted() == (kept == 0),
+                      "record %u: stamp_apart %s untrusted %d with agree %s prelock %s", sequence,
+                      mask_text(record.stamp_apart()).c_str(), record.stamp_untrusted(),
+                      mask_text(record.agree()).c_str(), mask_text(record.prelock()).c_str());
+
+        // Expect an apart mask that the comparison gives under some lock flags the prelock mask allows
+        const tlm::StampOutcomes outcomes = outcomes_of(record);
+        checker.check(outcomes.contains(static_cast<uint8_t>(record.stamp_apart()), record.stamp_untrusted()),
+                      "record %u: stamp_apart %s untrusted %d, its stamps %+lld/%+lld/%+lld from W2 with agree %s "
+                      "prelock %s allow %s",
                       sequence, mask_text(record.stamp_apart()).c_str(), record.stamp_untrusted(),
                       relative(record, 0), relative(record, 1), relative(record, 2), mask_text(record.agree()).c_str(),
-                      mask_text(record.prelock()).c_str());
+                      mask_text(record.prelock()).c_str(), outcome_text(outcomes).c_str());
         for (int c = 0; c < kChannels; ++c)
           if (!((record.member() | record.outlier()) >> c & 1u))
             checker.check(record.channel_stamp(c) == 0 && record.disagree(c) == 0,
@@ -286,16 +285,19 @@ class Invariants {
     }
   }
 
-  static std::array<uint64_t, tlm::kChannels> stamps_of(const Record& record) {
+  // Stamp comparison outcomes and fused stamp of a telegram record from its own channel stamps and masks
+  tlm::StampOutcomes outcomes_of(const Record& record) const {
     std::array<uint64_t, tlm::kChannels> stamps{};
     for (int c = 0; c < kChannels; ++c) stamps[c] = record.channel_stamp(c);
-    return stamps;
+    return tlm::stamp_outcomes(stamps, static_cast<uint8_t>(record.agree()), static_cast<uint8_t>(record.prelock()),
+                               stamp_tolerance_);
   }
 
-  // Fused stamp of a telegram record from its own channel stamps and masks
   static uint64_t fused_of(const Record& record) {
-    return tlm::fuse_telegram(stamps_of(record), static_cast<uint8_t>(record.agree()),
-                              static_cast<uint8_t>(record.prelock()), static_cast<uint8_t>(record.stamp_apart()));
+    std::array<uint64_t, tlm::kChannels> stamps{};
+    for (int c = 0; c < kChannels; ++c) stamps[c] = record.channel_stamp(c);
+    return tlm::fuse_telegram(stamps, static_cast<uint8_t>(record.agree()), static_cast<uint8_t>(record.prelock()),
+                              static_cast<uint8_t>(record.stamp_apart()));
   }
 
   static long long relative(const Record& record, int channel) {
@@ -322,6 +324,7 @@ struct Compare {
   std::vector<double> stamp_errors;
   std::vector<int> matched;  // record index per prediction, -1 when missing
   uint64_t prelock_unchecked = 0;  // records whose prelock mask the model could not predict
+  uint64_t stamp_open = 0;         // records whose comparison the model and the record's masks leave open
   uint64_t vote_stamp_tolerance = QF_VOTE_STAMP_TOLERANCE_RESET;
   unsigned apart_expected = 0;      // apart channels over the matched records
   unsigned untrusted_expected = 0;
@@ -353,26 +356,36 @@ inline void compare_telegrams(Harness& tb, const Scene& scene, const std::vector
                                                        odometers.empty() ? tlm::Odometer{} : odometers[found]);
     const unsigned seq = record.sequence();
 
-    // Stamp comparison of the model, or where the model lacks a lock or hold flag, one that its
-    // stamps allow under the record's masks
-    const unsigned lock_mask = vote.prelock_known ? vote.prelock : record.prelock();
-    const unsigned apart_want = vote.stamp_known ? vote.stamp_apart : record.stamp_apart();
-    const bool untrusted_want = vote.stamp_known ? vote.stamp_untrusted : record.stamp_untrusted();
-    compare.apart_expected += popcount(apart_want);
-    compare.untrusted_expected += untrusted_want ? 1 : 0;
-    if (vote.stamp_known)
-      checker.check(record.stamp_apart() == apart_want && record.stamp_untrusted() == untrusted_want,
-                    "record %u: stamp_apart %s untrusted %d, expected %s %d", seq, mask_text(record.stamp_apart()).c_str(),
-                    record.stamp_untrusted(), mask_text(apart_want).c_str(), untrusted_want);
-    else
-      checker.check(comparison_allows(vote.stamp, record, compare.vote_stamp_tolerance),
-                    "record %u: stamp_apart %s untrusted %d, not given by the model's stamps with prelock %s", seq,
-                    mask_text(record.stamp_apart()).c_str(), record.stamp_untrusted(), mask_text(lock_mask).c_str());
+    // Stamp comparison of the model. Without its lock and hold flags, take the outcomes that the
+    // prelock mask allows, and the record's own one only where they differ.
+    tlm::StampCheck stamps_want;
+    if (vote.stamp_known) {
+      stamps_want = tlm::check_stamps(vote.stamp, vote.agree, vote.locked, vote.held, compare.vote_stamp_tolerance);
+    } else {
+      const uint8_t lock_mask = static_cast<uint8_t>(vote.prelock_known ? vote.prelock : record.prelock());
+      const tlm::StampOutcomes outcomes =
+          tlm::stamp_outcomes(vote.stamp, vote.agree, lock_mask, compare.vote_stamp_tolerance);
+      const uint8_t apart = static_cast<uint8_t>(record.stamp_apart());
+      stamps_want = outcomes.outcomes.front();
+      if (!outcomes.unique() && outcomes.contains(apart, record.stamp_untrusted())) {
+        stamps_want.apart = apart;
+        stamps_want.untrusted = record.stamp_untrusted();
+        stamps_want.fused_from = tlm::record_fused_from(vote.agree, lock_mask, apart);
+        checker.progress("record %u: stamp comparison left open by the prelock mask (%s), record gives %s", seq,
+                         outcome_text(outcomes).c_str(), mask_text(apart).c_str());
+        ++compare.stamp_open;
+      }
+    }
+    compare.apart_expected += popcount(stamps_want.apart);
+    compare.untrusted_expected += stamps_want.untrusted ? 1 : 0;
+    checker.check(record.stamp_apart() == stamps_want.apart && record.stamp_untrusted() == stamps_want.untrusted,
+                  "record %u: stamp_apart %s untrusted %d, expected %s %d", seq, mask_text(record.stamp_apart()).c_str(),
+                  record.stamp_untrusted(), mask_text(stamps_want.apart).c_str(), stamps_want.untrusted);
 
     // Header and CRC word
     tlm::Header want = tlm::Header::unpack(words[0]);
     want.flags = uint8_t((want.flags & ~(1u << tlm::kFlagStampUntrusted)) |
-                         (untrusted_want ? 1u : 0u) << tlm::kFlagStampUntrusted);
+                         (stamps_want.untrusted ? 1u : 0u) << tlm::kFlagStampUntrusted);
     checker.check(record.type() == want.type && record.length() == want.length && record.flags() == want.flags,
                   "record %u: type %u length %u flags %u, expected %u %u %u", seq, record.type(), record.length(),
                   record.flags(), want.type, want.length, want.flags);
@@ -421,9 +434,8 @@ inline void compare_telegrams(Harness& tb, const Scene& scene, const std::vector
                     c, static_cast<unsigned long long>(record.channel_stamp(c)), truth[c]);
       tb.checker().progress("record %u: channel %d stamp error %+.2f ticks", seq, c, error);
     }
-    // Fuse the truths of the held channels that the stamp comparison keeps, or of every agreeing one
-    const unsigned kept = vote.agree & ~lock_mask & ~apart_want & 7u;
-    const unsigned fused_from = kept ? kept : vote.agree;
+    // Fuse the truths of the channels that the model's stamp comparison keeps
+    const unsigned fused_from = stamps_want.fused_from;
     std::vector<double> agreeing;
     for (int c = 0; c < kChannels; ++c)
       if (fused_from >> c & 1u) agreeing.push_back(truth[c]);

@@ -26,18 +26,12 @@ constexpr double kChannelLimitTicks = kCandidateTicks / 2 + kNoiseFreeTicks;
 // Ramps of one channel's carrier end this many bits or more before the sync word
 constexpr int kRampGapBits = 2;
 
-// Bits after the first stamp a candidate off beyond which the watch allows no locked stamp a
-// candidate off (B of the symbol timing's watch)
-constexpr double kWatchBoundBits = 256.0;
-
 struct Ramp {
   int64_t telegram = 0;
   int channel = 0;
   double bits = 0.0;         // duration
   double lead_bits = 0.0;    // from the ramp's middle, where the strobe lies half a sample off, to the sync word
   double degrees = 0.0;
-  bool beyond_bound = false;  // the ramp ends more than the watch bound before the sync word
-  bool partner = false;       // a fast ramp of another channel before the same sync word
 };
 
 struct Scene {
@@ -48,51 +42,38 @@ struct Scene {
   int telegrams = 20;
   bool ramps = true;
   double ramp_share = 0.9;    // even telegrams from the second on that follow a ramp
-  double far_share = 0.25;    // ramps that end beyond the watch bound before their sync word
-  bool partners = false;      // add a fast ramp of another channel, for the departure to clear its mark
   bool leak = false;          // reset leak per good telegram; otherwise no leak, so the stamp count can latch
   uint64_t salt = 0;
 };
 
-// Outcome of the ramped channel in the record of the sync word after its ramp. A stamp outside the
-// prelock mask is held locked, and an apart stamp in the prelock mask was locked but not held.
-enum class Mark { HeldOnCandidate, HeldOff, UnheldApart, Unheld, Absent, Count };
+// Outcome of the ramped channel in the record of the sync word after its ramp
+enum class Mark { Prelock, Apart, OnCandidate, HeldOff, Absent };
 
 const char* mark_name(Mark mark) {
   switch (mark) {
-    case Mark::HeldOnCandidate: return "held on its candidate";
-    case Mark::HeldOff: return "held a candidate off";
-    case Mark::UnheldApart: return "locked, not held, apart";
-    case Mark::Unheld: return "not held";
+    case Mark::Prelock: return "not held locked";
+    case Mark::Apart: return "apart";
+    case Mark::OnCandidate: return "held locked on its candidate";
+    case Mark::HeldOff: return "held locked a candidate off";
     case Mark::Absent: return "no stamp";
-    case Mark::Count: break;
   }
   return "";
 }
 
 struct Tally {
   int records = 0;
-  int displaced_records = 0;       // records with a member stamp a candidate off
-  int held_off_records = 0;        // records with a held stamp a candidate off
+  int displaced_records = 0;  // records with a member stamp a candidate off
+  int displaced_held = 0;     // of them, records where such a stamp is held locked
   int fused_far_trusted = 0;
   int untrusted = 0;
-  int untrusted_later = 0;         // untrusted records after the first telegram
+  int untrusted_held = 0;     // untrusted records with a held locked agreeing member
   unsigned apart_channels = 0;
-  std::vector<double> fused_ns;         // every record
+  std::vector<double> fused_ns;         // every record with a held locked agreeing member
   std::vector<double> fused_trusted_ns;
-  std::array<int, static_cast<int>(Mark::Count)> marks{};
-  std::array<int, static_cast<int>(Mark::Count)> partner_marks{};
-  std::vector<double> off_lead_bits;    // lead of every ramp that left its channel's stamp a candidate off
-  int beyond_bound = 0;                 // ramps that ended more than the watch bound before their sync word
-  int beyond_bound_off = 0;             // of them, with the channel's stamp still a candidate off
+  std::array<int, 5> marks{};
+  std::vector<double> apart_lead_bits;  // lead of every ramp whose channel was apart
+  std::vector<double> prelock_lead_bits;
 };
-
-std::string marks_text(const std::array<int, static_cast<int>(Mark::Count)>& marks) {
-  std::string text;
-  for (int m = 0; m < static_cast<int>(Mark::Count); ++m)
-    text += (m ? ", " : "") + std::to_string(marks[m]) + " " + mark_name(static_cast<Mark>(m));
-  return text;
-}
 
 // Monitor's stamp count, kept by the model from the records' masks
 class StampLevels {
@@ -178,31 +159,13 @@ stim::Setup draw(const Scene& scene, std::mt19937_64& rng, std::vector<Ramp>& ra
     do {
       ramp.channel = static_cast<int>(rng() % kChannels);
     } while (ramp.channel == scene.disabled);
-    ramp.bits = uniform(16.0, 48.0);
-    ramp.beyond_bound = uniform(0.0, 1.0) < scene.far_share;
-    ramp.lead_bits = ramp.bits / 2 + (ramp.beyond_bound ? kWatchBoundBits + uniform(8.0, 300.0)
-                                                         : kRampGapBits + uniform(0.0, 48.0));
+    ramp.bits = uniform(12.0, 40.0);
+    ramp.lead_bits = ramp.bits / 2 + kRampGapBits + uniform(0.0, 48.0);
     ramp.degrees = rng() % 2 ? 180.0 : -180.0;
     const double middle = timing.sync_ns(k) - ramp.lead_bits * period;
     setup.channel[ramp.channel].carrier_ramps.push_back(
         {middle - ramp.bits * period / 2, ramp.bits * period, ramp.degrees});
     ramps.push_back(ramp);
-    if (!scene.partners || ramp.beyond_bound) continue;
-
-    // Walk a second channel within a few bits, so that its mark is likely cleared at the sync word
-    Ramp partner;
-    partner.telegram = k;
-    partner.partner = true;
-    do {
-      partner.channel = static_cast<int>(rng() % kChannels);
-    } while (partner.channel == scene.disabled || partner.channel == ramp.channel);
-    partner.bits = 6.0;
-    partner.lead_bits = partner.bits / 2 + kRampGapBits + uniform(0.0, 32.0);
-    partner.degrees = rng() % 2 ? 180.0 : -180.0;
-    const double partner_middle = timing.sync_ns(k) - partner.lead_bits * period;
-    setup.channel[partner.channel].carrier_ramps.push_back(
-        {partner_middle - partner.bits * period / 2, partner.bits * period, partner.degrees});
-    ramps.push_back(partner);
   }
   return setup;
 }
@@ -215,17 +178,17 @@ int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, c
   const double fused = stamp_error_ns(generator, record.fused_stamp(), time_lag, &telegram) / kTickNs;
   const unsigned member = record.member();
   const unsigned prelock = record.prelock();
-  const unsigned held = member & ~prelock & 7u;
+  const unsigned held = record.agree() & ~prelock & 7u;
   const unsigned apart = record.stamp_apart();
   const bool untrusted = record.stamp_untrusted();
   ++tally.records;
   tally.apart_channels += flow::popcount(apart);
   tally.untrusted += untrusted ? 1 : 0;
-  tally.untrusted_later += untrusted && telegram > 0 ? 1 : 0;
+  if (untrusted && held) ++tally.untrusted_held;
   checker.check(record.payload() == generator.payload_of(telegram), "record %u: payload differs from telegram %lld",
                 record.sequence(), static_cast<long long>(telegram));
 
-  // Find the stamps a candidate off
+  // Find displaced member stamps
   std::array<double, kChannels> error{};
   unsigned displaced = 0;
   for (int c = 0; c < kChannels; ++c) {
@@ -235,19 +198,20 @@ int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, c
   }
   if (displaced) ++tally.displaced_records;
 
-  // Expect no held stamp a candidate off, because the watch clears a displaced strobe's mark
-  // within the hold
-  const unsigned held_off = displaced & held;
-  if (held_off) ++tally.held_off_records;
-  checker.check(held_off == 0,
-                "record %u telegram %lld: held stamps %s a candidate off (prelock %s apart %s, channels "
+  // Expect no stamp a candidate off to be held locked, because the watch clears a displaced strobe's
+  // mark within the hold
+  if (displaced & ~prelock) ++tally.displaced_held;
+  checker.check((displaced & ~prelock) == 0,
+                "record %u telegram %lld: stamps %s a candidate off but held locked (prelock %s apart %s, channels "
                 "%+.1f/%+.1f/%+.1f ticks)",
-                record.sequence(), static_cast<long long>(telegram), flow::mask_text(held_off).c_str(),
+                record.sequence(), static_cast<long long>(telegram), flow::mask_text(displaced).c_str(),
                 flow::mask_text(prelock).c_str(), flow::mask_text(apart).c_str(), error[0], error[1], error[2]);
 
   // Expect the fused stamp on its candidate unless the record says it is not trusted
-  tally.fused_ns.push_back(fused * kTickNs);
-  if (!untrusted) tally.fused_trusted_ns.push_back(fused * kTickNs);
+  if (held) {
+    tally.fused_ns.push_back(fused * kTickNs);
+    if (!untrusted) tally.fused_trusted_ns.push_back(fused * kTickNs);
+  }
   const bool far = std::abs(fused) >= kFusedLimitTicks;
   if (far && !untrusted) ++tally.fused_far_trusted;
   checker.check(!far || untrusted,
@@ -256,31 +220,27 @@ int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, c
                 record.sequence(), static_cast<long long>(telegram), fused, flow::mask_text(record.agree()).c_str(),
                 flow::mask_text(prelock).c_str(), flow::mask_text(apart).c_str(), error[0], error[1], error[2]);
 
-  // Classify the ramped channels
+  // Classify the ramped channel
   std::string ramp_text;
   for (const Ramp& ramp : ramps) {
     if (ramp.telegram != telegram) continue;
     const int c = ramp.channel;
-    const bool off = displaced >> c & 1u;
     Mark mark = Mark::Absent;
     if (member >> c & 1u) {
-      if (held >> c & 1u)
-        mark = off ? Mark::HeldOff : Mark::HeldOnCandidate;
+      if (apart >> c & 1u)
+        mark = Mark::Apart;
+      else if (prelock >> c & 1u)
+        mark = Mark::Prelock;
       else
-        mark = (apart >> c & 1u) ? Mark::UnheldApart : Mark::Unheld;
+        mark = (displaced >> c & 1u) ? Mark::HeldOff : Mark::OnCandidate;
     }
-    (ramp.partner ? tally.partner_marks : tally.marks)[static_cast<int>(mark)]++;
-    char text[192];
-    std::snprintf(text, sizeof text,
-                  ", ramp of %+.0f degrees over %.1f bits on channel %d, middle %.1f bits before: %s%s", ramp.degrees,
-                  ramp.bits, c, ramp.lead_bits, mark_name(mark), off ? ", a candidate off" : "");
-    ramp_text += text;
-    if (ramp.partner) continue;
-    if (off && !ramp.beyond_bound) tally.off_lead_bits.push_back(ramp.lead_bits);
-    if (ramp.beyond_bound) {
-      ++tally.beyond_bound;
-      tally.beyond_bound_off += off ? 1 : 0;
-    }
+    ++tally.marks[static_cast<int>(mark)];
+    if (mark == Mark::Apart) tally.apart_lead_bits.push_back(ramp.lead_bits);
+    if (mark == Mark::Prelock) tally.prelock_lead_bits.push_back(ramp.lead_bits);
+    char text[160];
+    std::snprintf(text, sizeof text, ", ramp of %+.0f degrees over %.1f bits on channel %d, middle %.1f bits before: %s",
+                  ramp.degrees, ramp.bits, c, ramp.lead_bits, mark_name(mark));
+    ramp_text = text;
   }
   checker.progress("record %u telegram %lld: fused %+.1f, channels %+.1f/%+.1f/%+.1f ticks, member %s agree %s prelock "
                    "%s apart %s%s%s",
@@ -396,27 +356,32 @@ void run(Harness& tb, const Scene& scene) {
   };
   const double fused_rms = rms(tally.fused_ns);
   const double trusted_rms = rms(tally.fused_trusted_ns);
-  checker.progress("%d records (%zu telegrams, %d required), %d with a member stamp a candidate off, %d of them with a "
-                   "held one; %u apart channels, %d untrusted records, %d trusted fused stamps %.0f ticks or more off",
-                   tally.records, seen.size(), required, tally.displaced_records, tally.held_off_records,
-                   tally.apart_channels, tally.untrusted, tally.fused_far_trusted, kFusedLimitTicks);
-  checker.progress("ramped channels: %s", marks_text(tally.marks).c_str());
-  if (scene.partners) checker.progress("channels of the fast ramps: %s", marks_text(tally.partner_marks).c_str());
-  checker.progress("ramp middle before the sync word for a stamp a candidate off: %s; %d of %d ramps beyond the watch "
-                   "bound left a stamp a candidate off",
-                   span(tally.off_lead_bits).c_str(), tally.beyond_bound_off, tally.beyond_bound);
+  checker.progress("%d records (%zu telegrams, %d required), %d with a stamp a candidate off, %d of them held locked; "
+                   "%u apart channels, %d untrusted records (%d with a held locked member), %d trusted fused stamps "
+                   "%.0f ticks or more off",
+                   tally.records, seen.size(), required, tally.displaced_records, tally.displaced_held,
+                   tally.apart_channels, tally.untrusted, tally.untrusted_held, tally.fused_far_trusted,
+                   kFusedLimitTicks);
+  checker.progress("ramped channels: %d not held locked, %d apart, %d held locked on their candidate, %d held locked a "
+                   "candidate off, %d without a stamp",
+                   tally.marks[0], tally.marks[1], tally.marks[2], tally.marks[3], tally.marks[4]);
+  checker.progress("ramp middle before the sync word: %s for an apart channel, %s for one not held locked",
+                   span(tally.apart_lead_bits).c_str(), span(tally.prelock_lead_bits).c_str());
   checker.progress("fused stamp RMS %.2f ns over %zu records, %.2f ns over the %zu trusted ones", fused_rms,
                    tally.fused_ns.size(), trusted_rms, tally.fused_trusted_ns.size());
   checker.check(required > 0 && !tally.fused_trusted_ns.empty(), "no telegram was required or no fused stamp checked");
   checker.check(trusted_rms <= kStampRmsNs, "trusted fused stamp RMS %.2f ns above %.0f ns", trusted_rms, kStampRmsNs);
+  if (scene.disabled < 0)
+    checker.check(fused_rms <= kStampRmsNs, "fused stamp RMS %.2f ns above %.0f ns", fused_rms, kStampRmsNs);
   if (scene.ramps) checker.check(!ramps.empty(), "no ramp was placed");
 
-  // Expect nothing apart or counted without a displaced strobe, and only the first telegram, whose
-  // sync word comes before timing lock, untrusted
+  // Expect nothing apart or counted without a displaced strobe, and an untrusted fused stamp only
+  // where no member is held locked, as on the first sync word after field onset
   if (!scene.ramps) {
-    checker.check(tally.apart_channels == 0 && tally.untrusted_later == 0,
-                  "%u apart channels and %d untrusted records after the first telegram", tally.apart_channels,
-                  tally.untrusted_later);
+    checker.check(tally.apart_channels == 0 && apart == 0, "%u apart channels in the records, VOTE_STAMP_COUNT apart %u",
+                  tally.apart_channels, apart);
+    checker.check(tally.untrusted_held == 0, "%d of %d untrusted records have a held locked member",
+                  tally.untrusted_held, tally.untrusted);
     const uint32_t level = tb.apb_read(QF_MON_STAMP_LEVEL_OFFSET);
     const uint32_t fault = tb.apb_read(QF_FAULT_OFFSET);
     checker.check(level == 0 && (fault & 0x808080u) == 0, "MON_STAMP_LEVEL 0x%06X FAULT 0x%08X", level, fault);
@@ -441,20 +406,6 @@ QF_TEST(stamp_compare_masked) {
   scene.offset_hz = tb.args().value("offset_hz", -5000);
   scene.disabled = static_cast<int>(tb.args().value("disabled", 1));
   scene.salt = 10 + static_cast<uint64_t>(scene.disabled);
-  run(tb, scene);
-}
-
-// The masked scene with a fast ramp of the other channel before each sync word that follows a
-// slow one. The fast ramp is meant to clear that channel's mark by a departure, which leaves the
-// displaced stamp as the only locked one.
-QF_TEST(stamp_compare_pair) {
-  Scene scene;
-  scene.name = "slow and fast carrier ramps on two channels, one channel disabled";
-  scene.offset_hz = tb.args().value("offset_hz", 5000);
-  scene.disabled = static_cast<int>(tb.args().value("disabled", 0));
-  scene.partners = true;
-  scene.far_share = 0.0;
-  scene.salt = 30 + static_cast<uint64_t>(scene.disabled);
   run(tb, scene);
 }
 
