@@ -26,12 +26,18 @@ constexpr double kChannelLimitTicks = kCandidateTicks / 2 + kNoiseFreeTicks;
 // Ramps of one channel's carrier end this many bits or more before the sync word
 constexpr int kRampGapBits = 2;
 
+// Bits after the first stamp a candidate off beyond which the watch allows no locked stamp a
+// candidate off (B of the symbol timing's watch)
+constexpr double kWatchBoundBits = 256.0;
+
 struct Ramp {
   int64_t telegram = 0;
   int channel = 0;
   double bits = 0.0;         // duration
   double lead_bits = 0.0;    // from the ramp's middle, where the strobe lies half a sample off, to the sync word
   double degrees = 0.0;
+  bool beyond_bound = false;  // the ramp ends more than the watch bound before the sync word
+  bool partner = false;       // a fast ramp of another channel before the same sync word
 };
 
 struct Scene {
@@ -42,6 +48,8 @@ struct Scene {
   int telegrams = 20;
   bool ramps = true;
   double ramp_share = 0.9;    // even telegrams from the second on that follow a ramp
+  double far_share = 0.25;    // ramps that end beyond the watch bound before their sync word
+  bool partners = false;      // add a fast ramp of another channel, for the departure to clear its mark
   bool leak = false;          // reset leak per good telegram; otherwise no leak, so the stamp count can latch
   uint64_t salt = 0;
 };
@@ -71,8 +79,11 @@ struct Tally {
   std::vector<double> fused_ns;         // every record with a held locked agreeing member
   std::vector<double> fused_trusted_ns;
   std::array<int, 5> marks{};
+  std::array<int, 5> partner_marks{};
   std::vector<double> apart_lead_bits;  // lead of every ramp whose channel was apart
   std::vector<double> prelock_lead_bits;
+  int beyond_bound = 0;             // ramps that ended more than the watch bound before their sync word
+  int beyond_bound_off = 0;         // of them, with the channel locked a candidate off
 };
 
 // Monitor's stamp count, kept by the model from the records' masks
@@ -159,13 +170,31 @@ stim::Setup draw(const Scene& scene, std::mt19937_64& rng, std::vector<Ramp>& ra
     do {
       ramp.channel = static_cast<int>(rng() % kChannels);
     } while (ramp.channel == scene.disabled);
-    ramp.bits = uniform(12.0, 40.0);
-    ramp.lead_bits = ramp.bits / 2 + kRampGapBits + uniform(0.0, 48.0);
+    ramp.bits = uniform(16.0, 48.0);
+    ramp.beyond_bound = uniform(0.0, 1.0) < scene.far_share;
+    ramp.lead_bits = ramp.bits / 2 + (ramp.beyond_bound ? kWatchBoundBits + uniform(8.0, 300.0)
+                                                         : kRampGapBits + uniform(0.0, 48.0));
     ramp.degrees = rng() % 2 ? 180.0 : -180.0;
     const double middle = timing.sync_ns(k) - ramp.lead_bits * period;
     setup.channel[ramp.channel].carrier_ramps.push_back(
         {middle - ramp.bits * period / 2, ramp.bits * period, ramp.degrees});
     ramps.push_back(ramp);
+    if (!scene.partners || ramp.beyond_bound) continue;
+
+    // Walk a second channel within a few bits, so that its mark is likely cleared at the sync word
+    Ramp partner;
+    partner.telegram = k;
+    partner.partner = true;
+    do {
+      partner.channel = static_cast<int>(rng() % kChannels);
+    } while (partner.channel == scene.disabled || partner.channel == ramp.channel);
+    partner.bits = 6.0;
+    partner.lead_bits = partner.bits / 2 + kRampGapBits + uniform(0.0, 32.0);
+    partner.degrees = rng() % 2 ? 180.0 : -180.0;
+    const double partner_middle = timing.sync_ns(k) - partner.lead_bits * period;
+    setup.channel[partner.channel].carrier_ramps.push_back(
+        {partner_middle - partner.bits * period / 2, partner.bits * period, partner.degrees});
+    ramps.push_back(partner);
   }
   return setup;
 }
@@ -220,7 +249,7 @@ int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, c
                 record.sequence(), static_cast<long long>(telegram), fused, flow::mask_text(record.agree()).c_str(),
                 flow::mask_text(prelock).c_str(), flow::mask_text(apart).c_str(), error[0], error[1], error[2]);
 
-  // Classify the ramped channel
+  // Classify the ramped channels
   std::string ramp_text;
   for (const Ramp& ramp : ramps) {
     if (ramp.telegram != telegram) continue;
@@ -234,13 +263,32 @@ int64_t score(Harness& tb, const stim::Generator& generator, int64_t time_lag, c
       else
         mark = (displaced >> c & 1u) ? Mark::HeldOff : Mark::OnCandidate;
     }
-    ++tally.marks[static_cast<int>(mark)];
-    if (mark == Mark::Apart) tally.apart_lead_bits.push_back(ramp.lead_bits);
-    if (mark == Mark::Prelock) tally.prelock_lead_bits.push_back(ramp.lead_bits);
+    if (ramp.partner) {
+      ++tally.partner_marks[static_cast<int>(mark)];
+    } else {
+      ++tally.marks[static_cast<int>(mark)];
+    }
+
+    // Expect the watch to have cleared the mark of a displaced strobe within its bound. A stamp
+    // in the apart mask was locked, so an apart stamp a candidate off counts as marked too.
+    const bool off = displaced >> c & 1u;
+    const bool locked_off = off && (mark == Mark::HeldOff || mark == Mark::Apart);
+    if (ramp.beyond_bound) {
+      ++tally.beyond_bound;
+      tally.beyond_bound_off += locked_off ? 1 : 0;
+      checker.check(!locked_off,
+                    "record %u telegram %lld: channel %d locked %+.1f ticks off, its ramp ended %.1f bits before the "
+                    "sync word, beyond the watch bound of %.0f bits",
+                    record.sequence(), static_cast<long long>(telegram), c, error[c], ramp.lead_bits - ramp.bits / 2,
+                    kWatchBoundBits);
+    }
     char text[160];
     std::snprintf(text, sizeof text, ", ramp of %+.0f degrees over %.1f bits on channel %d, middle %.1f bits before: %s",
                   ramp.degrees, ramp.bits, c, ramp.lead_bits, mark_name(mark));
-    ramp_text = text;
+    ramp_text += text;
+    if (ramp.partner) continue;
+    if (mark == Mark::Apart && !ramp.beyond_bound) tally.apart_lead_bits.push_back(ramp.lead_bits);
+    if (mark == Mark::Prelock && !ramp.beyond_bound) tally.prelock_lead_bits.push_back(ramp.lead_bits);
   }
   checker.progress("record %u telegram %lld: fused %+.1f, channels %+.1f/%+.1f/%+.1f ticks, member %s agree %s prelock "
                    "%s apart %s%s%s",
@@ -365,8 +413,15 @@ void run(Harness& tb, const Scene& scene) {
   checker.progress("ramped channels: %d not held locked, %d apart, %d held locked on their candidate, %d held locked a "
                    "candidate off, %d without a stamp",
                    tally.marks[0], tally.marks[1], tally.marks[2], tally.marks[3], tally.marks[4]);
-  checker.progress("ramp middle before the sync word: %s for an apart channel, %s for one not held locked",
-                   span(tally.apart_lead_bits).c_str(), span(tally.prelock_lead_bits).c_str());
+  if (scene.partners)
+    checker.progress("channels of the fast ramps: %d not held locked, %d apart, %d held locked on their candidate, "
+                     "%d held locked a candidate off, %d without a stamp",
+                     tally.partner_marks[0], tally.partner_marks[1], tally.partner_marks[2], tally.partner_marks[3],
+                     tally.partner_marks[4]);
+  checker.progress("ramp middle before the sync word, within the watch bound: %s for an apart channel, %s for one not "
+                   "held locked; %d of %d ramps beyond the bound left the channel locked a candidate off",
+                   span(tally.apart_lead_bits).c_str(), span(tally.prelock_lead_bits).c_str(), tally.beyond_bound_off,
+                   tally.beyond_bound);
   checker.progress("fused stamp RMS %.2f ns over %zu records, %.2f ns over the %zu trusted ones", fused_rms,
                    tally.fused_ns.size(), trusted_rms, tally.fused_trusted_ns.size());
   checker.check(required > 0 && !tally.fused_trusted_ns.empty(), "no telegram was required or no fused stamp checked");
@@ -406,6 +461,20 @@ QF_TEST(stamp_compare_masked) {
   scene.offset_hz = tb.args().value("offset_hz", -5000);
   scene.disabled = static_cast<int>(tb.args().value("disabled", 1));
   scene.salt = 10 + static_cast<uint64_t>(scene.disabled);
+  run(tb, scene);
+}
+
+// The masked scene with a fast ramp of the other channel before each sync word that follows a
+// slow one. The fast ramp is meant to clear that channel's mark by a departure, which leaves the
+// displaced stamp as the only locked one.
+QF_TEST(stamp_compare_pair) {
+  Scene scene;
+  scene.name = "slow and fast carrier ramps on two channels, one channel disabled";
+  scene.offset_hz = tb.args().value("offset_hz", 5000);
+  scene.disabled = static_cast<int>(tb.args().value("disabled", 0));
+  scene.partners = true;
+  scene.far_share = 0.0;
+  scene.salt = 30 + static_cast<uint64_t>(scene.disabled);
   run(tb, scene);
 }
 
