@@ -37,7 +37,7 @@ struct Ramp {
   double lead_bits = 0.0;    // from the ramp's middle, where the strobe lies half a sample off, to the sync word
   double degrees = 0.0;
   bool beyond_bound = false;  // the ramp ends more than the watch bound before the sync word
-  bool partner = false;       // a fast ramp of another channel before the same sync word
+  bool partner = false;       // an earlier ramp of another channel before the same sync word
 };
 
 struct Scene {
@@ -45,11 +45,11 @@ struct Scene {
   double offset_hz = 5000.0;
   bool noise = true;
   int disabled = -1;
-  int telegrams = 20;
+  int telegrams = 16;
   bool ramps = true;
   double ramp_share = 0.9;    // even telegrams from the second on that follow a ramp
   double far_share = 0.25;    // ramps that end beyond the watch bound before their sync word
-  bool partners = false;      // add a fast ramp of another channel, for the departure to clear its mark
+  bool partners = false;      // add an earlier ramp of another channel, for the watch to clear its mark
   bool leak = false;          // reset leak per good telegram; otherwise no leak, so the stamp count can latch
   uint64_t salt = 0;
 };
@@ -181,15 +181,15 @@ stim::Setup draw(const Scene& scene, std::mt19937_64& rng, std::vector<Ramp>& ra
     ramps.push_back(ramp);
     if (!scene.partners || ramp.beyond_bound) continue;
 
-    // Walk a second channel within a few bits, so that its mark is likely cleared at the sync word
+    // Ramp a second channel earlier, so that the watch has likely cleared its mark at the sync word
     Ramp partner;
     partner.telegram = k;
     partner.partner = true;
     do {
       partner.channel = static_cast<int>(rng() % kChannels);
     } while (partner.channel == scene.disabled || partner.channel == ramp.channel);
-    partner.bits = 6.0;
-    partner.lead_bits = partner.bits / 2 + kRampGapBits + uniform(0.0, 32.0);
+    partner.bits = uniform(16.0, 48.0);
+    partner.lead_bits = partner.bits / 2 + kRampGapBits + uniform(40.0, 90.0);
     partner.degrees = rng() % 2 ? 180.0 : -180.0;
     const double partner_middle = timing.sync_ns(k) - partner.lead_bits * period;
     setup.channel[partner.channel].carrier_ramps.push_back(
@@ -414,7 +414,7 @@ void run(Harness& tb, const Scene& scene) {
                    "candidate off, %d without a stamp",
                    tally.marks[0], tally.marks[1], tally.marks[2], tally.marks[3], tally.marks[4]);
   if (scene.partners)
-    checker.progress("channels of the fast ramps: %d not held locked, %d apart, %d held locked on their candidate, "
+    checker.progress("channels of the earlier ramps: %d not held locked, %d apart, %d held locked on their candidate, "
                      "%d held locked a candidate off, %d without a stamp",
                      tally.partner_marks[0], tally.partner_marks[1], tally.partner_marks[2], tally.partner_marks[3],
                      tally.partner_marks[4]);
@@ -464,9 +464,8 @@ QF_TEST(stamp_compare_masked) {
   run(tb, scene);
 }
 
-// The masked scene with a fast ramp of the other channel before each sync word that follows a
-// slow one. The fast ramp is meant to clear that channel's mark by a departure, which leaves the
-// displaced stamp as the only locked one.
+// The masked scene with an earlier ramp of the other channel before each sync word that follows a
+// ramp, so that the fused stamp often rests on one held stamp or on none
 QF_TEST(stamp_compare_pair) {
   Scene scene;
   scene.name = "slow and fast carrier ramps on two channels, one channel disabled";

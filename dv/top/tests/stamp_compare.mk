@@ -11,7 +11,7 @@ stamp_compare_masked.minus_ARGS := +seed=$(SEED) +offset_hz=-5000 +disabled=1
 stamp_compare_clean.plus_ARGS := +seed=$(SEED) +offset_hz=5000
 stamp_compare_clean.minus_ARGS := +seed=$(SEED) +offset_hz=-5000
 
-# Slow and fast ramps on the two enabled channels before one sync word
+# Ramps on both enabled channels before one sync word
 TOP_TESTS += stamp_compare_pair.plus stamp_compare_pair.minus
 stamp_compare_pair.plus_ARGS := +seed=$(SEED) +offset_hz=5000 +disabled=0
 stamp_compare_pair.minus_ARGS := +seed=$(SEED) +offset_hz=-5000 +disabled=2
