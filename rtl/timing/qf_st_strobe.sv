@@ -264,7 +264,7 @@ module qf_st_strobe
         confirmed_q <= 1'b0;
       end else if (window_decide_q && move_next != '0) begin
         confirmed_q <= 1'b0;
-      end else if (gate_confirm_q) begin
+      end else if (gate_confirm_q && slaved_q) begin
         confirmed_q <= 1'b1;
       end else if (gate_withdraw_q) begin
         confirmed_q <= 1'b0;
