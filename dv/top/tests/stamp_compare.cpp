@@ -133,7 +133,9 @@ tlm::MonitorConfig monitor_config(Harness& tb, const Scene& scene) {
   tlm::MonitorConfig cfg;
   cfg.crc_limit = 0;
   cfg.missing_limit = 0;
-  cfg.stamp_limit = QF_MON_STAMP_LIMIT_RESET;
+  // Latch FaultStamp at the first apart stamp in the ramp tests, because a part of 16 telegrams
+  // rarely finds one channel apart as often as the reset limit
+  cfg.stamp_limit = scene.ramps ? 1 : QF_MON_STAMP_LIMIT_RESET;
   cfg.leak_telegrams = scene.leak ? QF_MON_LEAK_TELEGRAMS_RESET : 0;
   cfg.leak_period = scene.leak ? QF_MON_LEAK_PERIOD_RESET : 0;
   const uint32_t limits = uint32_t(cfg.adc_limit) << QF_MON_LIMIT_ADC_LSB | uint32_t(cfg.lock_limit) << QF_MON_LIMIT_LOCK_LSB;
