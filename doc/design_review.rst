@@ -9,7 +9,8 @@ A third review, of the self-test injector, the safety monitor and the reworked c
 added SR-4 to SR-17. The rows from SR-18 on are faults found while the units were designed.
 A review of the symbol timing's slaved strobe, by a reviewer who did not design it, added TR-1 to
 TR-9 in a table of their own before the RTL changed. A review of the watch of a confirmed
-candidate, before its RTL was written, added TR-15 to TR-19.
+candidate, before its RTL was written, added TR-15 to TR-19, and the rows from TR-20 on are faults
+found while the watch, the hold of the locked mark and the stamp comparison were built.
 The last column names the test or run that covers each finding.
 Where that test does not yet pass, the known-issues list says so.
 
@@ -245,7 +246,7 @@ Where that test does not yet pass, the known-issues list says so.
    * - TR-4
      - A cycle slip of the carrier loop from noise, or a tracked 180° phase ramp, adds half a carrier cycle to the summed reference phase. That is one sample of strobe, while the true boundary has not moved.
      - medium
-     - A departure of the reference from its mean rate by a quarter sample within two bits withdraws the confirmation at once, and the gate confirms the candidate again. A slower walk is caught only by the gate and stays a stated limitation (TR-10).
+     - A departure of the reference from its mean rate by a quarter sample within two bits withdraws the confirmation at once, and the gate confirms the candidate again. A slower walk is caught by the watch of the confirmed candidate (TR-20).
      - ``unit-timing_reset``, ``unit-timing_reset_offset`` (slaved reference walk, every locked stamp checked)
    * - TR-5
      - A move of one sample or more at slaving dropped the running bit, which is a bit slip in the framer while lock is up.
@@ -275,8 +276,8 @@ Where that test does not yet pass, the known-issues list says so.
    * - TR-10
      - The departure check misses a walk of the reference by half a turn over seven bits or more. In the model at 12 dB and ±5 kHz a walk over 16 bits left about 125 locked stamps a candidate off per walk and channel, and a walk that ends late in a move window leaves that window confirming.
      - high
-     - None built. In the strobe study a two-bit limit of 3 units with a second departure sum that leaks 2^-10 a sample withdrew every walk over 4 and 16 bits with no false withdrawal, but it withdrew falsely on the stamp test of ``unit-timing`` and still missed the 135° ramps, where the boundaries move about 12 units within one bit before the reference departs at all. The sum since confirmation against the held rate withdrew 400 times in 52,000 bits at 6.2 dB. A rule that sees the ramp at once must watch the carrier residual within the bit or the carrier's slip flag, and neither was measured. The specification and the known-issues list state the limitation.
-     - ``make timing-strobe-study`` (slow-walk run, failing), ``top-stamp_truth_ramp.plus``, ``.minus`` (failing)
+     - No departure rule was found that catches the walks without false withdrawals, and none catches the 135° ramps, where the boundaries move about 12 units within one bit before the reference departs at all. The watch of the confirmed candidate (TR-20) withdraws the confirmation within a stated bound after any displacement, and the framer's hold of the sync stamp's mark (TR-18) keeps the stamps within that bound out of a trusted fused stamp.
+     - ``make timing-strobe-study``, ``unit-timing_chain_ramp``, ``top-stamp_truth_ramp.plus``, ``.minus``
    * - TR-11
      - A move window with no counted reversal moved the strobe one sample earlier, because its margin is 0 and a gate sum of 0 meets it. All-zero data sends no reversal, and at 12 dB the strobe stepped every 128 bits and bits slipped.
      - high
@@ -322,3 +323,38 @@ Where that test does not yet pass, the known-issues list says so.
      - medium
      - A withdrawal ends the move window at its reversal and no confirmation follows in that window. A move decided at the same strobe is applied, and a confirmation window that moves the strobe withdraws the confirmation.
      - ``unit-timing`` (displacement late in a move window)
+   * - TR-20
+     - The watch as first specified (blocks of 16 counted reversals judged against zero) withdrew a correct confirmation about 120 times per 10^5 locked bits at 6.2 dB, and its margin could only make it more sensitive.
+     - high
+     - Two sums of the gate terms with a floor at zero, which withdraw at 2^``watch_log2``/4 running means (8 at reset), with ``watch_margin`` subtracted per reversal. In the model this gave 3.6 false withdrawals per 10^5 locked bits at 6.2 dB, 2.2 through the winding, none at 10 and 12 dB, and a bound of 128 reversals (256 bits of random data) after the first stamp off.
+     - ``make timing-strobe-study``, ``unit-timing`` (walk, walk in zeros, restart and delay change during a walk)
+   * - TR-21
+     - The strobe's early gate sum missed the ideal clock by 1.7 ps, from the level's sign through a 41-bit add.
+     - low
+     - Both signs of each gate sum are registered a cycle ahead, and the sign only selects.
+     - ``make synth-unit UNIT=timing``, assertion ``a_gate_sums_ahead``
+   * - TR-22
+     - A gate confirmation decided just before carrier lock fell set the confirmation after the release, so a released strobe was marked confirmed and one bit was marked locked with carrier lock low.
+     - high
+     - A candidate is confirmed only while the strobe is slaved.
+     - ``unit-timing_reset_release``, assertion ``a_confirmed_slaved``
+   * - TR-23
+     - The first reference step after reset was taken against the phase of the last sample seen before the reset, so a half turn there started the mean reference step at 1/16 unit per sample and moved the crossing loop's bit phase after reset.
+     - medium
+     - The first sample after reset has a reference step of zero, as the specification now states.
+     - ``unit-timing_preslave_reset``
+   * - TR-24
+     - A telegram that puts a channel's stamp apart was also a good telegram of that channel, so its stamp event and a leak step met in one update cycle and FaultStamp could never latch at the reset values.
+     - high
+     - A result with ``stamp_apart[c]`` set is not a good telegram of channel c.
+     - ``unit-monitor_stamp``, ``make tlm-check``, ``top-stamp_compare*``
+   * - TR-25
+     - The passage fusion ordered and averaged channel times as unsigned values, so an entry soon after reset, whose compensated stamps lie on both sides of time zero, gave a fused entry time half a turn of the time base away.
+     - medium
+     - Passage times are ordered and averaged across the wrap, as the voter's centre does.
+     - ``top-flow_faults.6`` to ``.11``
+   * - TR-26
+     - The framer's hold as first specified spanned 3·2^``watch_log2`` reversals (96 at reset), which covered the worst measured clear through the Q = 4 winding (91 reversals) but not the stated bound of 128.
+     - medium
+     - The hold spans 4·2^``watch_log2`` reversals, 128 at reset.
+     - ``unit-framer``, ``make tlm-check``

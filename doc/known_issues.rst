@@ -15,8 +15,8 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top-stamp_truth_ramp.plus``, ``top-stamp_truth_ramp.minus``
-     - A carrier phase ramp of 135° over one bit, which the bit boundaries follow, makes each channel's carrier loop slip the other way, by -45°. That moves the reference by 4 units in one bit, just under the departure limit, so the confirmation stays until the gate withdraws it after the next sync word. That sync stamp lies about 40 ticks from the true boundary on all three channels with the prelock mask clear, and the fused stamp is 40 ticks off too. This is a wrong timestamp in a record.
+   * - None
+     - Every test of the suite passes.
 
 Targets
 -------
@@ -63,20 +63,15 @@ raw sums that every part prints and judges each total. The figures are never cha
 Planted test bugs
 -----------------
 
-Every row of the planted test bugs but one is killed, proved equivalent or waived (``make
-mutants-ci``). Row M36 left the table because its line went with the slip detector's quarter
-splits, and M42 was drawn in its place. M42 sets the carrier recovery's registered restart to 1 in
-reset, and it is proved equivalent, because everything that restart clears already holds its
-reset value in the first cycle after reset. One row survives every test of its row and stays open.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 15 85
-
-   * - Row
-     - State
-   * - ``M15``
-     - The fault skips the symbol timing's crossing window at its own step, so the counted flag that the crossing loop reads one step later is formed from the previous sample's crossing error. Since the crossing loop takes its bit rate from the carrier loop and the slaved strobe no longer uses it, the loop only steers the phase before slaving, and no test of the row compares that phase with the model, while every stamp they check is formed on a slaved, confirmed candidate. It survived ``unit-timing`` and ``unit-timing_chain_clean`` (``make mutants-ci``). It needs a test of the crossing loop's correction before slaving against the model.
+Every row of the planted test bugs is killed, proved equivalent or waived (``make mutants-ci``).
+Row M36 left the table because its line went with the slip detector's quarter splits, and M42 was
+drawn in its place. M42 sets the carrier recovery's registered restart to 1 in reset, and it is
+proved equivalent, because everything that restart clears already holds its reset value in the
+first cycle after reset. M15, which forms the crossing loop's counted flag from the previous
+sample's crossing error, survived every stamp test, because a slaved strobe no longer uses the
+crossing loop, and ``unit-timing_preslave`` now kills it. Rows M43 to M51 were drawn from the
+lines of the stamp comparison, the stamp count, the hold of the locked mark and the watch, and
+M48 is proved equivalent, because its loop only adds a write past the last group.
 
 Cover points
 ------------
@@ -118,10 +113,6 @@ Weaknesses
    * - Symbol timing
      - At 6.2 dB the bits decided before carrier lock still carry about twice the error rate of the slaved bits (2·10⁻² against 5·10⁻³ to 7·10⁻³ in the loop model), because the carrier loop's reference makes phase excursions of 90° and more every few hundred bits before its lock detector declares lock. The crossing loop no longer walks off (30 boundaries beyond one sample against 579 before, in ``unit-timing_chain_hold`` at -5 kHz), and a passage whose carrier lock comes late still meets the bit error target there, with less margin (7.68·10⁻³). More errors can only cost copies that fail their CRC, so this is neither data corruption nor a hang.
    * - Symbol timing
-     - A walk of the carrier loop's reference by half a turn that takes longer than about six bits (a slow cycle slip or a tracked phase ramp), or a carrier step of more than 135° that the loop follows the other way, does not reach the departure limit, so the slaved strobe can lie a candidate off while its candidate is still confirmed, until the gate withdraws the confirmation at the end of a move window. A walk over 16 bits left 4,333 locked stamps a candidate off over 66 walks in the loop model (``make timing-strobe-study``, which fails on that run), a 135° carrier ramp over one bit every 700 bits left 2,085 and 2,173 at +5 and -5 kHz (the same study with ``+ramp_every=700``), and ``top-stamp_truth_ramp.plus`` and ``.minus`` fail on it. The departure rules measured for it are listed under TR-10 in the design review, and none was built. Each such stamp is a wrong timestamp in a record. The median of three hides one such channel, but a slip that all three channels take, as in the ramp tests, or a mean of two does not. The slaved reference walk of ``unit-timing_reset`` (half a turn in four bits) is caught before its first stamp changes candidate.
-   * - Symbol timing
-     - A displacement of the slaved strobe that the reference does not show (only a fault can make one) leaves about 67 locked stamps a candidate off before the gate withdraws the confirmation (``make timing-strobe-study``, displacement runs).
-   * - Symbol timing
      - The first locked stamp comes a median of 90 to 100 bits after slaving, and 114 to 129 bits through the Q = 4 winding (at most 278 bits, and 992 at 6.2 dB), because the gate must confirm the candidate (``make timing-strobe-study``). At 12 dB the first locked stamp of the chain came at bits 136 and 137 (``make unit-timing_chain_noise``). The first sync word after onset is stamped before the confirmation in any case, so this costs a record no locked stamp, but the stamps of a self-test telegram close to its restart may be unlocked. An unlocked stamp is marked in the record, so this is neither data corruption nor a hang.
    * - Symbol timing
      - The fields ``ki_acq_shift`` and ``ki_trk_shift`` of the symbol timing configuration are no longer used, because the crossing loop takes its bit rate from the carrier loop. They stay in the register map with their reset values, and writing them has no effect.
@@ -133,10 +124,20 @@ Weaknesses
      - The quality window's lock decision reads the acquisition's agreement 35 cycles after the window's last sample, so with samples 18 to 20 cycles apart, which the unit accepts, it reads the estimate of the next sample instead of the last one. In the block the samples are 40 cycles apart, where the read is right. At the closer spacing only the moment at which lock is declared can change, so it is neither data corruption nor a hang.
    * - Symbol timing
      - ``step_shift`` is one field for all three channels, and a pure-delay path with ``step_shift`` 2 was not measured at 12 dB. This is a gap in the measurements and not a known fault.
+   * - Symbol timing
+     - After a displacement of the slaved strobe by one candidate (a slow cycle slip of the carrier loop, a carrier ramp that the loop tracks, a wrong move or a fault), bits stay marked locked with their stamps a candidate off until the watch withdraws the confirmation. In the model that took a median of about 33 bits and at most 126 bits at 6.2 dB and 181 bits through the Q = 4 winding (91 reversals), within the stated bound of 128 reversals on air (``make timing-strobe-study``). Over a run of zeros no reversal reaches the watch, so such a run lasts until the data reverses again. The framer's hold of the sync stamp's mark spans the same 128 reversals, so none of these stamps is held, and the voter fuses and trusts held stamps only. A record can therefore carry such a stamp only as a pre-lock member, so this is neither data corruption nor a hang.
+   * - Symbol timing
+     - The watch withdraws a correct confirmation about 3.6 times per 10^5 locked bits at 6.2 dB and 2.2 times through the Q = 4 winding at 12 dB, and never at 10 and 12 dB on the direct path, each time for about 90 bits of locked mark (``make timing-strobe-study``). The 6.2 dB figure rests on 11 events. A false withdrawal only turns members of a record pre-lock, so it costs the trust of a stamp at most and never gives a wrong trusted one.
+   * - Symbol timing
+     - The chain ramp tests (``unit-timing_chain_ramp``, ``unit-timing_chain_ramp_weak``) also pass on the RTL without the watch, because the gate alone withdraws within the stated bound there (worst 149 bits without the watch against 256). The clear delays they report show the watch (a median of 32 to 38 bits and at most 97 with it, against 57 to 70 and 149 without), and ``unit-timing`` and ``make timing-strobe-study`` check the watch itself. This is a limit of those two tests and not a fault.
    * - Voter
      - The top-level flow tests do not compare the ``prelock`` mask of a record header or the pre-lock bits of W1 with the model, because their scenes give the model no timing-lock flags. They check that the W1 bits lie within the joined channels, that the header mask equals them restricted to the members, that the mask is zero in passage records and that it agrees with the fused stamp in W2. The ``top-stamp_truth`` tests check both against the true boundaries of the stimulus, and the framer, voter and record path unit tests and ``make tlm-check`` compare them with their models. This is a limit of the top-level flow checks and not a known fault.
    * - Carrier recovery
      - Through the Q = 4 winding at 12 dB the slip flag fired 0 to 243 times per channel per target part, measured with the earlier detector and not rerun. A restart also clears the slip detector, which only an assertion checks, because tracking falls at a restart and no testbench can see the detector then.
+   * - Voter
+     - With three locked members of which only one is held, two members that are not held and agree with each other put the held one apart, so the monitor counts a stamp disagreement against it and the record is untrusted, because no held member is kept. The record's ``prelock`` mask does not tell a stamp formed before timing lock from a locked stamp that was not held, so a reader cannot repeat the comparison from the record alone. A trusted fused stamp can also rest on a single held stamp with nothing to compare it with, which the hold and the watch bound cover. The first case is a false alarm on the safe side and the others limit what a record shows, so none of them alters a trusted stamp or hangs the block.
+   * - Framer
+     - With ``cfg.st.watch_log2`` of 8 or more, the hold spans 1,023 hard 1s, more than a telegram holds after its sync word, so no sync stamp is held and every fused stamp is untrusted. This costs the trust of the stamps of that configuration and never gives a wrong trusted one.
    * - Framer
      - A field exit from a sync below about 8 dB still ends in a CRC failure, because the fade rule compares with the level at the last sync. That capture closes at most 992 bits after its sync with a failed CRC, which no vote accepts, so it costs a rejected copy and a CRC count but never a wrong record or a hang.
    * - Front end
@@ -152,7 +153,7 @@ Weaknesses
    * - Self-test injector
      - The carrier and timing loops are also held in restart while a self-test builds its telegram, but no test fails without that part of the rule. The rule is built, and without it a loop still locked to noise or to a field below the exit threshold could only make that self-test fail on a channel, which is a false alarm on the safe side.
    * - Safety monitor
-     - A channel's health levels leak only on its own good telegrams (design review SR-13), so a masked channel, or one that receives no telegrams, keeps its levels until it delivers a good telegram or its fault is cleared. The passage spread limit is an absolute time, so a slow passage can exceed it on entry. Two disagreeing stamps blame both channels. Each of the three can only raise a fault on a channel that may be healthy, which masks it from the vote or requests the safe state, so they are false alarms on the safe side and alter no record.
+     - A channel's health levels leak only on its own good telegrams (design review SR-13), so a masked channel, or one that receives no telegrams, keeps its levels until it delivers a good telegram or its fault is cleared. The passage spread limit is an absolute time, so a slow passage can exceed it on entry. Two disagreeing passage stamps blame both channels, and so do two locked telegram stamps that nothing decides between. Each of these can only raise a fault on a channel that may be healthy, which masks it from the vote or requests the safe state, so they are false alarms on the safe side and alter no record.
    * - Safety monitor
      - The injector's ``pass_count`` counts a self-test as passed only when every enabled channel passed, while the monitor's overdue rule takes the enabled and healthy channels (design review SR-10), so the two counts can differ while a channel is masked. ``pass_count`` is a status counter that no rule of the block reads, so the difference changes only what the host reads and never a record or the safe state.
    * - Safety monitor

@@ -141,7 +141,17 @@ Unit tests
        lock drop within 512 bits after a fade. With the strobe slaved, the crossing offset is
        changed from 31 to 0 at bit 200, and carrier lock is dropped from bit 200 to 250 and
        regained, with no bit dropped or repeated. The crossing-offset case runs 500 bits. A run of
-       2,400 zero bits, which send no reversal, must drop or repeat no bit
+       2,400 zero bits, which send no reversal, must drop or repeat no bit. The watch of a
+       confirmed candidate is checked against the timing model with a slow walk of the reference,
+       a walk inside a run of zeros, and a restart and a delay change while its sums rise
+   * - ``unit-timing_preslave``, ``unit-timing_preslave_reset``
+     - Symbol timing with carrier lock held low, so that only the crossing loop steers the bit
+       phase. The stimulus has a constant reference phase, reversals on exact sixteenths of a
+       sample, a bit-rate offset, jitter up to 30 units, phase steps of up to 26 units, bounces and
+       mid-bit sign changes. The loop runs with a gain of one up to bit 48, which leaves one bit
+       phase whatever the handover gave, and then with kp 2, 4 and 0. From bit 48 every strobe,
+       soft value and quality window must equal an integer loop written from the specification.
+       ``_reset`` presents a sample half a turn away before the reset, and nothing may change
    * - ``unit-timing_chain_clean``, ``_noise``, ``_lock``, ``_winding``, ``_winding_exact``,
        ``_slip``, ``_hold``
      - Front end, carrier recovery, symbol timing and compensation in a chain from ADC stimulus,
@@ -158,26 +168,52 @@ Unit tests
        ``_winding`` also require no locked stamp a candidate off. The noise-free passages of
        ``_clean`` and ``_winding_exact`` are 320 bits long, because the first locked stamp comes
        only after the gate confirms the candidate, and ``_winding`` runs 1,000 bits
+   * - ``unit-timing_chain_ramp.plus0``, ``.plus1``, ``.minus0``, ``.minus1``,
+       ``unit-timing_chain_ramp_weak.plus0`` to ``.plus3``, ``.minus0`` to ``.minus3``, ``.fast``
+     - Carrier-only ramps of 180° against the held bit timing through the chain, at 12 dB (52 per
+       offset, over 16 to 48 bits) and 6.2 dB (56 per offset, over 48 to 128 bits), both
+       directions, each after the locked mark has returned. No locked stamp may lie a candidate off
+       more than the watch bound of the specification (128 reversals or 256 bits) after the first
+       stamp off, or with no ramp under way. The mark must return on its candidate after each
+       ramp, and no bit may be lost or repeated while locked and slaved. ``.fast`` takes faster
+       ramps at 6.2 dB, which drop carrier lock under a confirmed strobe. The delay of the clear,
+       the clears made by the watch and the false clears are reported and not judged
    * - ``unit-timing_reset``, ``unit-timing_reset_offset``
      - Resets in mid-traffic, and stamps under a carrier reference that jitters as the carrier
        loop records it at 12 dB (``dv/tests/cases/timing_reference_jitter.txt``, written by
        ``make timing-jitter-record``), at 1.8 times that, in steps of ±4,000 phase units, and
        through a 180° reference walk. The walk and a jitter of ±2,500 units are repeated with the
-       strobe slaved, and a restart comes while a quality window is still being divided. The jitter
+       strobe slaved, the walk over four and over 16 bits, and every locked stamp a candidate off
+       must lie within the watch bound after the first stamp off. A restart comes while a quality
+       window is still being divided. The jitter
        and walk cases require no dropped or repeated bit. The 180° walk with the strobe free runs
        as ``unit-timing_reset_slip`` and ``unit-timing_reset_slip_offset``, whose stamps must lie
        within one tick before the walk and within the settling bound of the specification after it
+   * - ``unit-timing_reset_release``
+     - Carrier lock dropped under a confirmed strobe at eight points of a bit, and 48 times under a
+       strobe displaced by a half-turn walk over 16 bits. No bit may be marked locked while the
+       strobe is released, the mark returns no sooner than a confirmation after the regain, the
+       stamps stay within the settling bound, and no bit is lost or repeated
    * - ``unit-framer``
      - Every completion, stored word and status field against the bit-true framer model, with
        sync errors, false syncs, missing syncs, CRC failures, long bank holds and resets, bit
        gaps, fades, restarts and failures before a phase is confirmed. The timing-lock flag of
-       the sync stamp is checked, with lock rising inside the sync word
+       the sync stamp is checked, with lock rising inside the sync word. The hold of the sync
+       stamp's mark (``stamp_held``) is checked against hand-worked cases for ``watch_log2`` 0 to
+       15: lock flags cleared before, on and after the H-th hard 1, inside and after the sync word,
+       data with too few reversals, sync errors, coasted captures, the limit of 1,023, a change of
+       ``watch_log2`` between captures, and restarts and bit gaps after a held mark
    * - ``unit-voter``
      - Every record word, rejection and status field against the bit-true voter model, with
        skew, outliers, corrupted and CRC-invalid copies, self-test headers, backpressure and reset.
-       Pre-lock sync stamps are checked for the fused stamp of the locked agreeing members, the
-       ``prelock`` mask with one, two, three and no pre-lock members, and the pre-lock bits of W1,
-       which also flag a pre-lock outlier and stay clear for a channel that did not join
+       The stamp comparison is checked against values worked out by hand for every row of its
+       table and of the fused-stamp table: two locked members that disagree with one, both or
+       none held, two and three locked agreeing members with part or none of them held, a held
+       member outvoted by two that are not held, the ``prelock`` mask and W1 bits 10:8 with
+       members that are not held, outliers and channels that did not join, distances at the
+       tolerance and one beyond, the wrap of the time base, self-test records, rejected groups and
+       both stamp counts, and against the model on 800 random stamp clusters with random lock and
+       hold flags
    * - ``unit-passage``
      - Channel events, centres and passage records against the passage model, with stopped
        trains, split exits, a silent channel, drops on a held stream and resets. The window is
@@ -206,6 +242,13 @@ Unit tests
        ``_leak_passages`` loses three of four telegrams per passage and must be masked in its
        second passage (design review SR-13), and ``_selftest_masked`` keeps a masked channel
        enabled while the others pass their self-tests (SR-10)
+   * - ``unit-monitor_stamp``
+     - The stamp count alone, with hand-derived values and the model in every cycle: the limit and
+       FaultStamp with health two cycles after the input, rejected and invalid results not
+       counted, two channels blamed by one untrusted result, a masked stamp fault and the safe
+       state, limit 0 with a saturated level, self-test records counted, an apart telegram that is
+       no good telegram of its channel, the leak at ``leak_telegrams`` 1 and 2, and a clear swept
+       across the update cycle
    * - ``unit-timebase``
      - Time step and counter against a 96-bit model, 1PPS lock, missing, early, late and jumping
        pulses, re-seed, holdover and odometer stamps, and ``pps_enable`` cleared at every cycle
@@ -254,10 +297,10 @@ invariants listed further below.
        lock loss
    * - ``top-stamp_truth.plus``, ``.minus``
      - 12 dB at ±5 kHz with carrier phase noise, three channels, three telegrams. Every member stamp
-       outside the header's prelock mask, and every fused stamp with a locked agreeing member, lies
-       within 21 ticks of the true sync boundary taken from the stimulus, the fused stamp is the
-       centre of the locked agreeing stamps, their RMS is within 25 ns, and every telegram from the
-       second on gives exactly one record
+       outside the header's prelock mask, and every trusted fused stamp, lies within 21 ticks of
+       the true sync boundary taken from the stimulus, the fused stamp follows the held locked
+       members, their RMS is within 25 ns, and every telegram from the second on gives exactly one
+       record
    * - ``top-stamp_truth_masked``
      - The same at -5 kHz with channel 1 disabled, so that the fused stamp is a mean of two
    * - ``top-stamp_truth_weak.plus0``, ``.plus1``, ``.minus0``, ``.minus1``
@@ -265,8 +308,25 @@ invariants listed further below.
        one passage each that starts at a random bit of a telegram, with the same stamp checks
    * - ``top-stamp_truth_ramp.plus``, ``.minus``
      - A carrier phase ramp of +135° or -135° over one bit, 48 bits before a sync word, which the
-       carrier loop follows by slipping. The bit boundaries follow the carrier, and the stamps must
-       too
+       carrier loop follows by slipping the other way, on all three channels. The bit boundaries
+       follow the carrier. No held stamp may lie a candidate off, and a record without a held
+       member must be untrusted
+   * - ``top-stamp_compare.plus0``, ``.plus1``, ``.minus0``, ``.minus1``
+     - Three channels at 12 dB, ±5 kHz, carrier phase noise, 16 telegrams. Before about every
+       other sync word one channel's carrier alone is ramped by ±180° over 16 to 48 bits while the
+       bit boundaries stay, and a quarter of the ramps end beyond the watch bound. No held stamp
+       lies a candidate off, no trusted fused stamp lies 20 ticks or more off, the trusted fused
+       stamps stay within 25 ns RMS, each record's ``stamp_apart`` and untrusted flag follow from
+       its own stamps, MON_STAMP_LEVEL and FaultStamp (with ``stamp_limit`` 1) follow the monitor
+       model after every record, and VOTE_STAMP_COUNT equals the record sums
+   * - ``top-stamp_compare_masked.plus``, ``.minus``
+     - The same with channel 2 or 1 disabled, so that two channels decide
+   * - ``top-stamp_compare_pair.plus``, ``.minus``
+     - The two-channel scene with an earlier ramp of the other channel before the same sync word,
+       so that the fused stamp rests on one held stamp or on none
+   * - ``top-stamp_compare_clean.plus``, ``.minus``
+     - Noise-free at ±5 kHz with no ramp: no ``stamp_apart``, no stamp count or FaultStamp, and no
+       untrusted record that has a held member
    * - ``top-stamp_truth_onset.0``, ``.1``
      - Field onset 40 or 56 bits before a sync word in mid-stream. That sync word's stamps are all
        in the prelock mask, and the next telegram's are checked as above
@@ -572,6 +632,12 @@ The cases are those of the design review. A finding whose fix is not built is li
        ``unit-record_path`` (``prelock`` mask), ``make tlm-check``
      - The top-level tests compare neither the ``prelock`` mask nor the W1 pre-lock bits with the
        model, and check them against the true boundaries instead (``top-stamp_truth*``)
+   * - TR-15 to TR-19
+     - ``make timing-strobe-study`` (watch runs), ``unit-timing`` (watch cases),
+       ``unit-timing_chain_ramp``, ``unit-timing_chain_ramp_weak``, ``unit-timing_reset``,
+       ``unit-framer`` (hold of the locked mark), ``unit-voter`` (held members),
+       ``top-stamp_truth_ramp.plus``, ``.minus``, ``top-stamp_compare*``
+     -
 
 Cover points
 ------------
