@@ -63,16 +63,18 @@ clock.
   bit rate until carrier lock, and then a bit strobe slaved to the recovered carrier (exactly
   eight carrier cycles a bit), moved by the mean crossing and by an early-late gate over long
   windows. Its candidate is confirmed by the gate sums and the reversal estimate, and withdrawn
-  by the gate, a move or a departure of the reference. Bit-boundary stamps are refined by the
+  by the gate, a move, a departure of the reference or a watch of the gate terms that catches a
+  displaced strobe within a stated bound. Bit-boundary stamps are refined by the
   recovered carrier phase, with a configured carrier phase delay and crossing offset per
   channel, and each bit carries whether its stamp was formed under timing lock on a confirmed
   candidate.
 - Framing with a two-error sync correlator, a 1,024-bit flywheel, confirmed and unconfirmed
-  frame phases, CRC-32, a repeat check, and a capture time-out on a bit gap, a fade or a
-  restart.
+  frame phases, CRC-32, a repeat check, a capture time-out on a bit gap, a fade or a restart,
+  and a hold of the sync stamp's locked mark over the reversals that follow it.
 - A 2-out-of-3 voter that accepts a telegram only from two identical CRC-valid copies,
-  with a median-based join tolerance, content classification of self-test telegrams, and a
-  fused stamp formed from the copies stamped under timing lock, whose record marks the others.
+  with a median-based join tolerance, content classification of self-test telegrams, a
+  comparison of the members' locked stamps that leaves out or marks a stamp that disagrees, and a
+  fused stamp formed from held locked stamps only, whose record says when it cannot be trusted.
 - Field-profile passage estimation per channel and fused, with a stopped-train report. The
   centroid weights both flanks from the exit level.
 - A disciplined time base with missing-pulse, outlier, re-seed and holdover handling,
@@ -85,7 +87,8 @@ clock.
   one element at a time. It starts after a quiet time, aborts and retries on a held real field or an accepted
   real telegram, and passes a channel only on an exact CRC-valid copy.
 - A safety monitor with per-channel health from ADC faults, lock losses and CRC failures in the
-  channel's own passage, missing and disagreeing copies and self-test results, health levels
+  channel's own passage, missing and disagreeing copies, disagreeing stamps and self-test results,
+  health levels
   that leak per good telegram, a latched write-1-to-clear fault word whose ADC and strobe causes
   keep their bit through a clear while they persist, a watchdog on the delivered telegram
   records, passage and overdue checks, health masking of the vote, and a safe-state output.
