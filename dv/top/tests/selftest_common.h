@@ -283,7 +283,13 @@ inline size_t check_selftest_records(Harness& tb, const std::vector<Record>& rec
     tb.checker().check(payload, "record %u: self-test payload differs from the injected telegram", seq);
     tb.checker().check(record.received_crc() == want.crc, "record %u: CRC 0x%08X, injected 0x%08X", seq,
                        record.received_crc(), want.crc);
-    tb.checker().check(record.flags() == want.flags, "record %u: flags %u during a self-test", seq, record.flags());
+    // The untrusted flag follows the record's own masks, the other flags the injected telegram
+    const unsigned untrusted = 1u << tlm::kFlagStampUntrusted;
+    tb.checker().check((record.flags() & ~untrusted) == (want.flags & ~untrusted), "record %u: flags %u during a self-test",
+                       seq, record.flags());
+    tb.checker().check(record.stamp_untrusted() == ((record.agree() & ~record.prelock() & ~record.stamp_apart() & 7u) == 0),
+                       "record %u: untrusted flag %d with agree %u prelock %u stamp_apart %u", seq,
+                       record.stamp_untrusted(), record.agree(), record.prelock(), record.stamp_apart());
     tb.checker().check(record.member() == members && record.crc_ok() == members && record.agree() == members,
                        "record %u: member %s crc_ok %s agree %s, expected %s", seq,
                        flow::mask_text(record.member()).c_str(), flow::mask_text(record.crc_ok()).c_str(),

@@ -82,8 +82,8 @@ void compare_transponder(Harness& tb, flow::Scene& scene, const std::vector<Reco
                          static_cast<long long>(k));
   }
   for (const Record& record : of_type(records, tlm::kRecTelegram))
-    tb.checker().check(record.flags() == 0, "record %u: transponder telegram with flags %u", record.sequence(),
-                       record.flags());
+    tb.checker().check((record.flags() & ~(1u << tlm::kFlagStampUntrusted)) == 0,
+                       "record %u: transponder telegram with flags %u", record.sequence(), record.flags());
 }
 
 // A weak transponder below the exit threshold holds a pending self-test back, because every

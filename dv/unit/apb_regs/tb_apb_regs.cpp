@@ -584,13 +584,13 @@ int main(int argc, char** argv) {
               "stamp and watch register offsets differ from the register map");
   {
     uint32_t value = bench.read(QF_ST_MOVE_OFFSET);
-    check.check(value == 0x00080745, "ST_MOVE reset 0x%08x, expected 0x00080745 (watch log2 4, margin 0)", value);
+    check.check(value == 0x00080755, "ST_MOVE reset 0x%08x, expected 0x00080755 (watch log2 5, margin 0)", value);
     value = bench.read(QF_VOTE_STAMP_OFFSET);
     check.check(value == 16, "VOTE_STAMP reset 0x%08x, expected a tolerance of 16", value);
     value = bench.read(QF_MON_STAMP_OFFSET);
     check.check(value == 4, "MON_STAMP reset 0x%08x, expected a limit of 4", value);
     const char* names[] = {"ST_MOVE.WATCH_LOG2", "ST_MOVE.WATCH_MARGIN", "VOTE_STAMP.TOLERANCE", "MON_STAMP.LIMIT"};
-    const uint32_t resets[] = {4, 0, 16, 4};
+    const uint32_t resets[] = {5, 0, 16, 4};
     for (int i = 0; i < 4; ++i) {
       const Field* f = find_field(bench.cfg(), names[i]);
       check.check(f && bench.cfg_field(*f) == resets[i], "%s at cfg_o 0x%x after reset, expected 0x%x", names[i],
@@ -624,7 +624,7 @@ int main(int argc, char** argv) {
     }
 
     // Put the reset values back for the checks that follow
-    bench.write(QF_ST_MOVE_OFFSET, 0x00080745);
+    bench.write(QF_ST_MOVE_OFFSET, 0x00080755);
     bench.write(QF_VOTE_STAMP_OFFSET, 16);
     bench.write(QF_MON_STAMP_OFFSET, 4);
     bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);

@@ -13,14 +13,15 @@ constexpr int kChannels = 3;
 
 // Field offsets of qf_frame_done_t from its least significant bit
 constexpr int kStampLsb = 0;
-constexpr int kStampLockedLsb = 64;
-constexpr int kQualityLsb = 65;
-constexpr int kSyncErrorsLsb = 81;
-constexpr int kRepeatLsb = 83;
-constexpr int kCrcOkLsb = 84;
-constexpr int kBankLsb = 85;
-constexpr int kValidLsb = 86;
-constexpr int kDoneBits = 87;
+constexpr int kStampHeldLsb = 64;
+constexpr int kStampLockedLsb = 65;
+constexpr int kQualityLsb = 66;
+constexpr int kSyncErrorsLsb = 82;
+constexpr int kRepeatLsb = 84;
+constexpr int kCrcOkLsb = 85;
+constexpr int kBankLsb = 86;
+constexpr int kValidLsb = 87;
+constexpr int kDoneBits = 88;
 
 template <typename Wide>
 void set_bits(Wide& port, int lsb, int width, uint64_t value) {
@@ -78,6 +79,7 @@ int main(int argc, char** argv) {
       set_bits(dut.done_i, c * kDoneBits + kSyncErrorsLsb, 2, rng() & 3);
       set_bits(dut.done_i, c * kDoneBits + kQualityLsb, 16, rng());
       set_bits(dut.done_i, c * kDoneBits + kStampLockedLsb, 1, rng() % 3 != 0);
+      set_bits(dut.done_i, c * kDoneBits + kStampHeldLsb, 1, rng() % 4 != 0);
       set_bits(dut.done_i, c * kDoneBits + kStampLsb, 64, stamp_base + rng() % 4000);
     }
 
