@@ -92,7 +92,9 @@ inline void configure(Harness& tb, const tlm::MonitorConfig& cfg) {
             uint32_t(cfg.adc_limit) << QF_MON_LIMIT_ADC_LSB | uint32_t(cfg.lock_limit) << QF_MON_LIMIT_LOCK_LSB |
                 uint32_t(cfg.crc_limit) << QF_MON_LIMIT_CRC_LSB |
                 uint32_t(cfg.missing_limit) << QF_MON_LIMIT_MISSING_LSB);
-  write_reg(tb, QF_MON_LEAK_OFFSET, cfg.leak_period);
+  write_reg(tb, QF_MON_LEAK_OFFSET,
+            uint32_t(cfg.leak_period) << QF_MON_LEAK_PERIOD_LSB |
+                uint32_t(cfg.leak_telegrams) << QF_MON_LEAK_TELEGRAMS_LSB);
   write_reg(tb, QF_MON_WATCHDOG_OFFSET, cfg.watchdog_time);
   write_reg(tb, QF_MON_SPREAD_OFFSET, cfg.spread_limit);
   write_reg(tb, QF_MON_OVERDUE_OFFSET, cfg.overdue_time);
@@ -264,6 +266,7 @@ inline tlm::MonitorConfig reset_config() {
   cfg.crc_limit = QF_MON_LIMIT_CRC_RESET;
   cfg.missing_limit = QF_MON_LIMIT_MISSING_RESET;
   cfg.leak_period = QF_MON_LEAK_PERIOD_RESET;
+  cfg.leak_telegrams = QF_MON_LEAK_TELEGRAMS_RESET;
   cfg.watchdog_time = QF_MON_WATCHDOG_TIME_RESET;
   cfg.spread_limit = QF_MON_SPREAD_LIMIT_RESET;
   cfg.overdue_time = QF_MON_OVERDUE_TIME_RESET;

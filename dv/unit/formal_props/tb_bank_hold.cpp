@@ -19,8 +19,8 @@ constexpr int kBankWords = 16;
 constexpr int kBitLevelLsb = 64;
 constexpr int kBitLockedLsb = 80;
 constexpr int kBitValidLsb = 81;
-constexpr int kDoneBankLsb = 85;
-constexpr int kDoneValidLsb = 86;
+constexpr int kDoneBankLsb = 86;
+constexpr int kDoneValidLsb = 87;
 
 // CRC-32 over bits in air order, MSB first
 uint32_t crc_bits(const std::vector<int>& bits) {

@@ -62,7 +62,8 @@ int main(int argc, char** argv) {
     if (cycle % 20000 == 0) {
       uint64_t window = 1 + rng() % 64;
       uint64_t tolerance = rng() % 4 == 0 ? rng() % 8 : 2880;
-      dut.cfg_i = static_cast<uint32_t>((window << 16) | tolerance);
+      // Voter configuration: window cycles, join tolerance, stamp tolerance of 16 ticks
+      dut.cfg_i = (window << 24) | (tolerance << 8) | 16u;
       dut.chan_enable_i = rng() % 4 == 0 ? rng() & 7 : 7;
       dut.chan_healthy_i = rng() % 4 == 0 ? rng() & 7 : 7;
       stamp_base = rng();
