@@ -176,10 +176,14 @@ and are not repeated by `make ci`.
 | The same with one channel disabled, fused stamp a mean of two | 25 ns RMS | 7.30 ns RMS over 200 telegrams (see the known-issues list for parts 2 and 4) | `make top-targets_stamp_winding_masked.0` to `.4`, `make targets-total` |
 | Noise-free 180° carrier steps 4, 8 and 12 samples into a bit, ±5 kHz | one differential error, no lost bit | one disagreeing bit per stepped copy, every later copy valid, stamps on their candidate | `make top-flow_phase_step_bits.plus`, `.minus` |
 | Carrier steps of 180° at 12 dB at the top level | one differential error and no lost bit | 100 of 100 steps, each followed by a valid copy, later stamps 3.78 ns RMS with none off its candidate | `make top-targets_slip.0` to `.4`, `make targets-total` |
-| Locked sync stamps against the true boundary, one channel at 6.2 dB, and 12 dB over 20 telegrams | none a candidate off | none off (`top-stamp_truth_ramp`, a 135° carrier ramp over one bit, fails; see the known-issues list) | `make top-stamp_truth_weak.long0` to `.long5`, `top-stamp_truth.long_plus`, `.long_minus`, `top-stamp_truth_masked.long` |
+| Locked sync stamps against the true boundary, one channel at 6.2 dB, and 12 dB over 20 telegrams | none a candidate off | none off, and every trusted fused stamp on its candidate | `make top-stamp_truth_weak.long0` to `.long5`, `top-stamp_truth.long_plus`, `.long_minus`, `top-stamp_truth_masked.long` |
+| Watch of a confirmed candidate after a displacement of the slaved strobe (double-precision model, ±5 kHz) | the locked mark cleared within the stated bound | none beyond 128 reversals; clear a median of about 33 bits and at most 126 bits after the first stamp off at 6.2 dB, 181 bits (91 reversals) through the Q = 4 winding; false withdrawals 3.6 per 10⁵ locked bits at 6.2 dB, 2.2 through the winding, none at 10 and 12 dB | `make timing-strobe-study` |
+| Carrier-only ramps of 180° through the front end, carrier recovery and symbol timing, ±5 kHz | no locked stamp a candidate off beyond the watch bound | none over 104 ramps at 12 dB and 116 at 6.2 dB; clear a median of 32 to 38 bits and at most 97 bits after the first stamp off | `make unit-timing_chain_ramp.plus0` to `.minus1`, `unit-timing_chain_ramp_weak.plus0` to `.minus3`, `.fast` |
+| Carrier ramps of one channel at the top level, 12 dB, ±5 kHz, 16 telegrams per part | no held stamp and no trusted fused stamp a candidate off, fused stamp 25 ns RMS | none; 18 records with a stamp a candidate off in the four three-channel parts, none held, 8 left out of the fused stamp by the other two channels; trusted fused stamps 2.0 to 3.0 ns RMS per part; stamp levels, FaultStamp and the stamp counts as the model | `make top-stamp_compare.plus0` to `.minus1`, `_masked`, `_pair`, `_clean` |
+| A 135° carrier ramp over one bit on all three channels, 48 bits before a sync word | no trusted fused stamp off | the record after the ramp is untrusted with every member pre-lock, and no held stamp is off | `make top-stamp_truth_ramp.plus`, `.minus` |
 | Acquisition at 10 dB at the top level | 95% of 200 passages within 96 bits | 199 of 200 passages (99.5%) | `make top-targets_acquisition.0` to `.7`, `make targets-total` |
-| Implementation loss at Pb = 10⁻², 50,592 bits per channel | Pb at most 10⁻² at 6.2 dB, no copy with a bit slip | 5.18·10⁻³, 5.04·10⁻³ and 5.14·10⁻³ on channels 0, 1 and 2, no copy lost, no slipped copy | `make top-targets_loss.0` to `.8`, `make targets-total` |
-| Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | 0.150% RMS over 100 passages (25 parts, on the RTL before the last symbol timing and voter changes, which passage records do not use) | `make top-targets_centre.0` to `.24` |
+| Implementation loss at Pb = 10⁻², 50,592 bits per channel | Pb at most 10⁻² at 6.2 dB, no copy with a bit slip | 5.18·10⁻³, 4.96·10⁻³ and 5.14·10⁻³ on channels 0, 1 and 2, no copy lost, no slipped copy | `make top-targets_loss.0` to `.8`, `make targets-total` |
+| Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | 0.150% RMS over 100 passages (25 parts, on an earlier RTL; not rerun after the symbol timing, voter and monitor changes, which passage records do not use, nor after the passage fusion learned to order times across the wrap of the time base, which changes only times on both sides of time zero) | `make top-targets_centre.0` to `.24` |
 | Self-test modulator in-band SNR, 3 to 5 MHz | order-2 shaping | 70.6 dB at amplitude 4,096 and 86.0 dB at 24,575, within 0.1 dB of the prediction | `make unit-dsm` |
 | First and last envelope samples of a self-test with the offset ramp (80 cycles a step) | no rise above the steady envelope (design review SR-7) | within 0.23 dB of the steady envelope on three coupler models, against up to 3.2 dB without the ramp | `make unit-dsm` |
 | Formal proofs | | bank hold proved by induction; record order, record stream and vote agreement hold to bounded depths 16, 24 and 40 | `make formal` |
