@@ -119,6 +119,17 @@ count, counts it in ``timeout_count``, and returns to hunt. The same pulse
 restarts ``qf_framer_detect`` (previous level, window fill and magnitude sum),
 so the first sync after it is never built from bits on both sides of it.
 
+Hold of the locked mark
+-----------------------
+
+``qf_framer_detect`` keeps the 32 lock flags beside the sync window and counts, in three
+registered steps, the hard 1s of the window before its first unlocked bit. At the capture start
+the framer takes that count and H (4 << ``watch_log2_i``, or 1,023 from 8 on), then counts the
+hard 1s of the captured bits until a bit is unlocked (not held) or the H-th hard 1 arrives on a
+locked bit (held). The result waits in a flag until the completion, so the hold adds no latency.
+The watch of the symbol timing clears the mark of a displaced strobe within 128 reversals on air,
+and H is 128 at reset, so a sync stamp that lies a candidate off is never held.
+
 Bank choice
 -----------
 

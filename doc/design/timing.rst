@@ -358,6 +358,23 @@ the locks are judged there, because the first sync is not on air.
      - 869 of 900 (96.6%)
      - 46.6 and 92.6 bits
 
+Watch of the confirmed candidate
+--------------------------------
+
+The gate's move window starts its sums from zero, so a strobe displaced late in a window takes up
+to a window to withdraw. The watch keeps two further sums of the same gate terms while the
+candidate is confirmed, each floored at zero and reduced by ``watch_margin`` per counted
+reversal, and withdraws the confirmation when either reaches 2^``watch_log2``/4 running means.
+On the right candidate both terms are negative on average, so the sums stay near zero, while a
+strobe a sample off turns one term positive and its sum climbs to the limit in about 20 counted
+reversals. Blocks of counted reversals judged against zero were tried first and withdrew a
+correct confirmation about 120 times per 10^5 locked bits at 6.2 dB, against 3.6 for the floored
+sums. The terms are taken at the decide step of a counted reversal on a confirmed candidate, and
+the margin product is formed in two nibbles over two steps, so the decision falls at the shift
+step, after the gate's own rules and a move at that strobe, which act first. Both signs of each
+gate sum are registered a cycle ahead, and the bit's sign only selects between them, which took
+the gate sums off the worst paths of the unit.
+
 Boundary stamp
 --------------
 
