@@ -43,22 +43,22 @@ raw sums that every part prints and judges each total. The figures are never cha
      - Met over all five parts on the current RTL (``make top-targets_stamp_winding.0`` to ``.4``: 3.07, 2.92, 2.49, 2.71 and 2.71 ns). The noise-free parts (``_exact.0`` and ``.1``) give 0.61 tick worst.
    * - The winding stamp with one channel disabled, so that the fused stamp is a mean of two
      - 7.30 ns RMS
-     - Met over all five parts on the current RTL (``make top-targets_stamp_winding_masked.0`` to ``.4``: 3.53, 2.91, 11.24, 3.11 and 10.48 ns). In parts 2 and 4 the first telegram after onset has one channel stamp a candidate off (+41.1 and -41.1 ticks), which puts that fused stamp about 21 ticks off. That sync word starts 56 bits after onset, before a channel can hold timing lock on a confirmed candidate, so by the specification the record marks both members in its prelock mask (``top-stamp_truth_onset.0`` and ``.1`` check this rule).
+     - Met over all five parts on the current RTL (``make top-targets_stamp_winding_masked.0`` to ``.4``: 3.53, 2.91, 11.24, 3.11 and 10.48 ns). In parts 2 and 4 the first telegram after onset has one channel stamp a candidate off (+41.1 and -41.1 ticks), which puts that fused stamp about 21 ticks off. That sync word starts 56 bits after onset, before a channel can hold timing lock on a confirmed candidate, so by the specification the record marks both members in its prelock mask and says that its fused stamp is not trusted (``top-stamp_truth_onset.0`` and ``.1`` check this rule).
    * - A carrier slip costs one differential error and no bit, 100 steps at 12 dB
      - 100 of 100
      - Met on the current RTL (``make top-targets_slip.0`` to ``.4``): every step cost one differential error and was followed by a valid copy, and the 555 stamps after a step lie 3.78 ns RMS from truth with none off its candidate.
    * - Implementation loss within 1.0 dB at Pb = 10⁻²
-     - Pb 5.18·10⁻³, 5.04·10⁻³ and 5.14·10⁻³
+     - Pb 5.18·10⁻³, 4.96·10⁻³ and 5.14·10⁻³
      - Met on channels 0, 1 and 2 over 50,592 bits each on the current RTL (``make top-targets_loss.0`` to ``.8``, ``make targets-total``), with no copy lost and no copy with a bit slip.
    * - Carrier lock, timing lock and sync within 96 bits in 95% of 200 passages at 10 dB
      - 99.5% of 200 passages
      - Met on the current RTL (``make top-targets_acquisition.0`` to ``.7``: 199 of 200).
    * - Passage centre within 0.5% of contact duration RMS
      - 0.150% RMS over 100 passages
-     - Met over all 25 parts (``make top-targets_centre.0`` to ``.24``, ``make targets-total``: 0.047% to 0.263% per part), with thresholds set for the test's field and noise. These ran on the RTL before the last symbol timing and voter changes, which the passage records do not use. The double-precision model predicts 0.173% (``make passage-model``).
+     - Met over all 25 parts (``make top-targets_centre.0`` to ``.24``, ``make targets-total``: 0.047% to 0.263% per part), with thresholds set for the test's field and noise. These ran on an earlier RTL and were not rerun after the symbol timing, voter and monitor changes, which the passage records do not use, nor after the passage fusion learned to order times across the wrap of the time base, which changes only fused times whose channel times lie on both sides of time zero. The double-precision model predicts 0.173% (``make passage-model``).
    * - Locked sync stamps on their candidate, one channel at 6.2 dB and at 12 dB (not a stated target)
      - none off
-     - ``make top-stamp_truth_weak.long0`` to ``.long5``, ``top-stamp_truth.long_plus``, ``.long_minus`` and ``top-stamp_truth_masked.long`` pass on the current RTL. The carrier ramp case fails (see the failing tests).
+     - ``make top-stamp_truth_weak.long0`` to ``.long5``, ``top-stamp_truth.long_plus``, ``.long_minus`` and ``top-stamp_truth_masked.long`` pass on the current RTL, and so do ``top-stamp_truth_ramp.plus`` and ``.minus``.
 
 Planted test bugs
 -----------------
