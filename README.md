@@ -188,11 +188,11 @@ and are not repeated by `make ci`.
 | First and last envelope samples of a self-test with the offset ramp (80 cycles a step) | no rise above the steady envelope (design review SR-7) | within 0.23 dB of the steady envelope on three coupler models, against up to 3.2 dB without the ramp | `make unit-dsm` |
 | Formal proofs | | bank hold proved by induction; record order, record stream and vote agreement hold to bounded depths 16, 24 and 40 | `make formal` |
 | Planted test bugs | 30, at most two waived | 38 rows: 29 killed, 7 proved equivalent, 1 waived, 1 open (M15, listed) | `make mutants-ci` |
-| Full-design synthesis, slow corner | 320 MHz | 283,048 cells, +45 ps estimated slack after layout, +37.4 ps on ideal clocks | `make synth` |
+| Full-design synthesis, slow corner | 320 MHz | 294,376 cells, +110 ps estimated slack after layout, +37.9 ps on ideal clocks | `make synth` |
 | Synthesized netlist from X through reset, and top-level tests on it | every control output known after reset, one top-level test passes | 60 of 60 checks, every control output known from the first cycle after reset; `regs_reset`, `regs_access` and `flow_first_cycle` pass on the netlist of the current RTL | `make gate` |
 | Line and branch coverage | 90% | 98.1% and 97.3%, 40 of 40 cover points hit | `make coverage` |
-| Layout unit by unit, WC and BC corners, and equivalence of each routed netlist | no violation, no negative slack, equal to the RTL | all eleven unit tops routed with no DRC, slew or capacitance violation and positive setup and hold at both corners (worst setup +260.3 ps WC in the voter, worst hold +5.1 ps BC in the front end; carrier, timing and voter rerun on the current RTL), each proved equal to its RTL from reset; per-unit table in `syn/README.rst` | `make pnr-unit UNIT=<unit>` |
+| Layout unit by unit, WC and BC corners, and equivalence of each routed netlist | no violation, no negative slack, equal to the RTL | all eleven unit tops routed with no DRC, slew or capacitance violation and positive setup and hold at both corners (worst setup +249.1 ps WC in the voter, worst hold +5.1 ps BC in the front end; timing, framer, voter, passage fusion, host and monitor rerun on the current RTL), each proved equal to its RTL from reset; per-unit table in `syn/README.rst` | `make pnr-unit UNIT=<unit>` |
 
 The layout runs unit by unit from one configuration and one constraint file, because the full
-design has about 283,000 cells (`syn/README.rst`). The equivalence proofs treat an unknown value
+design has about 294,000 cells (`syn/README.rst`). The equivalence proofs treat an unknown value
 of the RTL as any value, from a reset of two cycles.
