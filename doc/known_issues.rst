@@ -161,7 +161,7 @@ Weaknesses
    * - Host interface
      - A record cut by reset on the stream leaves a packet without TLAST, which the sink must discard. TVALID must stay low in reset, so the packet cannot be closed, and the sink, which the AXI4-Stream rules reset with the stream, drops it, while the record path unit test checks that the stream is idle in reset and that the next record arrives whole from sequence number 0.
    * - Formal
-     - The record-path proofs are bounded (depths 16 and 24) and the vote proof is bounded at depth 40 with data narrowed to 8 bits. The drop on a full buffer is reached only in the shallower stream proof. A bounded proof leaves deeper states unproved but found no fault within its depth, and the record path and voter unit tests check the same paths, the drop on a full buffer included, against their models, so this is a limit of the verification and not a known fault.
+     - The record-path proofs are bounded (depths 16 and 24) and the vote proof is bounded at depth 40 with data narrowed to 8 bits. The drop on a full buffer is reached only in the shallower stream proof. A bounded proof leaves deeper states unproved but found no fault within its depth, and the record path and voter unit tests check the same paths, the drop on a full buffer included, against their models, so this is a limit of the verification and not a known fault. The planted fault that checks the bank-hold proof (the hold removed from the bank write) ends UNKNOWN with an induction trace, which ``make formal`` counts as caught, because the base case of depth 4 cannot reach a capture that writes a held bank. It shows that the proof depends on the hold, not that the fault is reachable from reset, and ``unit-framer`` and ``unit-formal_props_bank_hold`` check the hold in simulation.
    * - Gate level
      - The top-level tests on the netlist run in two states from a random start, and the run from X uses idle inputs and zero ADC samples only, so TDATA is never checked with TVALID high there. The gate-level simulation is zero-delay, on the synthesized netlist rather than the routed one. This is a limit of the verification of the netlist and not a known fault, because the delays that a zero-delay run leaves out are checked by static timing in synthesis and in the layout of each routed unit.
    * - Simulation
