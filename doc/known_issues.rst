@@ -164,5 +164,7 @@ Weaknesses
      - The record-path proofs are bounded (depths 16 and 24) and the vote proof is bounded at depth 40 with data narrowed to 8 bits. The drop on a full buffer is reached only in the shallower stream proof. A bounded proof leaves deeper states unproved but found no fault within its depth, and the record path and voter unit tests check the same paths, the drop on a full buffer included, against their models, so this is a limit of the verification and not a known fault. The planted fault that checks the bank-hold proof (the hold removed from the bank write) ends UNKNOWN with an induction trace, which ``make formal`` counts as caught, because the base case of depth 4 cannot reach a capture that writes a held bank. It shows that the proof depends on the hold, not that the fault is reachable from reset, and ``unit-framer`` and ``unit-formal_props_bank_hold`` check the hold in simulation.
    * - Gate level
      - The top-level tests on the netlist run in two states from a random start, and the run from X uses idle inputs and zero ADC samples only, so TDATA is never checked with TVALID high there. The gate-level simulation is zero-delay, on the synthesized netlist rather than the routed one. This is a limit of the verification of the netlist and not a known fault, because the delays that a zero-delay run leaves out are checked by static timing in synthesis and in the layout of each routed unit.
+   * - Per-landing checks
+     - ``make ci`` took 42 minutes (2,526 s) on 8 cores in its last clean-clone run, above the half hour aimed at, because the timing chain ramp tests, the stamp comparison tests and the planted test bugs of the new logic were added, and it was not measured on 2 cores, where it may not finish well inside two hours. The longer parts of the new tests can move into ``make targets``, beside the long stamp truth runs, to bring it back. This concerns the time of the checks only, not the block.
    * - Simulation
      - The team simulator runs the full top level at about 13,000 cycles per second, against 150,000 for Verilator, so the top-level tests and target runs use Verilator. This concerns only the tools that run the tests, and the same RTL is simulated either way.

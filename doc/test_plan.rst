@@ -758,8 +758,8 @@ They are counted in the same list, from the ``unit-formal_props`` runs.
 Results
 -------
 
-The figures below were measured with ``make coverage`` (seed 1) over every unit and top-level
-test of the suite (126 runs). Failing runs still count their coverage.
+The figures below were measured by the coverage step of ``make ci`` (seed 1) over every unit and
+top-level test of the suite (174 runs, all passing).
 
 .. list-table::
    :header-rows: 1
@@ -768,13 +768,13 @@ test of the suite (126 runs). Failing runs still count their coverage.
      - Result
      - Target
    * - RTL lines
-     - 1,216 of 1,271 (95.7 %)
+     - 1,347 of 1,370 (98.3 %)
      - 90 %
    * - RTL branches
-     - 1,288 of 1,324 (97.3 %)
+     - 1,532 of 1,576 (97.2 %)
      - 90 %
    * - Test plan cover points
-     - 39 of 40 hit (31 in the bound test plan set), the sequence wrap excluded
+     - 40 of 40 hit (31 in the bound test plan set)
      - every point
 
 .. list-table:: Least covered files
@@ -783,24 +783,21 @@ test of the suite (126 runs). Failing runs still count their coverage.
    * - File
      - Lines
      - Branches
-   * - ``qf_st_acquire.sv``
-     - 55.4 %
-     - 100 %
-   * - ``qf_cr_cordic.sv``
-     - 75.0 %
-     - 100 %
    * - ``qf_pps_discipline.sv``
      - 79.2 %
      - 88.8 %
    * - ``qf_selftest_carrier.sv``
      - 80.0 %
      - 94.4 %
-   * - ``qf_symbol_timing.sv``
-     - 87.8 %
-     - 98.9 %
-
-These figures were measured while the sequence wrap was still excluded, before its point was
-counted in the coverage run of ``unit-record_path``.
+   * - ``qf_cr_cordic.sv``
+     - 81.8 %
+     - 100 %
+   * - ``qf_safety_monitor.sv``
+     - 90.9 %
+     - 100 %
+   * - ``qf_record_builder.sv``
+     - 92.9 %
+     - 100 %
 
 ``make ci`` runs the coverage steps, ``make formal`` and ``make mutants-ci``. ``make targets`` was run part by part
 with the figures in the README.

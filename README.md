@@ -95,9 +95,10 @@ clock.
 
 The known-issues list in `doc/known_issues.rst` names every failing test, missed target and
 feature not yet built. The RTL carries version 1.0 in its VERSION register, but it is not yet
-released as 1.0, because that list still holds a way to put a wrong timestamp into a record: a
-slip of the carrier loop that the slaved bit strobe follows before its confirmation is withdrawn
-(`top-stamp_truth_ramp.plus` and `.minus` fail on it).
+released as 1.0, because two sign-off steps were not run on the final RTL: the passage centre
+target in full (two of its 25 parts were run again and gave the same figures as before), and a
+run of the per-landing checks on 2 cores, which the longer suite of this version needs (see the
+known-issues list).
 
 ## Layout
 
@@ -134,13 +135,13 @@ in `formal/`, side by side, each with a time limit of 600 s). Each step ends wit
 is not part of `make ci` (see the known-issues list). `make synth`, `make pnr` and `make gate`
 run the release sign-off steps.
 
-A clean-clone run of `.ci/run` with an empty HOME passed in 21 minutes (1,261 s) on 8 cores, on
-an otherwise idle machine, on the tree as it stands apart from this paragraph. A clean-clone run
-pinned to 2 cores (`taskset -c 6,7`, so that the job count came from those 2 cores) passed in 97
-minutes, while the other six cores ran other jobs. It ran on an earlier commit, before the gate
-confirmation of the slaved strobe, the W1 pre-lock bits and the stamp truth tests, which add
-about 760 processor-seconds of tests, and before the faster simulation builds, which take about a
-fifth off the processor time of the top-level tests.
+A clean-clone run of `.ci/run` with an empty HOME passed in 42 minutes (2,526 s) on 8 cores, while two target
+parts ran beside it for its first 27 minutes, on the tree as it stands apart from the documents
+that were brought up to date with its figures. That is more than the half hour aimed at, because
+this version added the timing chain ramp tests, the stamp comparison tests at the top level and
+the planted test bugs of the new logic. A run on 2 cores was not made for this version. An earlier
+clean-clone run pinned to 2 cores (`taskset -c 6,7`) passed in 97 minutes, on a suite about half
+as long as this one's.
 The tools and their versions are listed in
 `tools/README.rst`.
 
@@ -187,10 +188,10 @@ and are not repeated by `make ci`.
 | Self-test modulator in-band SNR, 3 to 5 MHz | order-2 shaping | 70.6 dB at amplitude 4,096 and 86.0 dB at 24,575, within 0.1 dB of the prediction | `make unit-dsm` |
 | First and last envelope samples of a self-test with the offset ramp (80 cycles a step) | no rise above the steady envelope (design review SR-7) | within 0.23 dB of the steady envelope on three coupler models, against up to 3.2 dB without the ramp | `make unit-dsm` |
 | Formal proofs | | bank hold proved by induction; record order, record stream and vote agreement hold to bounded depths 16, 24 and 40 | `make formal` |
-| Planted test bugs | 30, at most two waived | 38 rows: 29 killed, 7 proved equivalent, 1 waived, 1 open (M15, listed) | `make mutants-ci` |
+| Planted test bugs | 30, at most two waived | 47 rows: 38 killed, 8 proved equivalent, 1 waived | `make mutants-ci` |
 | Full-design synthesis, slow corner | 320 MHz | 294,376 cells, +110 ps estimated slack after layout, +37.9 ps on ideal clocks | `make synth` |
 | Synthesized netlist from X through reset, and top-level tests on it | every control output known after reset, one top-level test passes | 60 of 60 checks, every control output known from the first cycle after reset; `regs_reset`, `regs_access` and `flow_first_cycle` pass on the netlist of the current RTL | `make gate` |
-| Line and branch coverage | 90% | 98.1% and 97.3%, 40 of 40 cover points hit | `make coverage` |
+| Line and branch coverage | 90% | 98.3% and 97.2%, 40 of 40 cover points hit | `make coverage` |
 | Layout unit by unit, WC and BC corners, and equivalence of each routed netlist | no violation, no negative slack, equal to the RTL | all eleven unit tops routed with no DRC, slew or capacitance violation and positive setup and hold at both corners (worst setup +249.1 ps WC in the voter, worst hold +5.1 ps BC in the front end; timing, framer, voter, passage fusion, host and monitor rerun on the current RTL), each proved equal to its RTL from reset; per-unit table in `syn/README.rst` | `make pnr-unit UNIT=<unit>` |
 
 The layout runs unit by unit from one configuration and one constraint file, because the full
