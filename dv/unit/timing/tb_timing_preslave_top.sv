@@ -24,41 +24,33 @@ module tb_timing_preslave_top
     output logic               ev_lock_loss_o
 );
 
-  qf_st_cfg_t cfg;
-  qf_ref_iq_t ref_sample;
-  qf_bit_t bit_out;
-  qf_st_status_t status;
-
-  // Take the reset settings with the loop gains and window of the case
-  always_comb begin
-    cfg = CfgReset.st;
-    cfg.kp_acq_shift = kp_acq_shift_i;
-    cfg.kp_trk_shift = kp_trk_shift_i;
-    cfg.window_half = window_half_i;
-  end
-
-  assign ref_sample = '{valid: ref_valid_i, i: ref_i_i, q: ref_q_i, phase: ref_phase_i};
-
-  qf_symbol_timing u_dut (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .restart_i     (1'b0),
-      .carrier_lock_i(carrier_lock_i),
-      .cfg_i         (cfg),
-      .chan_cfg_i    (ChanCfgReset),
-      .time_i        (time_i),
-      .ref_i         (ref_sample),
-      .bit_o         (bit_out),
-      .status_o      (status)
+  // Hold the other settings at their reset values
+  tb_timing_top u_timing (
+      .restart_i            (1'b0),
+      .ki_acq_shift_i       (CfgReset.st.ki_acq_shift),
+      .ki_trk_shift_i       (CfgReset.st.ki_trk_shift),
+      .step_shift_i         (CfgReset.st.step_shift),
+      .hist_crossings_i     (CfgReset.st.hist_crossings),
+      .quality_window_log2_i(CfgReset.st.quality_window_log2),
+      .lock_thresh_i        (CfgReset.st.lock_thresh),
+      .lock_hold_i          (CfgReset.st.lock_hold),
+      .gear_hold_i          (CfgReset.st.gear_hold),
+      .watch_log2_i         (CfgReset.st.watch_log2),
+      .watch_margin_i       (CfgReset.st.watch_margin),
+      .analog_delay_i       (ChanCfgReset.analog_delay),
+      .phase_delay_i        (ChanCfgReset.phase_delay),
+      .crossing_offset_i    (ChanCfgReset.crossing_offset),
+      .bit_stamp_o          (),
+      .watch_count_o        (),
+      .slaved_o             (),
+      .window_divide_o      (),
+      .coarse_valid_o       (),
+      .coarse_error_o       (),
+      .lat_front_end_o      (),
+      .lat_carrier_o        (),
+      .lat_boundary_o       (),
+      .fir_taps_o           (),
+      .*
   );
-
-  assign bit_valid_o = bit_out.valid;
-  assign bit_locked_o = bit_out.locked;
-  assign bit_level_o = bit_out.level;
-  assign lock_o = status.lock;
-  assign tracking_o = status.tracking;
-  assign quality_o = status.quality;
-  assign lock_loss_count_o = status.lock_loss_count;
-  assign ev_lock_loss_o = status.ev_lock_loss;
 
 endmodule

@@ -1,3 +1,2 @@
--f rtl/common/common.f
--f rtl/timing/timing.f
+-f dv/unit/timing/timing.f
 dv/unit/timing/tb_timing_preslave_top.sv
