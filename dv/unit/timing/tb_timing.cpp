@@ -173,16 +173,16 @@ class Bench {
     bool reset_done = options.reset_at_bit < 0;
     bool check_relock = false;
     bool restart_done = options.restart_at_bit < 0;
-    uint64_t restart_cycle = options.restart_at_bit < 0
-                                 ? 0
-                                 : static_cast<uint64_t>(stimulus.boundary_time(options.restart_at_bit) - time_offset_);
-    uint64_t reset_cycle = options.reset_at_bit < 0
-                               ? 0
-                               : static_cast<uint64_t>(stimulus.boundary_time(options.reset_at_bit) - time_offset_);
-    uint64_t change_cycle = options.change_at_bit < 0
-                                ? 0
-                                : static_cast<uint64_t>(stimulus.boundary_time(options.change_at_bit) - time_offset_);
     bool change_done = options.change_at_bit < 0;
+
+    // Find the cycle of each event's boundary
+    auto cycle_at = [&](long bit) {
+      return bit < 0 ? uint64_t{0} : static_cast<uint64_t>(stimulus.boundary_time(bit) - time_offset_);
+    };
+    uint64_t restart_cycle = cycle_at(options.restart_at_bit);
+    uint64_t reset_cycle = cycle_at(options.reset_at_bit);
+    uint64_t change_cycle = cycle_at(options.change_at_bit);
+
     bool was_slaved = false;
     uint16_t watch_count = 0;
     int model_watch_seen = 0;
@@ -392,6 +392,35 @@ qf::TimingStimulusConfig clean_stimulus(double position, double offset_hz, long 
   return config;
 }
 
+// Put the stimulus behind an analog path and give the unit the same delays
+void set_path(qf::TimingStimulusConfig* config, RunOptions* options, int group, int phase, int envelope = -1,
+              int crossing_offset = 0) {
+  config->group_delay = group;
+  config->phase_delay = phase;
+  config->envelope_delay = envelope;
+  options->analog_delay = group;
+  options->phase_delay = phase;
+  options->crossing_offset = crossing_offset;
+}
+
+// Receive winding at Q = 4 with its crossing offset of 31 ticks, which is set to 0 at the given
+// bit. The stamps after the change move by -40 ticks.
+RunOptions winding_offset_change(qf::TimingStimulusConfig* config, long change_at_bit) {
+  RunOptions options;
+  set_path(config, &options, 102, 0, 71, 31);
+  options.settle_bits = kSyncFirstBit;
+  options.change_at_bit = change_at_bit;
+  options.change_crossing_offset = 0;
+  options.change_shift = -40.0;
+  return options;
+}
+
+// Check that the model's locked stamps exist and lie within a tick
+void check_model_stamps(const char* name, const RunResult& result) {
+  g_checker->check(!result.model_errors.empty() && max_abs(result.model_errors) <= 1.0,
+                   "%s: model stamp error %.2f ticks", name, max_abs(result.model_errors));
+}
+
 // Check the watch after a walk against the model and the bound: the unit and the model withdraw
 // the same number of times at about the same bits, and no locked stamp lies a candidate off more
 // than the bound in reversals on air after the first one, counted from the given bit at the latest
@@ -496,12 +525,9 @@ int main(int argc, char** argv) {
     };
     for (DelayCase delay : {DelayCase{102, 0}, DelayCase{57, 57}, DelayCase{102, 40}, DelayCase{330, 13}}) {
       auto config = clean_stimulus(6.1, 2500.0, 250, seed + 30);
-      config.group_delay = delay.group;
-      config.phase_delay = delay.phase;
-      qf::TimingStimulus reference(config, chain);
       RunOptions options;
-      options.analog_delay = delay.group;
-      options.phase_delay = delay.phase;
+      set_path(&config, &options, delay.group, delay.phase);
+      qf::TimingStimulus reference(config, chain);
       RunResult result = bench.run(config, options);
       char name[64];
       snprintf(name, sizeof name, "group %d phase %d ticks", delay.group, delay.phase);
@@ -522,14 +548,9 @@ int main(int argc, char** argv) {
                                   CrossingCase{330, 13, 185, 145, 0.0}, CrossingCase{40, 0, 113, -73, 0.0},
                                   CrossingCase{57, 57, 57, 32767, 32760.0}, CrossingCase{57, 57, 57, -32768, -32760.0}}) {
       auto config = clean_stimulus(5.4, -2500.0, 250, seed + 35);
-      config.group_delay = crossing.group;
-      config.phase_delay = crossing.phase;
-      config.envelope_delay = crossing.envelope;
-      qf::TimingStimulus reference(config, chain);
       RunOptions options;
-      options.analog_delay = crossing.group;
-      options.phase_delay = crossing.phase;
-      options.crossing_offset = crossing.offset;
+      set_path(&config, &options, crossing.group, crossing.phase, crossing.envelope, crossing.offset);
+      qf::TimingStimulus reference(config, chain);
       options.expected_shift = crossing.shift;
       options.settle_bits = kSyncFirstBit;
       RunResult result = bench.run(config, options);
@@ -537,8 +558,7 @@ int main(int argc, char** argv) {
       snprintf(name, sizeof name, "envelope %d group %d crossing offset %d, stamps moved %+.0f ticks", crossing.envelope,
                crossing.group, crossing.offset, crossing.shift);
       bench.check_bits(name, result, kSyncFirstBit, config.amplitude, &reference, 1.0);
-      checker.check(!result.model_errors.empty() && max_abs(result.model_errors) <= 1.0,
-                    "%s: model stamp error %.2f ticks", name, max_abs(result.model_errors));
+      check_model_stamps(name, result);
     }
   }
 
@@ -547,17 +567,8 @@ int main(int argc, char** argv) {
   // gives, and no locked stamp lies between the two grids.
   {
     auto config = clean_stimulus(5.4, 2500.0, 500, seed + 38);
-    config.group_delay = 102;
-    config.phase_delay = 0;
-    config.envelope_delay = 71;
+    RunOptions options = winding_offset_change(&config, 200);
     qf::TimingStimulus reference(config, chain);
-    RunOptions options;
-    options.analog_delay = 102;
-    options.crossing_offset = 31;
-    options.settle_bits = kSyncFirstBit;
-    options.change_at_bit = 200;
-    options.change_crossing_offset = 0;
-    options.change_shift = -40.0;
     RunResult result = bench.run(config, options);
     long before = 0;
     long after = 0;
@@ -574,8 +585,7 @@ int main(int argc, char** argv) {
                   "crossing offset change: slaved at bit %ld", result.slaved_bit);
     checker.check(before > 50 && after > 100, "crossing offset change: %ld locked stamps before and %ld after", before,
                   after);
-    checker.check(!result.model_errors.empty() && max_abs(result.model_errors) <= 1.0,
-                  "crossing offset change: model stamp error %.2f ticks", max_abs(result.model_errors));
+    check_model_stamps("crossing offset change", result);
   }
 
   // Carrier lock dropped for 50 bits while slaved. The crossing loop takes the strobe from where it
@@ -678,18 +688,9 @@ int main(int argc, char** argv) {
   // them, and the strobe is confirmed again on the new grid
   {
     auto config = clean_stimulus(5.4, 2500.0, 900, seed + 83);
-    config.group_delay = 102;
-    config.phase_delay = 0;
-    config.envelope_delay = 71;
-    qf::TimingStimulus reference(config, chain);
-    RunOptions options;
-    options.analog_delay = 102;
-    options.crossing_offset = 31;
-    options.settle_bits = kSyncFirstBit;
+    RunOptions options = winding_offset_change(&config, 322);
     options.walk_at_bit = 300;
-    options.change_at_bit = 322;
-    options.change_crossing_offset = 0;
-    options.change_shift = -40.0;
+    qf::TimingStimulus reference(config, chain);
     RunResult result = bench.run(config, options);
     checker.progress("delay change during a walk: model watch sum %.0f at the change", result.model_watch_level);
     checker.check(result.model_watch_level > 0.0, "delay change during a walk: the model's watch sums are zero");
