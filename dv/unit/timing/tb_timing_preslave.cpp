@@ -213,8 +213,7 @@ class Bench {
   UnitRun run(const CaseConfig& config, const Stimulus& stimulus, long gain_sample) {
     UnitRun result;
     dut_->carrier_lock_i = 0;
-    dut_->kp_acq_shift_i = 0;
-    dut_->kp_trk_shift_i = 0;
+    set_gain(0);
     dut_->window_half_i = config.window_half;
     dut_->ref_valid_i = 0;
     dut_->ref_i_i = 0;
@@ -224,18 +223,14 @@ class Bench {
     // Present one sample between two resets. The unit takes the first reference step after reset
     // against the phase of this sample, and it normally equals the constant phase of the stimulus,
     // so that the mean reference step starts at zero.
-    dut_->rst_ni = 0;
-    for (int i = 0; i < 5; ++i) tick();
-    dut_->rst_ni = 1;
+    reset(5);
     dut_->ref_valid_i = 1;
     dut_->ref_phase_i = static_cast<uint16_t>(phase_before_reset_);
     tick();
     dut_->ref_valid_i = 0;
     for (int i = 0; i < kCyclesPerIqSample; ++i) tick();
     dut_->ref_phase_i = 0;
-    dut_->rst_ni = 0;
-    for (int i = 0; i < 5; ++i) tick();
-    dut_->rst_ni = 1;
+    reset(5);
     cycle_ = 0;
 
     long samples = static_cast<long>(stimulus.real.size());
@@ -243,10 +238,7 @@ class Bench {
     uint16_t quality = dut_->quality_o;
     uint64_t gain_cycle = kFirstValid + static_cast<uint64_t>(gain_sample) * kCyclesPerIqSample - 20;
     while (cycle_ < end) {
-      if (cycle_ == gain_cycle) {
-        dut_->kp_acq_shift_i = config.kp_shift;
-        dut_->kp_trk_shift_i = config.kp_shift;
-      }
+      if (cycle_ == gain_cycle) set_gain(config.kp_shift);
       bool valid = cycle_ >= kFirstValid && (cycle_ - kFirstValid) % kCyclesPerIqSample == 0;
       dut_->ref_valid_i = valid;
       if (valid) dut_->ref_i_i = static_cast<int16_t>(stimulus.real[(cycle_ - kFirstValid) / kCyclesPerIqSample]);
@@ -272,6 +264,18 @@ class Bench {
   }
 
  private:
+  // Set one loop gain for acquisition and tracking alike
+  void set_gain(int kp_shift) {
+    dut_->kp_acq_shift_i = kp_shift;
+    dut_->kp_trk_shift_i = kp_shift;
+  }
+
+  void reset(int cycles) {
+    dut_->rst_ni = 0;
+    for (int i = 0; i < cycles; ++i) tick();
+    dut_->rst_ni = 1;
+  }
+
   void tick() {
     dut_->time_i = cycle_;
     dut_->eval();
