@@ -215,7 +215,8 @@ read by ``disable iff``), and Verilator still reports ``UNUSEDPARAM`` on package
 this unit does not use. The structural lint of the synthesis tool finds no latch, loop or
 undriven net.
 
-A trial synthesis of one front end at the slow corner (RVT cells, 3.125 ns clock, 0.5 ns port
-delays) was run by hand outside the make targets. It met the clock with 12,299 cells, 3,318 of
-them registers, and the latest path runs through the multiplier. Line and branch coverage,
-formal proofs, layout and equivalence checking have not been run for this unit.
+On the current RTL ``make synth-unit UNIT=frontend`` gives 14,051 cells, 3,349 of them
+registers, at the slow corner. ``make pnr-unit UNIT=frontend`` routes the unit with positive
+setup and hold slack at both corners and proves the routed netlist equal to the RTL. Both runs
+are listed in Synthesis and layout. The unit's lines and branches are counted by
+``make coverage`` with the rest of the design, and no formal proof covers it.
