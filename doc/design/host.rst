@@ -1,7 +1,7 @@
 Host interface
 ==============
 
-The host interface (``qf_host_if``) connects the receiver to its host. It holds the APB4 register block with the configuration struct, collects records from the voter and the passage fusion into an eight-slot buffer, and sends them on the 64-bit AXI4-Stream. The behaviour you see at the ports and registers, including the register map, is specified in the interface specification (sections Registers and Record stream). This note describes how the unit is built and tested.
+The host interface (``qf_host_if``) connects the receiver to its host. It holds the APB4 register block with the configuration struct, collects records from the voter and the passage fusion into an eight-slot buffer, and sends them on the 64-bit AXI4-Stream. The behaviour you see at the ports and registers, including the register map, is specified in the interface specification (sections Registers and Record stream).
 
 ::
 
@@ -87,7 +87,7 @@ Verification
 
 Both run with assertions on, from a random initial state and on fixed seeds. The unit is clean under ``verilator --lint-only -Wall`` except for ``SYNCASYNCNET`` on ``rst_ni``, which every module with ``disable iff`` assertions raises. Under ``slang -Weverything`` one warning remains, for ``unused_prot``, which exists only to consume ``pprot_i``. The synthesis lint of the unit alone reports no latch, loop, undriven or multiply driven net.
 
-Open points
------------
+Proofs and coverage
+-------------------
 
-* Line and branch coverage and formal proofs have not been run for this unit alone.
+The formal proofs ``record_order`` and ``record_stream`` of ``make formal`` take the whole unit and check that records are neither lost nor duplicated on the stream. Both are bounded, at depths 16 and 24, as the known-issues list states. The unit's lines and branches are counted by ``make coverage`` with the rest of the design, and the test plan lists ``qf_record_builder.sv`` among the least covered files.
