@@ -5,7 +5,7 @@ Each channel has one framer (``qf_framer``). It turns the soft bits of the
 symbol timing into differential hard bits, finds the sync word, checks the
 CRC-32 and stores the telegram in one of two banks, where the voter reads it.
 The rules that you can see at the ports are stated in the interface
-specification, section Framer. This note explains how the block is built.
+specification, section Framer.
 
 Structure
 ---------
@@ -110,8 +110,8 @@ The second condition is a gap in the bit stream. A 12-bit counter measures
 the cycles since the last ``bit_i.valid`` and times out when it reaches
 ``FramerIdleCycles`` (2,560 cycles, four bit periods) with no bit. Four bit
 periods leave a wide margin over the longest normal gap. The symbol timing
-spaces bits 600 to 680 cycles apart, and when its histogram moves it drops one
-bit, which makes a gap of about 1,300 cycles. The counter stops one past the
+spaces bits 600 to 680 cycles apart, and a handover that moves its bit phase
+back across a strobe drops one bit, which makes a gap of about 1,300 cycles. The counter stops one past the
 limit, so a silent input gives one time-out.
 
 Either time-out drops the capture with no completion, no CRC event and no CRC
@@ -202,6 +202,10 @@ across the next capture, and reads it back in a burst and at random.
    * - Timing lock rising at sync bit 0, 1, 16 and 31, and the first sync bit
        alone locked or unlocked
      - ``stamp_locked`` equal to the flag of the first sync bit
+   * - Lock flags cleared before, on and after the H-th hard 1 for
+       ``watch_log2`` 0 to 15, data with too few reversals, coasted captures,
+       the limit of 1,023 and a change of ``watch_log2`` between captures
+     - ``stamp_held`` against hand-worked cases
    * - 24 random rounds with resets in mid-traffic, long holds, forced banks,
        gaps of 2,558 to 6,562 cycles, fades inside telegrams and a lock flag
        that flips on one bit in 40
@@ -216,5 +220,6 @@ The last run of ``make unit-framer`` in the default simulator ended with
 and 10 phases were dropped on a fade, and 126 completions carried a locked sync
 stamp and 41 a pre-lock one.
 
-Not done yet: block timing through the project's synthesis target, and a formal proof of
-the hold property.
+``make synth-unit UNIT=framer`` and ``make pnr-unit UNIT=framer`` have been run on the current
+RTL, and their figures are in Synthesis and layout. The bank hold is also proved by the formal
+proof ``bank_hold`` of ``make formal``. No formal proof covers the hold of the locked mark.
