@@ -5,7 +5,7 @@ The safety monitor (``qf_safety_monitor``) watches the three channels and the te
 a latched fault word and drives ``safe_state_o``. A channel with any of its own fault bits latched
 is taken out of the vote through the voter's ``chan_healthy_i``, and it returns only when you clear
 those bits. The rules you can see at the ports, with every latency in cycles, are stated in the
-interface specification, section Safety monitor. This note explains how the block is built.
+interface specification, section Safety monitor.
 
 Structure
 ---------
@@ -83,8 +83,8 @@ to know whether the record is a telegram, and it restarts on the TLAST handshake
 record. Records dropped at a full buffer and records held back by a host that does not take them
 both leave the timer running, so both trip it. Passage and self-test records do not restart it.
 
-A passage can be shorter than the watchdog time (9 ms at 400 km/h against 6.1 ms at the reset
-value, 16.4 ms before). The timer therefore keeps running after the passage ends for as long as no
+A passage at 400 km/h lasts 9 ms, which is longer than the reset watchdog time of 6.1 ms but can
+be shorter than a watchdog time that you configure. The timer therefore keeps running after the passage ends for as long as no
 telegram record has ended since the passage opened, and an expiry after the end fires once and
 stops it. A dead telegram path is then reported at any speed.
 
@@ -121,7 +121,9 @@ self-test records, the leak on good telegrams and a clear swept across the updat
 Synthesis
 ---------
 
-Synthesis of the monitor alone (``make synth-unit UNIT=qf_safety_monitor``) gives 6,120 cells,
-1,261 registers and a setup slack of +320 ps at the slow corner with ideal clocks (+416 ps with the
-layout estimate). Each timer registers its limit compare on the next count, so the configured
+Synthesis of the monitor alone (``make synth-unit UNIT=monitor``) gives 6,092 cells,
+1,261 registers and a setup slack of +341.7 ps at the slow corner with ideal clocks (+482 ps with
+the layout estimate) on the current RTL. ``make pnr-unit UNIT=monitor`` routes the unit with
+positive setup and hold slack at both corners and proves the routed netlist equal to the RTL.
+Both runs are listed in Synthesis and layout. Each timer registers its limit compare on the next count, so the configured
 limit no longer sits in front of the count's increment.
