@@ -195,8 +195,11 @@ The envelope is therefore used without further smoothing. The last row runs the 
 that the unit testbench holds the RTL to, so it is the figure expected from the RTL, and
 ``make passage-model`` fails when it misses 0.5 %.
 
-At the top level the centre target runs 4 passages in each of 25 parts. The parts below were run
-with the present rule. The others were not run here.
+At the top level the centre target runs 4 passages in each of 25 parts. All 25 parts together
+gave 0.150 % RMS over 100 passages (``make top-targets_centre.0`` to ``.24``, then
+``make targets-total``), on an RTL before the latest symbol timing, voter, monitor and fusion
+changes, as the known-issues list states. The first five parts, run on their own when the present
+rule was chosen, gave the figures below.
 
 .. list-table::
    :header-rows: 1
@@ -265,7 +268,8 @@ configuration updates and self-tests possible while a train stands over a transp
 time.
 
 Fused times are formed with whole ticks. The median is exact and the mean of two is rounded
-down.
+down. Times are ordered and averaged across the wrap of the time base, as the voter's centre
+takes them, because the compensated stamps of an entry soon after reset can lie before time zero.
 
 Records
 ~~~~~~~
@@ -299,9 +303,9 @@ decision.
      - Odometer last-pulse stamp
 
 In every header, ``rec_type`` is ``RecPassEntry``, ``RecPassStopped`` or ``RecPassExit``, and
-``length`` is 8. ``member`` holds the members at the time of the record. ``seq_num``,
-``crc_ok``, ``repeat_match``, ``outlier`` and ``reserved`` are 0. In the exit record of a stopped
-passage, ``agree``, the flag and words 2 to 5 are 0.
+``length`` is 8. ``member`` holds the members at the time of the record. ``seq_num``, ``crc_ok``,
+``repeat_match``, ``outlier``, ``prelock``, ``stamp_apart`` and ``reserved`` are 0. In the exit
+record of a stopped passage, ``agree``, the flag and words 2 to 5 are 0.
 
 Records leave in decision order through a queue of two. The head record is offered word by word
 on ``rec_o`` and each word is held until ``rec_ready_i`` takes it. A record that finds both slots
@@ -385,10 +389,13 @@ Over 59 centres the largest error against the double-precision centroid is under
 step, and 18,087 level flags are checked. Seeds 2 to 8 also pass. The centre error
 of a whole passage at 12 dB is a top-level target and is not measured here.
 
-The RTL is clean in Verilator ``-Wall`` and slang except one waiver. ``cfg_i`` of the fusion is
-not read, because the stop rule follows the channels' own events. Verilator's waiver sits at the
-port with this reason, and slang still reports ``-Wunused-port`` on it. The structural lint of
-synthesis finds no latch, loop or undriven net. At the slow corner with ideal clocks,
+The RTL is clean in Verilator ``-Wall`` and slang except one waiver. ``cfg_i`` of the fusion is not
+read, because the stop rule follows the channels' own events. Verilator's waiver sits at the port
+with this reason, and slang still reports ``-Wunused-port`` on it. The structural lint of synthesis
+finds no latch, loop or undriven net. At the slow corner with ideal clocks,
 ``make synth-unit UNIT=passage`` gives 5,127 cells (1,256 registers) per channel with 338 ps of
-slack. ``make synth-unit UNIT=qf_passage_fusion`` gives 13,398 cells (4,054 registers) with
-509 ps. Coverage, formal proofs and layout have not been run for this unit.
+slack. ``make synth-unit UNIT=qf_passage_fusion`` gives 13,493 cells (4,070 registers) on the
+current RTL, and the slack of that run was not recorded. ``make pnr-unit`` routes both units with
+positive setup and hold slack at both corners and proves each routed netlist equal to its RTL.
+Both runs are listed in Synthesis and layout. The lines and branches of both units are counted by
+``make coverage`` with the rest of the design, and no formal proof covers them.
