@@ -211,6 +211,10 @@ count and the stamp taken from ``time_o`` three cycles after the edge.
 In both lock cases the increment settles within 0.1 ppm of the exact value. Seeds 2 to 6 also
 pass. The RTL is clean in Verilator ``-Wall`` (with the team waiver for the reset read by
 ``disable iff``) and in slang. The structural lint of synthesis finds no latch, loop or undriven
-net. ``make synth-unit UNIT=timebase`` gives 7,844 cells, 1,837 of them registers, and a setup
-slack of 99 ps at the slow corner with ideal clocks (290 ps with the layout estimate). Coverage,
-formal proofs and layout have not been run for this unit.
+net. ``make synth-unit UNIT=timebase`` gives 7,192 cells, 1,768 of them registers, at the slow corner
+on the current RTL, and the slack of that run was not recorded. ``make pnr-unit UNIT=timebase``
+routes the unit with positive setup and hold slack at both corners and proves the routed netlist
+equal to the RTL. Both runs are listed in Synthesis and layout. The unit's lines and branches are
+counted by ``make coverage`` with the rest of the design, where ``qf_pps_discipline.sv`` is the
+least covered file (79.2 % of lines and 88.8 % of branches, see the test plan). No formal proof
+covers the unit.
