@@ -6,7 +6,7 @@ telegram into a group, drops channels whose sync stamp is out of line, reads
 the copies from the framers' banks, and accepts the telegram only when two
 CRC-valid copies are identical. An accepted telegram leaves as a 25-word
 record. The rules you can see at the ports are stated in the interface
-specification, section Voter. This note explains how the block is built.
+specification, section Voter.
 
 Structure
 ---------
@@ -296,5 +296,6 @@ stalled cycles, as before the stamp comparison.
 Synthesis of the voter alone (``make synth-unit UNIT=voter``) gives 12,385 cells and 2,774
 registers, with a setup slack of +136.0 ps at the slow corner with ideal clocks (+197 ps in the
 layout estimate), on a path from ``chan_healthy_i`` into ``lost_count``. The paths through
-the stamp comparison keep 790 ps or more. Not done yet: a formal
-proof of the record invariant.
+the stamp comparison keep 790 ps or more. The record invariant of
+``a_two_valid_agree`` is also checked by the formal proof ``vote_agree`` of ``make formal``,
+bounded at depth 40 with the data narrowed to 8 bits, as the known-issues list states.
