@@ -215,10 +215,11 @@ across the next capture, and reads it back in a burst and at random.
 
 Bits are spaced 10 to 30 cycles apart in most of the test to keep it short.
 The framer needs only 10, and the last section runs at the system's spacing.
-The last run of ``make unit-framer`` in the default simulator ended with
-``13207858 passed, 0 failed``. In the random rounds 12 captures ended on a gap
-and 10 phases were dropped on a fade, and 126 completions carried a locked sync
-stamp and 41 a pre-lock one.
+The last run of ``make unit-framer`` in the default simulator, on the current
+RTL, ended with ``15486078 passed, 0 failed``. In the random rounds 9 captures
+ended on a time-out, 7 phases were dropped on a fade and 15 captures on a
+restart, and 179 completions carried a locked sync stamp (129 of them held) and
+42 a pre-lock one.
 
 ``make synth-unit UNIT=framer`` and ``make pnr-unit UNIT=framer`` have been run on the current
 RTL, and their figures are in Synthesis and layout. The bank hold is also proved by the formal
