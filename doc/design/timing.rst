@@ -4,10 +4,12 @@ Symbol timing
 The symbol timing unit (``qf_symbol_timing``, one per channel) finds the bit boundaries in the
 derotated baseband from the carrier recovery, integrates each bit into a soft value and stamps
 the boundary that opens it. The bit phase is acquired from the reversals of the carrier, which
-show whatever the carrier phase, so acquisition runs while the carrier loop pulls in. The
-boundary is then placed to about a sixteenth of a sample by zero crossings and a timing loop. The stamp is then refined by the recovered carrier phase,
-because every boundary lies on a positive-going zero crossing of the transponder's carrier.
-The refinement is a constant multiply and a wrap, with no search.
+show whatever the carrier phase, so acquisition runs while the carrier loop pulls in. A crossing
+loop then places the boundary to about a sixteenth of a sample from the zero crossings. Once the
+carrier loop is locked and timing lock holds with its tracking gain, the strobe is slaved to the
+recovered carrier and an early-late gate confirms its candidate. The stamp is refined by the
+recovered carrier phase, because every boundary lies on a positive-going zero crossing of the
+transponder's carrier. The refinement is a constant multiply and a wrap, with no search.
 
 Structure
 ---------
@@ -32,6 +34,9 @@ Structure
    * - ``qf_st_quality``
      - Quality windows and their mean through the shared ``qf_divider``, lock entry and exit,
        gear and lock-loss count
+   * - ``qf_st_strobe``
+     - Mean reference step, slaved strobe, confirmation and move windows with the early-late
+       gate, departure of the reference, watch of the confirmed candidate and watch count
 
 Every ``ref_i.valid`` starts a fixed schedule of 17 cycles, one register stage per step, so
 no step holds more than one adder. Samples must therefore arrive at least 18 cycles apart
@@ -52,7 +57,7 @@ no step holds more than one adder. Samples must therefore arrive at least 18 cyc
    * - 9 to 10
      - Crossing error, window tests
    * - 11 to 16
-     - Gains, frequency integrator and clamp, correction and clamp, advance
+     - Proportional term, correction by the mean reference step and its clamp, advance
    * - 17
      - Bit phase update, strobe for the next sample, handover and reacquisition
 
@@ -133,13 +138,16 @@ could have stayed in acquisition for the rest of the passage. With the reset val
 handover comes 9.0 bits after onset in half of the channels and within 12.8 bits in 95%. On
 noise alone the length passed the threshold 3 times in 540,000 bits, and no lock followed.
 
-From then on the second-order loop runs on every crossing within ±``window_half`` of the
-expected boundary. The proportional term is ``e >> kp_shift`` units, applied once. The
-frequency integrator adds ``e >> ki_shift`` units per sample and is applied on every sample,
-so it absorbs the ±1250 ppm bit-rate offset (0.02 units per sample) with no steady-state
-phase error. It is clamped to ±0.064 units per sample (4000 ppm), so noise alone cannot walk
-it away. The acquisition gains apply until lock has been held for ``gear_hold`` bits, and
-the tracking gains apply after that until lock is lost. Note that the window applies from the
+From then on the crossing loop runs on every crossing within ±``window_half`` of the expected
+boundary. The proportional term is ``e >> kp_shift`` units, applied once. The loop does not
+integrate the crossing error. Every sample advances the bit phase by 16 units plus the mean
+reference step of the carrier loop, averaged with a weight of 2^-8 per sample, less the
+correction. A bit is exactly eight carrier cycles, so that step carries the ±1,250 ppm bit-rate
+offset. An integrator of the
+crossing error random-walked off at 6.2 dB before carrier lock (design review TR-13), so
+``ki_acq_shift`` and ``ki_trk_shift`` are no longer used. The acquisition gain applies until lock
+has been held for ``gear_hold`` bits, and the tracking gain applies after that until lock is
+lost. Note that the window applies from the
 moment of the handover, not only once locked, because a false crossing far from
 the boundary would otherwise throw the loop by up to 15 units at 10 dB.
 
@@ -154,23 +162,23 @@ samples in tracking.
 Quality and lock
 ----------------
 
-Every crossing within ±2·``window_half`` of the expected boundary enters the quality window,
-which is 2^``quality_window_log2`` bits long and starts at the handover.
-At its end the shared ``qf_divider`` (16 steps, 18 cycles in all) forms
-``quality = floor(16 · Σ|e| / N)``, the mean absolute crossing error in 1/256-sample units. A
-quotient that would not fit in 16 bits, and a window with no crossing, read as 0xFFFF, and the
-divider then runs on 0 / 1 so that the latency is the same. The wider quality window keeps a lost loop visible. With a narrow loop window
-a lost loop would still see small errors from noise crossings.
+Every crossing within ±2·``window_half`` of the expected boundary enters the quality window, which
+is 2^``quality_window_log2`` bits long and starts at the handover. At its end the shared
+``qf_divider`` (16 steps, 18 cycles in all) forms ``quality = floor(16 · Σ|e| / N)``, the mean
+absolute crossing error in 1/256-sample units. A quotient that would not fit in 16 bits, and a
+window with no crossing, read as 0xFFFF, and the divider then runs on 0 / 1 so that the latency is
+the same. The wider quality window keeps a lost loop visible. With a narrow loop window a lost loop
+would still see small errors from noise crossings.
 
 Lock is declared after ``lock_hold`` good windows in a row, a window being good when
 ``quality < lock_thresh``. While unlocked, a bad window that follows another bad window (or the
-handover) returns the unit to acquisition and clears the frequency integrator, unless its quality
-is below ``reacquire_thresh``. A bad window that follows a good one only resets the count of good
-windows. At 10 dB about one window in eight reads bad although the phase is right, and restarting
-the histogram on such a window cost a whole acquisition. ``reacquire_thresh`` is reset to the lock
-threshold, which keeps that rule as it was. A value of 448 left the histogram on a phase taken
-from noise before carrier lock and cut the 10 dB acquisition of ``unit-timing_chain_lock`` from 97
-to 63 of 100 passages.
+handover) returns the unit to acquisition, unless its quality is below ``reacquire_thresh``. A bad
+window that follows a good one only resets the count of good windows. At 10 dB about one window in
+eight reads bad although the phase is right, and restarting the histogram on such a window cost a
+whole acquisition. ``reacquire_thresh`` is reset to the lock threshold, which keeps that rule as it
+was. With the earlier crossing histogram, a value of 448 left the histogram on a phase taken from
+noise before carrier lock and cut the 10 dB acquisition of ``unit-timing_chain_lock`` from 97 to 63
+of 100 passages.
 
 Once locked, the quality windows no longer decide. At 6.2 dB the mean crossing error of a
 locked window (median about 320) overlaps that of noise (about 388), so any exit on a few bad
@@ -189,7 +197,7 @@ Lock margin
 
 The thresholds come from the double-precision loop model run with the front end's own
 decimation filter, the RTL's loop gains and the RTL's lock decision, so that every loss
-restarts the histogram as it does in the RTL. ``make timing-lock-study`` runs 20 passages of
+returns to acquisition as it does in the RTL. ``make timing-lock-study`` runs 20 passages of
 three channels over 2,000 bits at 6.2, 10 and 12 dB with ±5 kHz at random, four passages at
 each of +5 and -5 kHz over the 26,000 bits of a loss-target part, and noise alone. Noise alone
 is run once with the histogram free to restart, for false locks, and once with it never
@@ -230,18 +238,18 @@ only delays the drop by one exit window. The study measured the drop at most 441
 field ended (bound 512). In the loss-target parts of the model every lock loss came with the
 loop more than 0.75 sample off the true boundary (4 losses in 519,244 locked bits), so the exit
 rule itself caused none. The far count does not see a loop that has walked off track while the
-signal is present, because the crossings in the span are then few. Such a walk ends in a bit
-slip, and it is the main loss at 6.2 dB today (see below). The model's loop walks more often than
-the RTL's, and the smaller integral gain in tracking (``ki_trk_shift`` 14) that halved the walks
-in the model made the RTL far worse (bit error rate 13% at +5 kHz in ``unit-timing_chain_hold``),
-so the model is not used to choose loop gains.
+signal is present, because the crossings in the span are then few. Such a walk ended in a bit
+slip, and it was the main loss at 6.2 dB while the crossing loop had a frequency integrator (see
+below). The model's loop walked more often than the RTL's, and a smaller integral gain in tracking
+(``ki_trk_shift`` 14), which halved the walks in the model, made the RTL far worse (bit error rate
+13% at +5 kHz in ``unit-timing_chain_hold``), so the model was not used to choose loop gains.
 
 The entry rule is unchanged, so acquisition at 10 dB is as before. It is the weak part at
 6.2 dB. Two good windows in a row are rare there (88% of windows on track read bad), so the
 first lock came after a median of 1,911 bits in the model and after 800 to 3,500 bits in
 ``unit-timing_chain_hold``, and the first telegrams of a loss-target part are lost.
 
-.. list-table:: Loss target with this rule (``make top-targets_loss.0`` to ``.8``, then ``make targets-total``)
+.. list-table:: Loss target with the crossing loop's former frequency integrator (``make top-targets_loss.0`` to ``.8``, then ``make targets-total``)
    :header-rows: 1
 
    * - Channel
@@ -261,10 +269,10 @@ first lock came after a median of 1,911 bits in the model and after 800 to 3,500
      - 4 of 55
      - 6
 
-No part lost timing lock, every channel reached its 50,592 bits, and the target is still missed.
-Nine of the 153 counted copies carry 106 to 480 bit errors each, because the tracking loop
-walked off and slipped a bit while locked. The other 144 copies give 806 errors in 142,848 bits
-(5.6·10⁻³). With the reversal-sum acquisition and its assist, lock comes within the first
+No part lost timing lock and every channel reached its 50,592 bits, but the target was missed.
+Nine of the 153 counted copies carried 106 to 480 bit errors each, because the tracking loop
+walked off and slipped a bit while locked. The other 144 copies gave 806 errors in 142,848 bits
+(5.6·10⁻³). With the reversal-sum acquisition and its assist, lock came within the first
 telegram. With the crossing histogram alone, one to 13 telegrams per part were lost before the
 first lock, and the same kind of slip was seen.
 
@@ -275,6 +283,12 @@ and without clearing the bit-rate integrator, whenever the mean window quality o
 window reached 360, cut the error rate of a 50,000-bit chain run from 2.7·10⁻² to 6.6·10⁻³
 (+5 kHz) and from 2.3·10⁻² to 9.2·10⁻³ (-5 kHz), but the loss target still had nine slipped
 copies (2.6·10⁻², 1.4·10⁻² and 2.8·10⁻² on the three channels).
+
+The walk went away when the crossing loop took its bit rate from the carrier loop instead of an
+integrator and the strobe was slaved to the recovered carrier once both loops are locked. On the
+current RTL ``make top-targets_loss.0`` to ``.8`` with ``make targets-total`` gave Pb 5.18·10⁻³,
+4.96·10⁻³ and 5.14·10⁻³ on channels 0, 1 and 2, with no copy lost and no copy with a bit slip,
+as the known-issues list states.
 
 Acquisition time
 ----------------
@@ -335,9 +349,10 @@ the loop (the ``agree`` output of ``qf_st_acquire``, asserted while the sum is a
 part of ``qf_st_quality``. On noise alone the study ran 270 channels of 2,000 bits with 3
 handovers and no timing lock.
 
-At the top level ``make top-targets_acquisition.0`` to ``.7`` acquired 200 of 200 passages
-(every channel of every passage). Per part the 95th percentile of timing lock lay between 27.9
-and 41.9 bits and that of carrier lock between 37.9 and 38.1 bits.
+At the top level ``make top-targets_acquisition.0`` to ``.7`` acquired 199 of 200 passages
+(99.5 %) on the current RTL, as the known-issues list states. An earlier RTL acquired 200 of 200,
+with the 95th percentile of timing lock between 27.9 and 41.9 bits per part and that of carrier
+lock between 37.9 and 38.1 bits.
 
 The study also enters 300 passages inside a telegram, with no preamble, and runs 300 bits. Only
 the locks are judged there, because the first sync is not on air.
@@ -357,6 +372,32 @@ the locks are judged there, because the first sync is not on air.
    * - Reversal estimate and lock assist
      - 869 of 900 (96.6%)
      - 46.6 and 92.6 bits
+
+Slaved strobe
+-------------
+
+Once the carrier loop reports lock and timing lock has held with its tracking gain,
+``qf_st_strobe`` slaves the strobe to the recovered carrier. Every sample then advances the bit
+phase by 16 units plus the change of the reference phase divided by 2,048, so a bit is exactly
+eight recovered carrier cycles, and the crossing loop no longer acts. At slaving the strobe moves
+onto the nearest candidate of the stamp's grid, which is less than half a sample away.
+
+A confirmation window of 2^``confirm_window_log2`` bits moves the strobe by one sample when the
+mean crossing lies half a sample or more away, and move windows of 2^``move_window_log2`` bits
+follow. A move window sums an early and a late gate term at every boundary between bits of opposite
+sign and moves the strobe by one candidate when a sum reaches ``move_margin``/64 of the running
+amplitude per counted reversal. The candidate is confirmed when both gate sums lie eight running
+amplitudes below zero while the reversal estimate lies within two samples of the strobe, and only a
+bit stamped on a confirmed candidate under timing lock carries ``bit_o.locked``. A move, a gate sum
+that rises to eight running amplitudes, a departure of the reference by a quarter sample within two
+bits, the watch below, a release or a restart withdraws the confirmation. A drop of carrier lock
+releases the strobe, and the crossing loop takes it from where it stands. The interface
+specification (Symbol timing, Slaved strobe) states the rules with the measured false moves and
+confirmation times.
+
+The margin product (``window_margin_q`` times ``amp_sum_q``) is formed from the two 4-bit halves
+of the margin, which are added one cycle later, and the window is decided one step after that.
+This keeps the product off the worst paths of the unit.
 
 Watch of the confirmed candidate
 --------------------------------
@@ -501,6 +542,10 @@ Ports
      - in
      - logic
      - Clock and active-low asynchronous reset
+   * - ``carrier_lock_i``
+     - in
+     - logic
+     - Carrier lock of the channel's carrier recovery, which the slaved strobe needs
    * - ``restart_i``
      - in
      - logic
@@ -528,21 +573,21 @@ Ports
    * - ``status_o``
      - out
      - ``qf_st_status_t``
-     - Lock, tracking, quality, lock-loss count and event
+     - Lock, tracking, quality, lock-loss count, watch count and event
 
 Measured results
 ----------------
 
 The chain figures come from ``make unit-timing_chain_clean``, ``unit-timing_chain_noise``,
-``unit-timing_chain_lock``, ``unit-timing_chain_slip``, ``unit-timing_chain_winding`` and
-``unit-timing_chain_winding_exact`` (seed 1), run with the default simulator. That testbench
-drives ADC samples from the project's stimulus generator (analog path in continuous time, noise as the specification
-defines it, amplitude 700 codes) through ``qf_chan_frontend``, ``qf_carrier_recovery``,
-``qf_symbol_timing`` and ``qf_event_comp`` with the reset configuration, except that the
-winding cases set ``step_shift`` to 2 as the winding path requires. The pure delay is 57
-ticks (``analog_delay`` = ``phase_delay`` = 57). Every stamp output while timing lock is
-asserted is compared with the true antenna-plane boundary. The harness prints every quality
-window when it is run with ``+quality=1``.
+``unit-timing_chain_lock``, ``unit-timing_chain_slip``, ``unit-timing_chain_hold``,
+``unit-timing_chain_winding`` and ``unit-timing_chain_winding_exact`` (seed 1), run with the
+default simulator. That testbench drives ADC samples from the project's stimulus generator (analog
+path in continuous time, noise as the specification defines it, amplitude 700 codes) through
+``qf_chan_frontend``, ``qf_carrier_recovery``, ``qf_symbol_timing`` and ``qf_event_comp`` with the
+reset configuration, except that the winding cases set ``step_shift`` to 2 as the winding path
+requires. The pure delay is 57 ticks (``analog_delay`` = ``phase_delay`` = 57). Every stamp is
+compared with the true antenna-plane boundary, and a stamp counts as locked when its bit carries
+``bit_o.locked``. The harness prints every quality window when it is run with ``+quality=1``.
 
 .. list-table::
    :header-rows: 1
@@ -552,16 +597,14 @@ window when it is run with ``+quality=1``.
      - Result
    * - Noise-free, pure delay, 10 positions over one ADC sample, 0 and ±5 kHz
      - within 1 tick
-     - worst 0.78 tick over 5,340 stamps
+     - worst 0.61 tick over 5,496 locked stamps
    * - 12 dB, ±5 kHz, 1,500 boundaries each, from bit 100
      - 25 ns RMS
-     - 3.74 and 3.86 ns RMS, worst 12.9 ns, no stamp beyond 20 ticks
+     - 3.74 and 3.88 ns RMS, no locked stamp a candidate off
    * - 12 dB, six passages of 4,000 bits (±273 Hz, ±5 kHz and two at random)
      - no candidate error over at least 20,000 locked stamps
-     - none over 23,861 locked stamps. The averaged boundary phase lay 2.61 ticks RMS and
-       at worst 16.90 ticks from the boundary (at bit 37.7, while the carrier loop pulled in),
-       against the 20-tick limit. The raw crossing estimate was beyond 20 ticks twice. No lock
-       loss and no dropped bit.
+     - none over 23,122 locked stamps. The averaged boundary phase lay at worst 16.9 ticks from
+       the boundary while the carrier loop pulled in, against the 20-tick limit.
    * - 10 dB from field onset, 300 passages (``+passages=300``), ±5 kHz at random
      - carrier lock, timing lock and sync within 96 bits, three-channel equivalent (the
        share cubed) of 95%
@@ -571,21 +614,25 @@ window when it is run with ``+quality=1``.
        noise-free, 0 and ±5 kHz, 4 positions
      - within 1 tick
      - worst 0.92 tick over 2,136 stamps
-   * - Tuned winding, 12 dB, ±5 kHz, 700 boundaries each, from bit 100
-     - 25 ns RMS, lock held
-     - lock held for 699 of 700 boundaries at both offsets. +5 kHz: 4.12 ns RMS, worst 12.5 ns.
-       -5 kHz: 40.45 ns RMS with 73 stamps beyond 20 ticks (fails)
+   * - Tuned winding, 12 dB, ±5 kHz, 1,000 bits
+     - 25 ns RMS, no locked stamp a candidate off
+     - none of 831 and 853 locked stamps a candidate off, 4.03 and 3.61 ns RMS
+   * - 6.2 dB, ±5 kHz, 8,000 bits, then noise
+     - no lock loss under signal, Pb at most 10⁻² over the locked bits, no locked stamp a
+       candidate off, lock dropped within 512 bits of the field end
+     - lock held, Pb 4.90·10⁻³ at +5 kHz and 7.68·10⁻³ at -5 kHz (carrier lock at bit 997),
+       none of 7,642 and 6,911 locked stamps a candidate off
    * - Low-pass and Q = 4 winding (``analog_delay`` 115, ``phase_delay`` 13,
        ``crossing_offset`` 31, ``step_shift`` 2), noise-free, 40 positions one tick apart over
        an IQ sample at 0 Hz and 5 at ±5 kHz, every stamp from the first sync bit, locked or not
      - within 1 tick, lock at every position
-     - lock at all 50 positions, 0 Hz exact over 5,720 stamps, ±5 kHz worst 0.67 tick
+     - lock at all 50 positions, worst 0.66 tick over 13,150 stamps
 
 At 12 dB the winding slows every reversal to a time constant of 2.5 samples, and the slow slope
-lets noise move the crossing. At -5 kHz the crossing estimate lay 17.7 ticks RMS from the
-boundary with a mean of -4.8 ticks, and 73 of the 699 locked stamps took a neighbouring
-candidate. At +5 kHz it lay 11.2 ticks RMS from the boundary and no stamp took a wrong
-candidate.
+lets noise move the crossing. Before the strobe was slaved, the crossing estimate at -5 kHz lay
+17.7 ticks RMS from the boundary with a mean of -4.8 ticks, and 73 of 699 stamps taken under
+timing lock took a neighbouring candidate. A locked stamp now takes the candidate of the
+confirmed strobe, so that scatter no longer reaches it.
 
 The winding path is run with ``step_shift`` = 2, as the interface specification requires for
 it. At 0 Hz every reversal meets the sample grid at the same place, so the step across its zero
