@@ -101,7 +101,7 @@ at a confirmed phase, the sliding 32-bit magnitude sum that
 at every bit. The magnitude is the product of two soft levels, so 1/16 is a
 12 dB drop of the signal. With soft levels of amplitude A and noise sigma,
 noise alone gives a mean magnitude of (2/pi) sigma^2 against A^2, which is
-0.32 / (Eb/N0): about 1/50 of the sync's sum at 12 dB and 1/13 at 6.2 dB.
+0.32 / (Eb/N0), about 1/50 of the sync's sum at 12 dB and 1/13 at 6.2 dB.
 The fade therefore catches a field exit from a sync at about 8 dB or better,
 and a weaker exit still ends in a CRC failure. A 6 dB fade never ends a capture. A coasted capture keeps the floor
 of the last found sync, so a dead channel cannot coast on its own noise.

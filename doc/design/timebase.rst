@@ -61,8 +61,8 @@ Counter
 
 The accumulator is 96 bits wide, a 64-bit tick count above a 32-bit fraction. The increment is
 1 + d/2^32 ticks per cycle, where d is the signed offset reported in ``status_o.increment``.
-Because d is clamped to ±4,294,967 (±1000 ppm), the 33-bit step is formed without an adder: the
-low 32 bits are d itself and bit 32 is the inverted sign of d.
+Because d is clamped to ±4,294,967 (±1000 ppm), the 33-bit step is formed without an adder. Its
+low 32 bits are d itself, and bit 32 is the inverted sign of d.
 
 A 96-bit add does not fit one cycle, so each 32-bit section adds the carry of the section below
 one cycle late. The fraction adds the step, the low tick section adds the fraction's carry and

@@ -83,7 +83,7 @@ In ``VoteDecide`` the agree mask is ANDed with the ``stamp_locked`` flags, and
 the near pairs among those locked members give the apart mask. With two or more
 locked members, a locked member that is in no near pair is apart. The one
 exception is two locked members without a near pair of which exactly one is
-held: then only the other one is apart. The held locked members that are not
+held, where only the other one is apart. The held locked members that are not
 apart form the fused mask. When there is none, the fused mask is the agree mask
 and the untrusted flag is set. ``VoteFuse`` hands the fused mask register to the
 centre unit, so the selection sits a register ahead of the median and mean
