@@ -83,7 +83,7 @@ Verification
      - 5591 passed, 0 failed (simulator and Verilator)
    * - ``make unit-record_path``
      - Whole unit against the model in ``dv/model/host_record_model.h``. Ready per cycle against the model grant, every beat and TLAST, stable beats under stall, both sources at once, latency on an idle stream, drain at one word per cycle, overflow and sequence gaps, 72,000 cycles of random traffic with random TREADY and bubbles, reset in mid-record on the stream, the sequence wrap over 65,544 short records sent back to back (about 197,000 cycles), BUF_STATUS and REC_SEQ through APB
-     - 1059250 passed, 0 failed (simulator and Verilator)
+     - 1061047 passed, 0 failed in the simulator on the current RTL, and passes on Verilator in ``make test``
 
 Both run with assertions on, from a random initial state and on fixed seeds. The unit is clean under ``verilator --lint-only -Wall`` except for ``SYNCASYNCNET`` on ``rst_ni``, which every module with ``disable iff`` assertions raises. Under ``slang -Weverything`` one warning remains, for ``unused_prot``, which exists only to consume ``pprot_i``. The synthesis lint of the unit alone reports no latch, loop, undriven or multiply driven net.
 

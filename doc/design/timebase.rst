@@ -204,11 +204,12 @@ count and the stamp taken from ``time_o`` three cycles after the edge.
    :header-rows: 1
 
    * - Target
-     - Result (the simulator and Verilator)
+     - Result (default simulator, current RTL)
    * - ``make unit-timebase``
-     - 44,764,011 passed, 0 failed
+     - 47,500,052 passed, 0 failed
 
-In both lock cases the increment settles within 0.1 ppm of the exact value. Seeds 2 to 6 also
+``make test`` also runs the test on Verilator. In both lock cases the increment settles within
+0.1 ppm of the exact value. Seeds 2 to 6 also
 pass. The RTL is clean in Verilator ``-Wall`` (with the team waiver for the reset read by
 ``disable iff``) and in slang. The structural lint of synthesis finds no latch, loop or undriven
 net. ``make synth-unit UNIT=timebase`` gives 7,192 cells, 1,768 of them registers, at the slow corner
