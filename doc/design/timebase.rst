@@ -61,8 +61,8 @@ Counter
 
 The accumulator is 96 bits wide, a 64-bit tick count above a 32-bit fraction. The increment is
 1 + d/2^32 ticks per cycle, where d is the signed offset reported in ``status_o.increment``.
-Because d is clamped to ±4,294,967 (±1000 ppm), the 33-bit step is formed without an adder: the
-low 32 bits are d itself and bit 32 is the inverted sign of d.
+Because d is clamped to ±4,294,967 (±1000 ppm), the 33-bit step is formed without an adder. Its
+low 32 bits are d itself, and bit 32 is the inverted sign of d.
 
 A 96-bit add does not fit one cycle, so each 32-bit section adds the carry of the section below
 one cycle late. The fraction adds the step, the low tick section adds the fraction's carry and
@@ -204,13 +204,18 @@ count and the stamp taken from ``time_o`` three cycles after the edge.
    :header-rows: 1
 
    * - Target
-     - Result (the simulator and Verilator)
+     - Result (default simulator, current RTL)
    * - ``make unit-timebase``
-     - 44,764,011 passed, 0 failed
+     - 47,500,052 passed, 0 failed
 
-In both lock cases the increment settles within 0.1 ppm of the exact value. Seeds 2 to 6 also
+``make test`` also runs the test on Verilator. In both lock cases the increment settles within
+0.1 ppm of the exact value. Seeds 2 to 6 also
 pass. The RTL is clean in Verilator ``-Wall`` (with the team waiver for the reset read by
 ``disable iff``) and in slang. The structural lint of synthesis finds no latch, loop or undriven
-net. ``make synth-unit UNIT=timebase`` gives 7,844 cells, 1,837 of them registers, and a setup
-slack of 99 ps at the slow corner with ideal clocks (290 ps with the layout estimate). Coverage,
-formal proofs and layout have not been run for this unit.
+net. ``make synth-unit UNIT=timebase`` gives 7,192 cells, 1,768 of them registers, at the slow corner
+on the current RTL, and the slack of that run was not recorded. ``make pnr-unit UNIT=timebase``
+routes the unit with positive setup and hold slack at both corners and proves the routed netlist
+equal to the RTL. Both runs are listed in Synthesis and layout. The unit's lines and branches are
+counted by ``make coverage`` with the rest of the design, where ``qf_pps_discipline.sv`` is the
+least covered file (79.2 % of lines and 88.8 % of branches, see the test plan). No formal proof
+covers the unit.
