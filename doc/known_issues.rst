@@ -46,7 +46,7 @@ raw sums that every part prints and judges each total. The figures are never cha
      - Met over all five parts on the current RTL (``make top-targets_stamp_winding_masked.0`` to ``.4``: 3.53, 2.91, 11.24, 3.11 and 10.48 ns). In parts 2 and 4 the first telegram after onset has one channel stamp a candidate off (+41.1 and -41.1 ticks), which puts that fused stamp about 21 ticks off. That sync word starts 56 bits after onset, before a channel can hold timing lock on a confirmed candidate, so by the specification the record marks both members in its prelock mask and says that its fused stamp is not trusted (``top-stamp_truth_onset.0`` and ``.1`` check this rule).
    * - A carrier slip costs one differential error and no bit, 100 steps at 12 dB
      - 100 of 100
-     - Met on the current RTL (``make top-targets_slip.0`` to ``.4``): every step cost one differential error and was followed by a valid copy, and the 555 stamps after a step lie 3.78 ns RMS from truth with none off its candidate.
+     - Met on the current RTL (``make top-targets_slip.0`` to ``.4``). Every step cost one differential error and was followed by a valid copy, and the 555 stamps after a step lie 3.78 ns RMS from truth with none off its candidate.
    * - Implementation loss within 1.0 dB at Pb = 10⁻²
      - Pb 5.18·10⁻³, 4.96·10⁻³ and 5.14·10⁻³
      - Met on channels 0, 1 and 2 over 50,592 bits each on the current RTL (``make top-targets_loss.0`` to ``.8``, ``make targets-total``), with no copy lost and no copy with a bit slip.
@@ -101,7 +101,7 @@ Weaknesses
    * - Unit
      - Weakness
    * - Carrier recovery
-     - With the bit strobe one sample off the slip flag fires on about 4 in 10,000 locked bits at 12 dB, and two samples off on about 4 in 100, because the outer pairs then hold part of the neighbouring bit. Near the arming floor false flags rise to about 1 in 10,000 tested bits at 10 dB (``make carrier-slip-model``). A slip within about two samples of a boundary is seldom flagged. The detector is disarmed below its floor, so at 6.2 dB it flags nothing by design. The false-flag rate at the new limit was not measured at the top level. The flag only raises its event and count in the status, so a false or missed flag alters no record.
+     - With the bit strobe one sample off the slip flag fires on about 4 in 10,000 locked bits at 12 dB, and two samples off on about 4 in 100, because the outer pairs then hold part of the neighbouring bit. Near the arming floor false flags rise to about 1 in 10,000 tested bits at 10 dB (``make carrier-slip-model``). A slip within about two samples of a boundary is seldom flagged. The detector is disarmed below its floor, so at 6.2 dB it flags nothing by design. At the top level on the low-pass path at 12 dB the flag fired 3 times over the five parts of ``make top-targets_stamp`` (200 telegrams on each of three channels), and once in the eight parts of ``top-flow_random``. The flag only raises its event and count in the status, so a false or missed flag alters no record.
    * - Carrier recovery
      - The loss run in the suite covers 10,000 bits per offset. The 50,000-bit run passes but is run by hand. This limits only the length of the suite's run, because the longer run makes the same checks (no lock loss, no slip flag, no drop out of tracking) and gave 0 lock losses and 0 slips at both offsets.
    * - Carrier recovery
@@ -109,19 +109,17 @@ Weaknesses
    * - Symbol timing
      - A handover that moves the bit phase later by more than one sample strobes at once and cuts the phase back to within one sample, because the stamp takes only a two-sample coarse phase, so the strobe can sit up to eight samples late until the loop or the next handover corrects it. Those bits keep their count but carry more errors, and they are never marked locked, since a handover releases the slaved strobe. A handover can still slip a bit when the free-running phase has drifted by half a bit or more before it, which at 5 kHz takes about 400 bits in acquisition. Both cases cost at most a CRC-failed copy, which no vote accepts, so they are neither data corruption nor a hang.
    * - Symbol timing
-     - Timing lock can be declared on noise alone between passages, although the double-precision model saw none in 6,045 noise windows and three handovers in 540,000 noise bits, and a false lock is then held for up to 512 bits by the exit window.
+     - Timing lock can be declared on noise alone between passages, although the double-precision model saw none in 6,045 noise windows and three handovers in 540,000 noise bits, and a false lock is then held for up to 512 bits by the exit window. Bits decided under such a lock can only form copies that fail their CRC, which no vote accepts, so a false lock is neither data corruption nor a hang.
    * - Symbol timing
      - At 6.2 dB the bits decided before carrier lock still carry about twice the error rate of the slaved bits (2·10⁻² against 5·10⁻³ to 7·10⁻³ in the loop model), because the carrier loop's reference makes phase excursions of 90° and more every few hundred bits before its lock detector declares lock. The crossing loop no longer walks off (30 boundaries beyond one sample against 579 before, in ``unit-timing_chain_hold`` at -5 kHz), and a passage whose carrier lock comes late still meets the bit error target there, with less margin (7.68·10⁻³). More errors can only cost copies that fail their CRC, so this is neither data corruption nor a hang.
    * - Symbol timing
      - The first locked stamp comes a median of 90 to 100 bits after slaving, and 114 to 129 bits through the Q = 4 winding (at most 278 bits, and 992 at 6.2 dB), because the gate must confirm the candidate (``make timing-strobe-study``). At 12 dB the first locked stamp of the chain came at bits 136 and 137 (``make unit-timing_chain_noise``). The first sync word after onset is stamped before the confirmation in any case, so this costs a record no locked stamp, but the stamps of a self-test telegram close to its restart may be unlocked. An unlocked stamp is marked in the record, so this is neither data corruption nor a hang.
    * - Symbol timing
-     - The fields ``ki_acq_shift`` and ``ki_trk_shift`` of the symbol timing configuration are no longer used, because the crossing loop takes its bit rate from the carrier loop. They stay in the register map with their reset values, and writing them has no effect.
+     - The fields ``ki_acq_shift`` and ``ki_trk_shift`` of the symbol timing configuration are no longer used, because the crossing loop takes its bit rate from the carrier loop. They stay in the register map with their reset values, and writing them has no effect, so they can cause neither data corruption nor a hang.
    * - Symbol timing
-     - In a random top-level run at 12 dB one timing lock loss remains on one channel, most likely at the field exit. It costs no telegram, and its cause is not proven.
+     - Timing now hands over before carrier lock, so the averaged boundary phase starts during the carrier pull-in. At 12 dB its worst distance from the true boundary was 16.9 of the 20 ticks that keep the candidate right (``make unit-timing_chain_slip``), and with earlier acquisition settings one passage in 300 took a candidate one off from bit 47 to bit 79. Restarting the average at carrier lock was tried and cost 7 of 160 syncs at 10 dB, so it was not kept. A stamp placed by the averaged phase before confirmation is never marked locked, so it enters a record only as a pre-lock member and is neither data corruption nor a hang.
    * - Symbol timing
-     - Timing now hands over before carrier lock, so the averaged boundary phase starts during the carrier pull-in. At 12 dB its worst distance from the true boundary was 16.9 of the 20 ticks that keep the candidate right (``make unit-timing_chain_slip``), and with earlier acquisition settings one passage in 300 took a candidate one off from bit 47 to bit 79. Restarting the average at carrier lock was tried and cost 7 of 160 syncs at 10 dB, so it was not kept.
-   * - Symbol timing
-     - The quality window's lock decision reads the acquisition's agreement 35 cycles after the window's last sample, so with samples 18 to 20 cycles apart, which the unit accepts, it reads the estimate of the next sample instead of the last one. In the block the samples are 40 cycles apart, where the read is right. At the closer spacing only the moment at which lock is declared can change, so it is neither data corruption nor a hang.
+     - The quality window's lock decision reads the acquisition's agreement 35 cycles after the window's last sample, so with samples 18 to 20 cycles apart, which the unit accepts, it reads the estimate of the next sample instead of the last one. In the block the samples are 40 cycles apart, where the read is right. The locked flag of a bit is taken at the same point, so with samples up to 35 cycles apart a withdrawal at the next sample can also clear the flag of the bit before it. At these spacings only the moment at which lock is declared and the mark of such a bit can change, never toward a wrong mark, so it is neither data corruption nor a hang.
    * - Symbol timing
      - ``step_shift`` is one field for all three channels, and a pure-delay path with ``step_shift`` 2 was not measured at 12 dB. This is a gap in the measurements and not a known fault.
    * - Symbol timing
@@ -129,11 +127,11 @@ Weaknesses
    * - Symbol timing
      - The watch withdraws a correct confirmation about 3.6 times per 10^5 locked bits at 6.2 dB and 2.2 times through the Q = 4 winding at 12 dB, and never at 10 and 12 dB on the direct path, each time for about 90 bits of locked mark (``make timing-strobe-study``). The 6.2 dB figure rests on 11 events. A false withdrawal only turns members of a record pre-lock, so it costs the trust of a stamp at most and never gives a wrong trusted one.
    * - Symbol timing
-     - The chain ramp tests (``unit-timing_chain_ramp``, ``unit-timing_chain_ramp_weak``) also pass on the RTL without the watch, because the gate alone withdraws within the stated bound there (worst 149 bits without the watch against 256). The clear delays they report show the watch (a median of 32 to 38 bits and at most 97 with it, against 57 to 70 and 149 without), and ``unit-timing`` and ``make timing-strobe-study`` check the watch itself. This is a limit of those two tests and not a fault.
+     - The chain ramp tests (``unit-timing_chain_ramp``, ``unit-timing_chain_ramp_weak``) also pass on the RTL without the watch, because the gate alone withdraws within the stated bound there (worst 149 bits without the watch against 256). The clear delays they report show the watch (a median of 32 to 38 bits and at most 97 with it, against 57 to 70 and 149 without), and ``unit-timing`` and ``make timing-strobe-study`` check the watch itself. This is a limit of those two tests and not a fault of the block, so it is neither data corruption nor a hang.
    * - Voter
-     - The top-level flow tests do not compare the ``prelock`` mask of a record header or the pre-lock bits of W1 with the model, because their scenes give the model no timing-lock flags. They check that the W1 bits lie within the joined channels, that the header mask equals them restricted to the members, that the mask is zero in passage records and that it agrees with the fused stamp in W2. The ``top-stamp_truth`` tests check both against the true boundaries of the stimulus, and the framer, voter and record path unit tests and ``make tlm-check`` compare them with their models. This is a limit of the top-level flow checks and not a known fault.
+     - The top-level flow tests do not compare the ``prelock`` mask of a record header or the pre-lock bits of W1 with the model, because their scenes give the model no timing-lock flags. They check that the W1 bits lie within the joined channels, that the header mask equals them restricted to the members, that the mask is zero in passage records and that it agrees with the fused stamp in W2. The ``top-stamp_truth`` tests check both against the true boundaries of the stimulus, and the framer, voter and record path unit tests and ``make tlm-check`` compare them with their models. This is a limit of the top-level flow checks, and the mask is compared with the models elsewhere, so it hides neither data corruption nor a hang.
    * - Carrier recovery
-     - Through the Q = 4 winding at 12 dB the slip flag fired 0 to 243 times per channel per target part, measured with the earlier detector and not rerun. A restart also clears the slip detector, which only an assertion checks, because tracking falls at a restart and no testbench can see the detector then.
+     - Through the Q = 4 winding at 12 dB the slip flag fired 1 to 11 times per channel in each part of 40 telegrams (76 times in all over the five parts of ``make top-targets_stamp_winding``, about one flag in 8,000 bits), against 3 times over the five parts of ``make top-targets_stamp`` on the low-pass path, on the current RTL. A restart also clears the slip detector, which only an assertion checks, because tracking falls at a restart and no testbench can see the detector then. The slip flag only raises its event and count in the status, so neither the flags nor the restart of the detector alters a record or hangs the block.
    * - Voter
      - With three locked members of which only one is held, two members that are not held and agree with each other put the held one apart, so the monitor counts a stamp disagreement against it and the record is untrusted, because no held member is kept. The record's ``prelock`` mask does not tell a stamp formed before timing lock from a locked stamp that was not held, so a reader cannot repeat the comparison from the record alone. A trusted fused stamp can also rest on a single held stamp with nothing to compare it with, which the hold and the watch bound cover. The first case is a false alarm on the safe side and the others limit what a record shows, so none of them alters a trusted stamp or hangs the block.
    * - Framer
@@ -149,7 +147,7 @@ Weaknesses
    * - Passage
      - The centre is truncated to steps of 10 ticks, and the centre offset counts 640 nominal ticks per envelope sample, so a time base steered by up to 1,000 ppm scales it by that fraction. Both errors are bounded, at most 10 ticks and 0.1% of the centre offset, well inside the 0.5% target of the centre, so they are a stated resolution of the centre and not a corruption of it.
    * - Self-test injector
-     - The loop coupler of the top-level testbench passes the DAC through a second-order high-pass at 1 MHz and a 10 MHz low-pass, while the specification gives no pass band for the coupler, and ``make unit-dsm`` measures the ramp through a 4 MHz resonator with Q = 4 instead. The offset ramp (80 cycles a step at reset) keeps the first and last envelope samples within 0.23 dB of the steady envelope on the three models measured. This is a limit of the test environment and not a fault of the block, because the ramp only brings the ends of a self-test toward its steady envelope, whose margin below ``pass.entry_thresh`` for your coupling is a configuration rule.
+     - The loop coupler of the top-level testbench passes the DAC through a second-order high-pass at 1 MHz and a 10 MHz low-pass, while the specification gives no pass band for the coupler, and ``make unit-dsm`` measures the ramp through a 4 MHz resonator with Q = 4 instead. The offset ramp (80 cycles a step at reset) keeps the first and last envelope samples of a self-test from rising above the steady envelope on the three DAC and coupler models measured (at most 0.68 dB below it, against up to 3.24 dB above it without the ramp). This is a limit of the test environment and not a fault of the block, because the ramp only brings the ends of a self-test toward its steady envelope, whose margin below ``pass.entry_thresh`` for your coupling is a configuration rule.
    * - Self-test injector
      - The carrier and timing loops are also held in restart while a self-test builds its telegram, but no test fails without that part of the rule. The rule is built, and without it a loop still locked to noise or to a field below the exit threshold could only make that self-test fail on a channel, which is a false alarm on the safe side.
    * - Safety monitor
@@ -159,7 +157,7 @@ Weaknesses
    * - Safety monitor
      - A window result that stays set adds 1 to the ADC count only once, so with ``adc_limit`` above 1 that rule does not mask a channel that stays frozen. A saturated dropped-strobe count holds FaultStrobe until reset. A frozen channel delivers no CRC-valid copy, so it cannot enter an accepted record, and a held FaultStrobe is a fault on the safe side, so neither alters a record or hangs the block.
    * - Host interface
-     - A record cut by reset on the stream leaves a packet without TLAST, which the sink must discard. TVALID must stay low in reset, so the packet cannot be closed, and the sink, which the AXI4-Stream rules reset with the stream, drops it, while the record path unit test checks that the stream is idle in reset and that the next record arrives whole from sequence number 0.
+     - A record cut by reset on the stream leaves a packet without TLAST, which the sink must discard. TVALID must stay low in reset, so the packet cannot be closed, and the sink, which the AXI4-Stream rules reset with the stream, drops it. The record path unit test checks that the stream is idle in reset and that the next record arrives whole from sequence number 0. A sink that follows the stream rules never takes the cut packet as a record, so it is neither data corruption nor a hang.
    * - Formal
      - The record-path proofs are bounded (depths 16 and 24) and the vote proof is bounded at depth 40 with data narrowed to 8 bits. The drop on a full buffer is reached only in the shallower stream proof. A bounded proof leaves deeper states unproved but found no fault within its depth, and the record path and voter unit tests check the same paths, the drop on a full buffer included, against their models, so this is a limit of the verification and not a known fault. The planted fault that checks the bank-hold proof (the hold removed from the bank write) ends UNKNOWN with an induction trace, which ``make formal`` counts as caught, because the base case of depth 4 cannot reach a capture that writes a held bank. It shows that the proof depends on the hold, not that the fault is reachable from reset, and ``unit-framer`` and ``unit-formal_props_bank_hold`` check the hold in simulation.
    * - Gate level
