@@ -8,7 +8,8 @@ A second review of the plan added the findings SR-1 to SR-3.
 A third review, of the self-test injector, the safety monitor and the reworked channel path,
 added SR-4 to SR-17. The rows from SR-18 on are faults found while the units were designed.
 A review of the symbol timing's slaved strobe, by a reviewer who did not design it, added TR-1 to
-TR-9 in a table of their own before the RTL changed. A review of the watch of a confirmed
+TR-9 in a table of their own before the RTL changed. TR-10 to TR-14 came from a review of the
+gate confirmation and from faults found while it was built. A review of the watch of a confirmed
 candidate, before its RTL was written, added TR-15 to TR-19, and the rows from TR-20 on are faults
 found while the watch, the hold of the locked mark and the stamp comparison were built.
 The last column names the test or run that covers each finding.
@@ -111,7 +112,7 @@ Where that test does not yet pass, the known-issues list says so.
    * - SR-7
      - The DAC's element offset of 8 switches on in one cycle, so the first envelope sample of a self-test reads up to about 4 dB high and an injection set between the thresholds aborts every self-test.
      - medium
-     - The eight offset elements are switched on one at a time before the first bit and off the same way after the last, ``inj.ramp_step`` cycles per level. With a step of 80 no envelope sample at either end is higher than the steady envelope, through a band-pass and a low-pass coupler model and a steered DAC. Without it the first samples rose by up to 3.5 dB. The ramp is on at reset (80 cycles a step), and the 4 dB margin still applies to a step of 0. A self-test now also needs ``inj.abort_hold`` samples in a row above entry (2 at reset) to abort.
+     - The eight offset elements are switched on one at a time before the first bit and off the same way after the last, ``inj.ramp_step`` cycles per level. With a step of 80 no envelope sample at either end is higher than the steady envelope, through a band-pass and a low-pass coupler model and a steered DAC. Without it the first samples rose by up to 3.2 dB above the steady envelope. The ramp is on at reset (80 cycles a step), and the 4 dB margin still applies to a step of 0. A self-test now also needs ``inj.abort_hold`` samples in a row above entry (2 at reset) to abort.
      - ``unit-dsm`` (ramp and envelope figures), ``unit-dsm_injector`` (ramp timing against the conventional modulator, abort during the ramp), every ``top-selftest_*`` test at the reset ramp
    * - SR-8
      - An aborted interval self-test was dropped and the interval restarted, so one ordinary abort could raise the overdue fault.
@@ -257,7 +258,7 @@ Where that test does not yet pass, the known-issues list says so.
      - The move margin was a fixed number of amplitudes while the window length varies, and the new fields had no register.
      - medium
      - The margin is counted per reversal in the window, and the window lengths and the margin are taken when a window opens. Register ST_MOVE (0x178) holds the three fields.
-     - ``make timing-strobe-study`` (which fails on its slow-walk run, see the known-issues list), ``unit-apb_regs``, ``top-regs_shadow``
+     - ``make timing-strobe-study``, ``unit-apb_regs``, ``top-regs_shadow``
    * - TR-7
      - A change of ``analog_delay``, ``phase_delay`` or ``crossing_offset`` while slaved left the strobe between candidates.
      - medium

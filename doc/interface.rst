@@ -451,7 +451,7 @@ Bit k is tested when bit k+2 ends, provided that bits k, k+1 and k+2 were armed 
 
 For each split j = 1 to 7 the side before the split is B(j), the sum of Re(P(p)) for p < j, and the side after it is A(j), the sum of R(p) for p >= j. The margin M(j) of the split is min(\|B(j)\|, \|A(j)\|) when B(j) and A(j) have opposite signs and 0 otherwise. The bit holds a slip when M(j) + M(j+1) > 2L for some j from 1 to 6. ``ev_slip`` is then asserted for one cycle, 41 cycles after the ``bit_strobe_i`` that ends bit k+2, and ``slip_count`` increments. At most one flag is raised per bit.
 
-The table gives the figures for the reset values at 12 dB and ±5 kHz, with the bit strobe placed as above and the noise model of the carrier recovery's design note. A step is counted as slipping when 30 bits later the reference has moved by more than a quarter turn against the carrier, and detection is the fraction of the slipping steps that are flagged. The reference is the best within-bit detector, described below, at the same false-flag rate.
+The table gives the figures for the reset values at 12 dB and ±5 kHz, with the bit strobe placed as above. The noise is complex Gaussian at 8 MS/s, and signal and noise pass through a 31-tap Hamming-windowed low-pass filter with its cut-off at 1.5 MHz and unit gain at DC, which stands in for the front end's decimation filter. A step is counted as slipping when 30 bits later the reference has moved by more than a quarter turn against the carrier, and detection is the fraction of the slipping steps that are flagged. The reference is the best within-bit detector, described below, at the same false-flag rate.
 
 .. list-table::
    :header-rows: 1
@@ -562,7 +562,7 @@ Every bit boundary of the air interface lies on a positive-going zero crossing o
 and a bit lasts exactly eight carrier cycles. The bit phase is first found from the reversals of
 the signal, and a crossing loop then steers its phase from the zero crossings, at the bit rate
 that the carrier loop measures. Once the carrier loop is locked and the timing is locked with its
-tracking gains, the strobe is slaved to the recovered carrier: it advances by eight recovered
+tracking gains, the strobe is slaved to the recovered carrier. It advances by eight recovered
 carrier cycles per bit, and the timing only chooses which of the 16 candidates (one per IQ
 sample) opens the bit. The unit takes the carrier loop's ``lock`` on the input
 ``carrier_lock_i``.
@@ -3610,8 +3610,10 @@ cycle, with the outcome that the sections above fix for each.
      - Outcome
    * - A write of 1 to an IRQ_STATUS bit in the cycle in which its cause sets
      - The bit stays set, so no event is lost.
-   * - CTRL.APPLY pending in the cycle in which a passage starts
-     - The active configuration does not change. It is loaded after the passage ends.
+   * - A write of 1 to BUF_STATUS.OVERFLOW in the cycle of a drop
+     - The bit stays set, as for IRQ_STATUS.
+   * - CTRL.APPLY pending in the cycle in which a passage or a self-test starts
+     - The active configuration does not change. It is loaded after both have ended.
    * - A shadow write at the edge that loads the active configuration
      - The load takes the old shadow value, and CFG_STATUS.MATCH reads 0 afterwards.
    * - A write of 1 to CTRL.APPLY at the edge of a load
@@ -3626,13 +3628,18 @@ cycle, with the outcome that the sections above fix for each.
      - The completion is not taken and is counted in VOTE_LOST.
    * - Two completions of one channel within one group
      - The second is not taken and is counted in VOTE_LOST.
-   * - A third passage record while the fusion holds two
+   * - A third passage record while the fusion holds two, or a record completed in the cycle in
+       which a place is freed
      - The record is dropped and counted in PASS_DROP.
    * - A write of 1 to a FAULT bit in the cycle in which the monitor sets it
      - The bit stays set, and the count or run behind it restarts from the new event.
    * - A write of 1 to FaultAdc while a window result of its channel is set, or to FaultStrobe
        while a dropped-strobe count is saturated
      - The bit stays set, and the FAULT interrupt cause is set again.
+
+The cases that meet inside the injector are listed under Self-test injector (Requests during a
+self-test), and the order of a gate withdrawal, a move, the watch and a departure at one strobe
+under Symbol timing (Watch of a confirmed candidate).
 
 Self-test injector
 ------------------
@@ -4068,7 +4075,7 @@ Range and input scaling
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 With the integer coefficients of ``H(z)`` the positive and negative coefficient sums are 2 and
--1, so the loop filter contributes ``Q`` in -1 to +1 (thesis Section 3.4, eq. 3.11). The output
+-1, so the loop filter contributes ``Q`` in -1 to +1 (Complexity and Power Reduction in Digital Delta-Sigma Modulators, Section 3.4, eq. 3.11). The output
 range relation (eq. 3.12) then gives ``Y`` in ``floor(X- / 4096) - 1`` to ``floor(X+ / 4096) +
 2``. For the output range -8 to +7 (16 levels, 15 unit elements, offset 8) the input must
 therefore lie in -28,672 to 24,575, which is the input-scaling relation of Section 3.5 (eq.
@@ -4172,6 +4179,9 @@ Requests during a self-test
      - One request
    * - A request in the last cycle of ``InjSettle``
      - The self-test completes and the request is pending, as above
+   * - An abort in the last cycle of ``InjSettle``
+     - The self-test is aborted and not completed. ``ev_abort`` pulses, ``ev_done`` does not, and
+       the results and counts of a completion do not change.
    * - ``request_i`` while ``rst_ni`` is low
      - Ignored. A request in the first cycle after reset is taken.
 

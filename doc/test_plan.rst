@@ -5,8 +5,8 @@ The receiver is verified at two levels. Each unit has its own testbench, driven 
 and checked against a model written from the interface specification. The top-level testbench
 (``dv/top/harness``) drives ``qf_top`` at its pins with ADC samples from the stimulus generator,
 1PPS and odometer pulses, APB transfers and a stream sink with random TREADY, and checks every
-record against the transaction-level model. On top of both, formal proofs cover the record path
-and the bank protocol at small sizes, and the coverage flow measures line, branch and cover-point
+record against the transaction-level model. On top of both, formal proofs cover the record path,
+the vote and the bank protocol at small sizes, and the coverage flow measures line, branch and cover-point
 coverage over every unit and top-level test.
 
 Every test runs from a random initial state on a fixed seed, with assertions on, and ends with the
@@ -161,7 +161,7 @@ Unit tests
        ``_slip`` requires no candidate error over at least 20,000 locked stamps at 12 dB and
        ±5 kHz. ``_winding_exact`` sweeps 40 positions one tick apart at 0 Hz and 5 at ±5 kHz
        through the low-pass and Q = 4 winding and scores every stamp from the first sync bit,
-       locked or not. ``_hold`` runs 8,000 bits at 6.2 dB and ±5 kHz, then noise: no lock loss
+       locked or not. ``_hold`` runs 8,000 bits at 6.2 dB and ±5 kHz, then noise, with no lock loss
        under signal, bit error rate at most 10⁻² over the bits decided under timing lock, lock
        dropped within 512 bits of the field end, and no locked stamp a candidate or more off (a
        50,000-bit run is made by hand with ``+bits=50000``). ``_noise``, ``_slip`` and
@@ -325,7 +325,7 @@ invariants listed further below.
      - The two-channel scene with an earlier ramp of the other channel before the same sync word,
        so that the fused stamp rests on one held stamp or on none
    * - ``top-stamp_compare_clean.plus``, ``.minus``
-     - Noise-free at ±5 kHz with no ramp: no ``stamp_apart``, no stamp count or FaultStamp, and no
+     - Noise-free at ±5 kHz with no ramp. No ``stamp_apart``, no stamp count or FaultStamp, and no
        untrusted record that has a held member
    * - ``top-stamp_truth_onset.0``, ``.1``
      - Field onset 40 or 56 bits before a sync word in mid-stream. That sync word's stamps are all
@@ -343,7 +343,7 @@ invariants listed further below.
    * - ``top-flow_skew``, ``top-flow_skew.two_late``
      - Four bits of skew at -5 kHz with noise, with one and with two channels late
    * - ``top-flow_overflow``
-     - A stalled host: the buffer fills, later records are dropped and counted, and the sequence
+     - A stalled host. The buffer fills, later records are dropped and counted, and the sequence
        numbers show the gap
    * - ``top-flow_reset``
      - Reset with a record half sent and an APB transfer open, then a fresh run
@@ -385,10 +385,10 @@ invariants listed further below.
    * - ``top-harness_smoke``
      - Identity register and one clean run
    * - ``top-flow_capture_timeout``, ``top-flow_capture_timeout.first``
-     - One channel's field drops in mid-telegram: the capture ends on a time-out and no CRC
+     - One channel's field drops in mid-telegram. The capture ends on a time-out and no CRC
        failure is counted
    * - ``top-selftest_clean``
-     - A self-test at the reset configuration through the loop-coupler model: every DAC cycle
+     - A self-test at the reset configuration through the loop-coupler model. Every DAC cycle
        against the model, four exact self-test records, every channel passes
    * - ``top-selftest_offset.plus``, ``.minus``
      - A self-test at ±5 kHz passes, and an apply during it waits until it ends
@@ -624,9 +624,9 @@ The cases are those of the design review. A finding whose fix is not built is li
      - ``unit-passage`` (silent channel), ``top-flow_passage_split``, cover point
        ``c_passage_one_profile``
      -
-   * - SR-4 to SR-24
+   * - SR-4 to SR-28, TR-1 to TR-7, TR-9 to TR-14, TR-20 to TR-26
      - The design review table names the test of each finding
-     - SR-6 (no top-level test), SR-7, SR-10 and SR-13 (not built), SR-15 (specification only)
+     - SR-15 (specification only), TR-12 (review of the specification)
    * - TR-8
      - ``unit-framer`` (lock flag of the sync stamp), ``unit-voter`` (pre-lock members),
        ``unit-record_path`` (``prelock`` mask), ``make tlm-check``
