@@ -338,6 +338,10 @@ QF_TEST(host_overflow_clear) {
   expect_buffer(tb, {8, false, 0, 8}, "four passages held");
   checker.check(!irq_cause(tb, QF_IRQ_STATUS_OVERFLOW_MASK), "IRQ_STATUS.OVERFLOW set with no record dropped");
 
+  // Clear the record cause, which a dropped record must not set again
+  write_reg(tb, QF_IRQ_STATUS_OFFSET, QF_IRQ_STATUS_RECORD_MASK);
+  checker.check(!irq_cause(tb, QF_IRQ_STATUS_RECORD_MASK), "IRQ_STATUS.RECORD not cleared by a written one");
+
   // Drop the entry record of the fifth passage
   step_to(tb, Bursts::start(4) + Bursts::kLength / 2);
   expect_buffer(tb, {8, true, 1, 9}, "fifth entry record dropped");
@@ -346,6 +350,9 @@ QF_TEST(host_overflow_clear) {
   // Check that a written zero keeps the flag and a written one clears only the flag
   checker.check(!tb.apb_write(QF_BUF_STATUS_OFFSET, 0), "write of 0 to BUF_STATUS answered with PSLVERR");
   expect_buffer(tb, {8, true, 1, 9}, "after writing 0");
+  checker.check(!tb.apb_write(QF_BUF_STATUS_OFFSET, 0xFFFFFFFFu, 0xD),
+                "write of 1s to BUF_STATUS without byte 1 answered with PSLVERR");
+  expect_buffer(tb, {8, true, 1, 9}, "after writing 1s with byte 1 not strobed");
   checker.check(!tb.apb_write(QF_BUF_STATUS_OFFSET, 0xFFFFFFFFu), "write of 1s to BUF_STATUS answered with PSLVERR");
   expect_buffer(tb, {8, false, 1, 9}, "after writing 1s");
   checker.check(irq_cause(tb, QF_IRQ_STATUS_OVERFLOW_MASK), "IRQ_STATUS.OVERFLOW cleared through BUF_STATUS");
@@ -368,6 +375,7 @@ QF_TEST(host_overflow_clear) {
   const uint32_t fault = tb.apb_read(QF_FAULT_OFFSET);
   checker.progress("FAULT %08X", fault);
   checker.check(fault & (1u << mon::kOverflow), "FaultOverflow not latched by the drops");
+  checker.check(!irq_cause(tb, QF_IRQ_STATUS_RECORD_MASK), "IRQ_STATUS.RECORD set by a dropped record");
 
   // Release the host and expect the eight held records back to back
   tb.set_ready_probability(1.0);
@@ -395,6 +403,7 @@ QF_TEST(host_overflow_clear) {
   checker.check(records.size() == 2 && records[0].sequence() == 14 && records[1].sequence() == 15,
                 "%zu records from the eighth passage, first number %u, expected 14 and 15", records.size(),
                 records.empty() ? 0u : records[0].sequence());
+  checker.check(irq_cause(tb, QF_IRQ_STATUS_RECORD_MASK), "IRQ_STATUS.RECORD not set by a stored record");
 
   // Reset with two records held and the flags set
   tb.set_ready_probability(0.0);
