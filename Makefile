@@ -43,6 +43,10 @@ unit_bin = $(or $($(1)_BIN),$(1))
 UNIT_BINS := $(sort $(foreach t,$(UNIT_TESTS),$(call unit_bin,$(t))))
 bin_owner = $(firstword $(foreach t,$(UNIT_TESTS),$(if $(filter $(1),$(call unit_bin,$(t))),$(t))))
 
+# Every unit and top-level run appends its seconds and name to this list
+TEST_TIMES ?= $(BUILD)/logs/times.txt
+longest_tests = echo "longest tests, seconds:"; sort -rn $(1) | head -10
+
 define bin_rules
 $(SIM_BUILD)/unit/$(1)/tb: $$($(2)_CPP) $$($(2)_FLIST) $(RTL_SOURCES) $(wildcard dv/common/*.h) $$($(2)_DEPS)
 	@mkdir -p $(SIM_BUILD)/unit/$(1)
@@ -70,8 +74,10 @@ build-unit-$(1): $(call unit_tb,$(1))
 unit-$(1): $(call unit_tb,$(1))
 	@mkdir -p $(BUILD)/logs $(if $(unit_counted),$(COV_DIR)/run/unit-$(1))
 	@echo "== unit $(1)"
-	@$(call unit_tb,$(1)) +verilator+rand+reset+2 +verilator+seed+$(SEED) $$($(1)_ARGS) $(call unit_cov_file,$(1)) \
-	  2>&1 | tee $(BUILD)/logs/unit-$(1).log; test $$$${PIPESTATUS[0]} -eq 0
+	@start=$$$$(date +%s); \
+	  $(call unit_tb,$(1)) +verilator+rand+reset+2 +verilator+seed+$(SEED) $$($(1)_ARGS) $(call unit_cov_file,$(1)) \
+	  2>&1 | tee $(BUILD)/logs/unit-$(1).log; status=$$$${PIPESTATUS[0]}; \
+	  echo "$$$$(($$$$(date +%s) - start)) unit-$(1)" >> $(TEST_TIMES); test $$$$status -eq 0
 endef
 $(foreach u,$(UNIT_TESTS),$(eval $(call unit_rules,$(u))))
 
@@ -104,8 +110,10 @@ define top_rules
 top-$(1): $(TOP_BUILD)/top/tb
 	@mkdir -p $(BUILD)/logs $(if $(top_counted),$(COV_DIR)/run/top-$(1))
 	@echo "== top $(1)"
-	@$(TOP_BUILD)/top/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$$(firstword $$(subst ., ,$(1))) $$($(1)_ARGS) \
-	  $(call top_cov_file,$(1)) 2>&1 | tee $(BUILD)/logs/top-$(1).log; test $$$${PIPESTATUS[0]} -eq 0
+	@start=$$$$(date +%s); \
+	  $(TOP_BUILD)/top/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$$(firstword $$(subst ., ,$(1))) $$($(1)_ARGS) \
+	  $(call top_cov_file,$(1)) 2>&1 | tee $(BUILD)/logs/top-$(1).log; status=$$$${PIPESTATUS[0]}; \
+	  echo "$$$$(($$$$(date +%s) - start)) top-$(1)" >> $(TEST_TIMES); test $$$$status -eq 0
 endef
 $(foreach t,$(TOP_TESTS) $(TARGET_TESTS),$(eval $(call top_rules,$(t))))
 
@@ -120,7 +128,8 @@ test:
 	@rm -rf $(BUILD)/logs $(COV_DIR)/run
 	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory TOP_COVERAGE=1 UNIT_COVERAGE=1 \
 	  $(ALL_TEST_TARGETS)
-	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(ALL_TEST_TARGETS)
+	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(ALL_TEST_TARGETS); status=$$?; \
+	  $(call longest_tests,$(TEST_TIMES)); exit $$status
 
 # Measure the stated targets, split into parallel parts
 targets:
