@@ -25,6 +25,8 @@ VERILATOR_SPEED_FLAGS := -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" -CFLAGS -flto=
 UNIT_TESTS :=
 TOP_TESTS :=
 TARGET_TESTS :=
+RELEASE_UNIT_TESTS :=
+RELEASE_TOP_TESTS :=
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/top/top.mk)
 include $(wildcard formal/formal.mk)
@@ -32,16 +34,17 @@ include $(wildcard formal/formal.mk)
 # Gate-level checks of the synthesized netlist, which need the top-level sources above
 -include tools/gate.mk
 
-.PHONY: all ci lint test targets elab coverage mutants mutants-ci synth pnr model clean
+.PHONY: all ci lint test targets release-tests elab coverage mutants mutants-ci synth pnr model clean
 
 all: lint test
 
 # Unit testbenches: each dv/unit/NAME/unit.mk sets NAME_TOP, NAME_FLIST, NAME_CPP and NAME_ARGS.
 # Tests that share one harness name it in NAME_BIN, so it is built once.
 SIM_BUILD := $(BUILD)/$(SIM)
+ALL_UNIT_TESTS := $(UNIT_TESTS) $(RELEASE_UNIT_TESTS)
 unit_bin = $(or $($(1)_BIN),$(1))
-UNIT_BINS := $(sort $(foreach t,$(UNIT_TESTS),$(call unit_bin,$(t))))
-bin_owner = $(firstword $(foreach t,$(UNIT_TESTS),$(if $(filter $(1),$(call unit_bin,$(t))),$(t))))
+UNIT_BINS := $(sort $(foreach t,$(ALL_UNIT_TESTS),$(call unit_bin,$(t))))
+bin_owner = $(firstword $(foreach t,$(ALL_UNIT_TESTS),$(if $(filter $(1),$(call unit_bin,$(t))),$(t))))
 
 # Every unit and top-level run appends its seconds and name to this list
 TEST_TIMES ?= $(BUILD)/logs/times.txt
@@ -79,7 +82,7 @@ unit-$(1): $(call unit_tb,$(1))
 	  2>&1 | tee $(BUILD)/logs/unit-$(1).log; status=$$$${PIPESTATUS[0]}; \
 	  echo "$$$$(($$$$(date +%s) - start)) unit-$(1)" >> $(TEST_TIMES); test $$$$status -eq 0
 endef
-$(foreach u,$(UNIT_TESTS),$(eval $(call unit_rules,$(u))))
+$(foreach u,$(ALL_UNIT_TESTS),$(eval $(call unit_rules,$(u))))
 
 test-units: $(addprefix unit-,$(UNIT_TESTS))
 
@@ -115,7 +118,7 @@ top-$(1): $(TOP_BUILD)/top/tb
 	  $(call top_cov_file,$(1)) 2>&1 | tee $(BUILD)/logs/top-$(1).log; status=$$$${PIPESTATUS[0]}; \
 	  echo "$$$$(($$$$(date +%s) - start)) top-$(1)" >> $(TEST_TIMES); test $$$$status -eq 0
 endef
-$(foreach t,$(TOP_TESTS) $(TARGET_TESTS),$(eval $(call top_rules,$(t))))
+$(foreach t,$(TOP_TESTS) $(TARGET_TESTS) $(RELEASE_TOP_TESTS),$(eval $(call top_rules,$(t))))
 
 test-top: $(addprefix top-,$(TOP_TESTS))
 
@@ -131,10 +134,26 @@ test:
 	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(ALL_TEST_TARGETS); status=$$?; \
 	  $(call longest_tests,$(TEST_TIMES)); exit $$status
 
-# Measure the stated targets, split into parallel parts
+# Longer parts of the per-landing tests, which run before a release instead. Their old logs are
+# removed first, so that a part that fails to build cannot pass on an earlier log.
+RELEASE_TARGETS := $(addprefix top-,$(RELEASE_TOP_TESTS)) $(addprefix unit-,$(RELEASE_UNIT_TESTS))
+release-tests:
+	@mkdir -p $(BUILD)/logs
+	@rm -f $(BUILD)/logs/release-times.txt $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(RELEASE_TARGETS)))
+	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory TEST_TIMES=$(BUILD)/logs/release-times.txt \
+	  $(RELEASE_TARGETS)
+	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(RELEASE_TARGETS); status=$$?; \
+	  $(call longest_tests,$(BUILD)/logs/release-times.txt); exit $$status
+
+# Measure the stated targets, split into parallel parts, beside the release parts of the tests
+TARGET_RUNS := $(RELEASE_TARGETS) $(addprefix top-,$(TARGET_TESTS))
 targets:
-	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory $(addprefix top-,$(TARGET_TESTS))
-	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(addprefix top-,$(TARGET_TESTS))
+	@mkdir -p $(BUILD)/logs
+	@rm -f $(BUILD)/logs/target-times.txt $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TARGET_RUNS)))
+	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory TEST_TIMES=$(BUILD)/logs/target-times.txt \
+	  $(TARGET_RUNS)
+	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(TARGET_RUNS); status=$$?; \
+	  $(call longest_tests,$(BUILD)/logs/target-times.txt); exit $$status
 
 # The per-landing checks, in this order, because the coverage report reads the counters of the
 # test step

@@ -101,12 +101,16 @@ timing-strobe-study: $(BUILD)/loops/strobe_study
 
 # Carrier ramps of half a turn against the held bit timing, each case in parts of at most about
 # three minutes on the simulator: two parts of 26 ramps at 12 dB and four of 14 at 6.2 dB for each
-# offset
+# offset. The first part at each offset and the fast ramps run on every landing, and the other
+# parts before a release.
 TIMING_CHAIN_RAMP_PARTS := plus0 plus1 minus0 minus1
 TIMING_CHAIN_RAMP_WEAK_PARTS := plus0 plus1 plus2 plus3 minus0 minus1 minus2 minus3 fast
 TIMING_CHAIN_RAMP_TESTS := $(addprefix timing_chain_ramp.,$(TIMING_CHAIN_RAMP_PARTS)) \
   $(addprefix timing_chain_ramp_weak.,$(TIMING_CHAIN_RAMP_WEAK_PARTS))
-UNIT_TESTS += $(TIMING_CHAIN_RAMP_TESTS)
+TIMING_CHAIN_RAMP_RELEASE := $(addprefix timing_chain_ramp.,plus1 minus1) \
+  $(addprefix timing_chain_ramp_weak.,plus1 plus2 plus3 minus1 minus2 minus3)
+UNIT_TESTS += $(filter-out $(TIMING_CHAIN_RAMP_RELEASE),$(TIMING_CHAIN_RAMP_TESTS))
+RELEASE_UNIT_TESTS += $(TIMING_CHAIN_RAMP_RELEASE)
 $(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_TOP := tb_timing_chain_top))
 $(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_BIN := timing_chain))
 $(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_FLIST := dv/unit/timing_chain/timing_chain.f))
