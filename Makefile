@@ -123,8 +123,11 @@ $(foreach t,$(TOP_TESTS) $(TARGET_TESTS) $(RELEASE_TOP_TESTS),$(eval $(call top_
 test-top: $(addprefix top-,$(TOP_TESTS))
 
 # Run every test with its coverage counters, then judge the suite from the closing lines of the
-# logs. The top-level build and the longest tests go first, so that they do not finish last.
-LONG_TOP_TESTS := monitor_edges cover_sources_together monitor_stall selftest_real_abort selftest_abort flow_overflow
+# logs. The top-level build and the longest tests go first, so that they do not finish last. The
+# order is that of their times with counters, longest first, down to about two and a half minutes.
+LONG_TOP_TESTS := monitor_edges cover_sources_together stamp_compare.minus0 stamp_compare.plus0 \
+  stamp_compare_pair.plus stamp_compare_masked.plus monitor_stall selftest_real_abort flow_overflow selftest_abort \
+  selftest_reset selftest_clean monitor_noise
 ALL_TEST_TARGETS := $(addprefix top-,$(filter $(TOP_TESTS),$(LONG_TOP_TESTS)) \
   $(filter-out $(LONG_TOP_TESTS),$(TOP_TESTS))) $(addprefix unit-,$(UNIT_TESTS))
 test:
