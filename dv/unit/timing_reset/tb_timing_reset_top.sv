@@ -26,44 +26,31 @@ module tb_timing_reset_top
     output logic        [31:0] fir_taps_o
 );
 
-  qf_st_cfg_t cfg;
-  qf_chan_cfg_t chan_cfg;
-  qf_ref_iq_t ref_sample;
-  qf_bit_t bit_out;
-  qf_st_status_t status;
-
   // Take the reset settings
-  assign cfg = CfgReset.st;
-  assign chan_cfg = ChanCfgReset;
-  assign ref_sample = '{valid: ref_valid_i, i: ref_i_i, q: ref_q_i, phase: ref_phase_i};
-
-  qf_symbol_timing u_dut (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .restart_i     (restart_i),
-      .carrier_lock_i(carrier_lock_i),
-      .cfg_i         (cfg),
-      .chan_cfg_i    (chan_cfg),
-      .time_i        (time_i),
-      .ref_i         (ref_sample),
-      .bit_o         (bit_out),
-      .status_o      (status)
+  tb_timing_top u_timing (
+      .kp_acq_shift_i       (CfgReset.st.kp_acq_shift),
+      .ki_acq_shift_i       (CfgReset.st.ki_acq_shift),
+      .kp_trk_shift_i       (CfgReset.st.kp_trk_shift),
+      .ki_trk_shift_i       (CfgReset.st.ki_trk_shift),
+      .step_shift_i         (CfgReset.st.step_shift),
+      .window_half_i        (CfgReset.st.window_half),
+      .hist_crossings_i     (CfgReset.st.hist_crossings),
+      .quality_window_log2_i(CfgReset.st.quality_window_log2),
+      .lock_thresh_i        (CfgReset.st.lock_thresh),
+      .lock_hold_i          (CfgReset.st.lock_hold),
+      .gear_hold_i          (CfgReset.st.gear_hold),
+      .watch_log2_i         (CfgReset.st.watch_log2),
+      .watch_margin_i       (CfgReset.st.watch_margin),
+      .analog_delay_i       (ChanCfgReset.analog_delay),
+      .phase_delay_i        (ChanCfgReset.phase_delay),
+      .crossing_offset_i    (ChanCfgReset.crossing_offset),
+      .tracking_o           (),
+      .lock_loss_count_o    (),
+      .watch_count_o        (),
+      .ev_lock_loss_o       (),
+      .coarse_valid_o       (),
+      .coarse_error_o       (),
+      .*
   );
-
-  assign bit_valid_o = bit_out.valid;
-  assign bit_level_o = bit_out.level;
-  assign bit_stamp_o = bit_out.stamp;
-  assign bit_locked_o = bit_out.locked;
-  assign lock_o = status.lock;
-  assign quality_o = status.quality;
-  assign slaved_o = u_dut.u_strobe.slaved_q;
-
-  // Expose the start of each quality window's division
-  assign window_divide_o = u_dut.u_quality.divide_start_q;
-
-  assign lat_front_end_o = LatFrontEnd;
-  assign lat_carrier_o = LatCarrier;
-  assign lat_boundary_o = LatBoundary;
-  assign fir_taps_o = FirTaps;
 
 endmodule

@@ -1,3 +1,2 @@
--f rtl/common/common.f
--f rtl/timing/timing.f
+-f dv/unit/timing/timing.f
 dv/unit/timing_reset/tb_timing_reset_top.sv
