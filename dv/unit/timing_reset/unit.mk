@@ -8,32 +8,14 @@ timing_reset_ARGS := +seed=1 +jitter_offset=0
 timing_reset_offset_BIN := timing_reset
 timing_reset_offset_ARGS := +seed=1 +jitter_offset=5000
 
-# The coverage build makes one binary per test, so the offset run names its sources too
-timing_reset_offset_TOP := $(timing_reset_TOP)
-timing_reset_offset_FLIST := $(timing_reset_FLIST)
-timing_reset_offset_CPP := $(timing_reset_CPP)
-timing_reset_offset_DEPS := $(timing_reset_DEPS)
-
 # The reference slip case with the strobe free runs apart from the other cases
 UNIT_TESTS += timing_reset_slip timing_reset_slip_offset
 timing_reset_slip_BIN := timing_reset
 timing_reset_slip_ARGS := +seed=1 +jitter_offset=0 +reference_slip_only=1
 timing_reset_slip_offset_BIN := timing_reset
 timing_reset_slip_offset_ARGS := +seed=1 +jitter_offset=5000 +reference_slip_only=1
-timing_reset_slip_TOP := $(timing_reset_TOP)
-timing_reset_slip_FLIST := $(timing_reset_FLIST)
-timing_reset_slip_CPP := $(timing_reset_CPP)
-timing_reset_slip_DEPS := $(timing_reset_DEPS)
-timing_reset_slip_offset_TOP := $(timing_reset_TOP)
-timing_reset_slip_offset_FLIST := $(timing_reset_FLIST)
-timing_reset_slip_offset_CPP := $(timing_reset_CPP)
-timing_reset_slip_offset_DEPS := $(timing_reset_DEPS)
 
 # A drop of carrier lock while the candidate is confirmed runs apart from the other cases
 UNIT_TESTS += timing_reset_release
 timing_reset_release_BIN := timing_reset
 timing_reset_release_ARGS := +seed=1 +jitter_offset=5000 +release_only=1
-timing_reset_release_TOP := $(timing_reset_TOP)
-timing_reset_release_FLIST := $(timing_reset_FLIST)
-timing_reset_release_CPP := $(timing_reset_CPP)
-timing_reset_release_DEPS := $(timing_reset_DEPS)
