@@ -19,9 +19,3 @@ monitor_selftest_masked_BIN := monitor
 monitor_selftest_masked_ARGS := +open=5
 monitor_stamp_BIN := monitor
 monitor_stamp_ARGS := +open=6
-
-# The coverage build makes one binary per test, so each directed case names its sources too
-$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked monitor_stamp,$(eval $(t)_TOP := $(monitor_TOP)))
-$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked monitor_stamp,$(eval $(t)_FLIST := $(monitor_FLIST)))
-$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked monitor_stamp,$(eval $(t)_CPP := $(monitor_CPP)))
-$(foreach t,monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked monitor_stamp,$(eval $(t)_DEPS := $(monitor_DEPS)))

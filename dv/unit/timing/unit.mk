@@ -14,7 +14,4 @@ timing_preslave_CPP := dv/unit/timing/tb_timing_preslave.cpp
 timing_preslave_DEPS := dv/unit/timing/tb_timing_top.sv dv/unit/timing/tb_timing_preslave_top.sv
 timing_preslave_ARGS := +seed=1
 timing_preslave_reset_BIN := timing_preslave
-timing_preslave_reset_TOP := $(timing_preslave_TOP)
-timing_preslave_reset_FLIST := $(timing_preslave_FLIST)
-timing_preslave_reset_CPP := $(timing_preslave_CPP)
 timing_preslave_reset_ARGS := +seed=1 +phase_before_reset=32768
