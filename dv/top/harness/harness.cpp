@@ -230,6 +230,9 @@ void Harness::sample_outputs() {
 }
 
 void Harness::edge() {
+  // Follow the reset pin for the wait-state check
+  release_edges_ = dut_->rst_ni ? std::min(release_edges_ + 1, 2) : 0;
+
   dut_->clk_i = 1;
   dut_->eval();
   dut_->clk_i = 0;
@@ -266,6 +269,7 @@ void Harness::odometer_at(uint64_t cycle, int width) { odometer_pulses_.push_bac
 
 uint32_t Harness::apb_read(uint32_t address, bool* error) {
   // Setup phase
+  const bool setup_in_reset = release_edges_ < 2;
   dut_->psel_i = 1;
   dut_->penable_i = 0;
   dut_->pwrite_i = 0;
@@ -276,6 +280,9 @@ uint32_t Harness::apb_read(uint32_t address, bool* error) {
 
   // Access phase, waiting for pready
   dut_->penable_i = 1;
+  dut_->eval();
+  checker_.check(dut_->pready_o || setup_in_reset, "APB read of 0x%03X: wait state at cycle %llu",
+                 address, static_cast<unsigned long long>(cycle_));
   uint32_t data = 0;
   bool slverr = false;
   for (int wait = 0; wait < 64; ++wait) {
@@ -299,6 +306,7 @@ uint32_t Harness::apb_read(uint32_t address, bool* error) {
 }
 
 bool Harness::apb_write(uint32_t address, uint32_t data, uint8_t strobe) {
+  const bool setup_in_reset = release_edges_ < 2;
   dut_->psel_i = 1;
   dut_->penable_i = 0;
   dut_->pwrite_i = 1;
@@ -309,6 +317,9 @@ bool Harness::apb_write(uint32_t address, uint32_t data, uint8_t strobe) {
   step();
 
   dut_->penable_i = 1;
+  dut_->eval();
+  checker_.check(dut_->pready_o || setup_in_reset, "APB write of 0x%03X: wait state at cycle %llu",
+                 address, static_cast<unsigned long long>(cycle_));
   for (int wait = 0; wait < 64; ++wait) {
     dut_->eval();
     if (dut_->pready_o) {

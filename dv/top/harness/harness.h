@@ -231,6 +231,7 @@ class Harness {
 
   uint64_t cycle_ = 0;
   uint64_t total_cycles_ = 0;
+  int release_edges_ = 0;  // edges with the reset pin high, up to the two release cycles
   uint64_t cycle_limit_ = 200'000'000;
   uint64_t cycle_cap_ = UINT64_MAX;
 
