@@ -73,6 +73,12 @@ QF_TEST(host_strobe_none) {
   checker.check(!tb.apb_write(QF_IRQ_ENABLE_OFFSET, 0xFFFFFFFF, 0x0), "PSLVERR on IRQ_ENABLE with no strobe");
   checker.check(tb.apb_read(QF_IRQ_ENABLE_OFFSET) == 0, "IRQ_ENABLE changed by a write with no strobe");
 
+  // Read-only and unmapped addresses still answer with an error
+  const uint32_t version = tb.apb_read(QF_VERSION_OFFSET);
+  checker.check(tb.apb_write(QF_VERSION_OFFSET, ~version, 0x0), "no PSLVERR on VERSION with no strobe");
+  checker.check(tb.apb_read(QF_VERSION_OFFSET) == version, "VERSION changed by a write with no strobe");
+  checker.check(tb.apb_write(0x03C, 0xFFFFFFFF, 0x0), "no PSLVERR on an unmapped address with no strobe");
+
   // Latch a strobe fault, then try to clear it and its cause without strobes
   checker.progress("clears of FAULT and IRQ_STATUS");
   checker.check(wait_fault(tb, kFaultStrobe), "no FaultStrobe after an early strobe");
