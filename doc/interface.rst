@@ -2197,7 +2197,7 @@ Read data is sampled at the end of the setup phase and presented in the access p
      - high
      - None, read data 0
 
-``pstrb_i`` selects the bytes that a write changes. Bits of a W1C or W1S field in a byte whose strobe is low count as written with 0. A write with all strobes low has no effect and no error. ``pstrb_i`` is ignored on reads. ``pprot_i`` is ignored, so every access is served whatever its protection attributes.
+``pstrb_i`` selects the bytes that a write changes. Bits of a W1C or W1S field in a byte whose strobe is low count as written with 0. A write with all strobes low changes nothing, and it gives an error only where the table above gives one for any write (a register whose fields are all RO, an unmapped or unaligned address). ``pstrb_i`` is ignored on reads. ``pprot_i`` is ignored, so every access is served whatever its protection attributes.
 
 Configuration and apply
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -5,7 +5,8 @@ The receiver is verified at two levels. Each unit has its own testbench, driven 
 and checked against a model written from the interface specification. The top-level testbench
 (``dv/top/harness``) drives ``qf_top`` at its pins with ADC samples from the stimulus generator,
 1PPS and odometer pulses, APB transfers and a stream sink with random TREADY, and checks every
-record against the transaction-level model. On top of both, formal proofs cover the record path,
+record against the transaction-level model. Every APB transfer it makes after reset must complete
+in its first access cycle. On top of both, formal proofs cover the record path,
 the vote and the bank protocol at small sizes, and the coverage flow measures line, branch and cover-point
 coverage over every unit and top-level test.
 
@@ -379,7 +380,40 @@ invariants listed further below.
      - An abort hold of 9 over an entry hold of 3 is applied, reads back as written and leaves
        CFG_STATUS.MATCH set. A new entry hold then clears MATCH until the next apply
    * - ``top-regs_latch``
-     - Reading the low time word latches the high word
+     - Reading the low time word latches the high word. The time stays below 2\ :sup:`32` ticks in
+       a short run, so the high word reads 0 and only ``unit-apb_regs`` checks the latch across a
+       carry
+   * - ``top-host_reset_access``
+     - An APB write and read held in their access phase through a reset. PREADY stays low with the
+       pin low and in the two release cycles, the first cycle after reset is one wait state, and the
+       transfer completes with its effect
+   * - ``top-host_apply_edge``
+     - A shadow write and a write to CTRL.APPLY at the edge that loads a pending apply at the end of
+       a passage. The write at that edge stays in the shadow with MATCH 0, the apply written there
+       leaves a second load, and writes one edge earlier are taken by the load
+   * - ``top-host_overflow_clear``
+     - A stalled host with records of short passages. BUF_STATUS.OVERFLOW is cleared only by a
+       strobed 1 and set again by the next drop, LOST and the sequence numbers count every drop,
+       dropped records do not set RECORD, held records leave one word per cycle once the host takes
+       them, and reset clears the buffer and the host registers
+   * - ``top-host_irq_causes``
+     - The PPS, REJECT and LOCK_LOSS causes latch from a 1PPS outlier, a rejected group and a lock
+       loss after a field, raise ``irq_o`` through their enable bits and fall one cycle after their
+       clear
+   * - ``top-host_strobe_none``
+     - Writes with every byte strobe low change no register, request no apply or self-test and clear
+       no fault or cause, with no error, while the same writes to VERSION and to an unmapped address
+       return PSLVERR
+   * - ``top-host_clear_read``
+     - A read of FAULT or INJ_STATUS right after a FAULT clear or a CTRL.SELFTEST write shows the
+       state before the write, and one idle cycle lets it show the new state
+   * - ``top-host_abort_clamp``
+     - A self-test aborted by a field with ``inj.abort_hold`` written above ``pass.entry_hold`` stops
+       the DAC in the same cycle as with the two equal, and a smaller hold stops it exactly that many
+       envelope samples earlier
+   * - ``top-host_vote_lost``
+     - A completion that arrives after the vote window has closed, while the voter is busy with the
+       vote of the other two channels, is lost and counted in VOTE_LOST, with no rejected group
    * - ``top-regs_irq``
      - Interrupt causes latch, gate the pin through the enable, and clear on a written one
    * - ``top-harness_smoke``
