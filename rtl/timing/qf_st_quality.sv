@@ -308,8 +308,13 @@ module qf_st_quality
   assert property (@(posedge clk_i) disable iff (!rst_ni) ev_lock_loss_q |=> !ev_lock_loss_q);
 
   a_watch_count_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      watch_count_q != $past(watch_count_q) |-> watch_count_q == $past(watch_count_q) + 1'b1 && $past(watch_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watch_count_q != $past(
+      watch_count_q
+  ) |-> watch_count_q == $past(
+      watch_count_q
+  ) + 1'b1 && $past(
+      watch_i
+  ));
 
   a_watch_count_saturates :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &watch_count_q |=> &watch_count_q);

@@ -617,17 +617,17 @@ module qf_st_strobe
   // strobe has already acted on the confirmation.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      watch_late_q <= '0;
+      watch_late_q  <= '0;
       watch_early_q <= '0;
-      watch_hit_q <= 1'b0;
+      watch_hit_q   <= 1'b0;
     end else if (restart_i || !confirmed_q) begin
-      watch_late_q <= '0;
+      watch_late_q  <= '0;
       watch_early_q <= '0;
-      watch_hit_q <= 1'b0;
+      watch_hit_q   <= 1'b0;
     end else if (step_i == StepSum && watch_take_q) begin
-      watch_late_q <= late_next_q[WatchWidth-1] ? '0 : late_next_q;
+      watch_late_q  <= late_next_q[WatchWidth-1] ? '0 : late_next_q;
       watch_early_q <= early_next_q[WatchWidth-1] ? '0 : early_next_q;
-      watch_hit_q <= late_next_q >= watch_limit_q || early_next_q >= watch_limit_q;
+      watch_hit_q   <= late_next_q >= watch_limit_q || early_next_q >= watch_limit_q;
     end
   end
 
@@ -705,6 +705,8 @@ module qf_st_strobe
 
   // The terms are taken at a strobe
   a_watch_take_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(watch_take_q) |-> step_i == StepGrid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      watch_take_q
+  ) |-> step_i == StepGrid);
 
 endmodule
