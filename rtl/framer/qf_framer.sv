@@ -400,8 +400,10 @@ module qf_framer #(
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (write_q && last_q) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_ok_q <= 1'b0;
+    end else if (write_q && last_q) begin
       crc_ok_q <= ((crc_q ^ CrcFinalXor) == word_q[CrcBits-1:0]);
     end
   end

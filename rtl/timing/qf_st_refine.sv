@@ -179,8 +179,6 @@ module qf_st_refine
       coarse_q <= coarse_i;
       index_q <= sample_index_i + SlotWidth'(crossing_whole);
       crossing_frac_q <= crossing_phase_q[GridWidth-1:0];
-      own_q <= own_i;
-      hold_q <= hold_i;
       {anchor_carry_q, anchor_time_q[StampLowWidth-1:0]} <= $signed(
           {2'b00, anchor_time_i[StampLowWidth-1:0]}
       ) + $signed(
@@ -195,6 +193,17 @@ module qf_st_refine
       end else if (anchor_carry_q == 2'b11) begin
         anchor_time_q[TimeWidth-1:StampLowWidth] <= anchor_time_q[TimeWidth-1:StampLowWidth] - 1'b1;
       end
+    end
+  end
+
+  // Take the strobe's flags with each request
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_q  <= 1'b0;
+      hold_q <= 1'b0;
+    end else if (start_i) begin
+      own_q  <= own_i;
+      hold_q <= hold_i;
     end
   end
 

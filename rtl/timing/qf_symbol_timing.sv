@@ -478,13 +478,23 @@ module qf_symbol_timing #(
     end
   end
 
-  // Mark the stamp formed under timing lock on a confirmed candidate, which is also the stamp that
-  // takes the strobe's own candidate
+  // Hold the coarse phase, sample index and anchor time of the stamp
   always_ff @(posedge clk_i) begin
     if (refine_start) begin
       coarse_hold_q <= phase_q[PhaseFrac+:CoarseWidth];
       index_hold_q  <= sample_count_q;
       anchor_hold_q <= sample_time_q;
+    end
+  end
+
+  // Mark the stamp formed under timing lock on a confirmed candidate, which is also the stamp that
+  // takes the strobe's own candidate
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_hold_q    <= 1'b0;
+      slaved_hold_q <= 1'b0;
+      locked_hold_q <= 1'b0;
+    end else if (refine_start) begin
       own_hold_q    <= slaved && confirmed;
       slaved_hold_q <= slaved;
       locked_hold_q <= slaved && confirmed && status_o.lock;
