@@ -79,11 +79,6 @@ module qf_st_refine
   logic [GridWidth-1:0] crossing_frac_q;
   logic signed [PositionWidth-1:0] coarse_pos_q;
   qf_time_t anchor_time_q;
-  // The distance from the raw crossing estimate to its nearest candidate is kept for the
-  // testbenches, which report how often that estimate alone would have chosen wrongly.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [GridWidth-1:0] delta_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [RefinedWidth-1:0] refined_q;
   logic signed [ProductWidth-1:0] scaled_q;
   logic signed [OffsetWidth-1:0] offset_q;
@@ -211,13 +206,6 @@ module qf_st_refine
   always_ff @(posedge clk_i) begin
     if (stage_q[0]) begin
       coarse_pos_q <= $signed({2'b00, crossing_frac_q}) - $signed({1'b0, coarse_q, UnitShift'(0)});
-    end
-  end
-
-  // Compare the estimate with its nearest candidate
-  always_ff @(posedge clk_i) begin
-    if (stage_q[1]) begin
-      delta_q <= $signed(grid_q - coarse_pos_q[GridWidth-1:0]);
     end
   end
 

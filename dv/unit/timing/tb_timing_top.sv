@@ -117,7 +117,7 @@ module tb_timing_top
 
   // Expose the distance between the crossing estimate and the chosen candidate
   assign coarse_valid_o = u_dut.u_refine.stage_q[3];
-  assign coarse_error_o = u_dut.u_refine.delta_q;
+  assign coarse_error_o = u_dut.u_refine.grid_q - u_dut.u_refine.coarse_pos_q[14:0];
 
   assign lat_front_end_o = LatFrontEnd;
   assign lat_carrier_o = LatCarrier;

@@ -129,7 +129,7 @@ module tb_timing_chain_top
 
   // Expose the distance between the shifted crossing estimate and the chosen candidate
   assign coarse_valid_o = u_timing.u_refine.stage_q[3];
-  assign coarse_error_o = u_timing.u_refine.delta_q;
+  assign coarse_error_o = u_timing.u_refine.grid_q - u_timing.u_refine.coarse_pos_q[14:0];
 
   // Expose the same distance for the averaged boundary phase that chooses the candidate
   assign average_valid_o = u_timing.u_refine.stage_q[9];
