@@ -73,26 +73,10 @@ module qf_fe_capture
     end
   end
 
-  // Accepted strobes keep the full multiplier schedule apart. The gap is counted in a register,
-  // because a long repetition costs the simulators one tracked state per cycle.
-  localparam int unsigned GapLimit = CyclesPerAdcSample - 1;
-  localparam int unsigned GapWidth = $clog2(GapLimit + 2);
-
-  logic [GapWidth-1:0] accept_gap_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      accept_gap_q <= GapWidth'(GapLimit + 1);
-    end else if (accept) begin
-      accept_gap_q <= GapWidth'(1);
-    end else if (accept_gap_q <= GapWidth'(GapLimit)) begin
-      accept_gap_q <= accept_gap_q + 1'b1;
-    end
-  end
-
+  // Accepted strobes keep the full multiplier schedule apart
   a_strobe_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept |-> accept_gap_q > GapWidth'(GapLimit));
+      accept |=> !accept [* CyclesPerAdcSample - 1]);
 
   a_accept_or_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) adc_strobe_i |-> accept ^ early);
