@@ -153,4 +153,19 @@ module qf_voter_compare (
   assign expect_equal_o = expect_equal_q;
   assign disagree_o = count_q;
 
+  // Clear only between passes, so that no word of the last pass lands after it
+  a_clear_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(clear_i && busy_o));
+
+  // Hold the members while a word is in the pipeline
+  a_member_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !busy_o || member_i == $past(member_i));
+
+  // A pass of one bank's words keeps each count within its width
+  for (genvar c = 0; c < NumChannels; c++) begin : g_count_check
+    a_count_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        count_q[c] <= CountWidth'(BankWords * WordWidth));
+  end
+
 endmodule
