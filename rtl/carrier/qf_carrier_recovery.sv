@@ -340,8 +340,7 @@ module qf_carrier_recovery #(
     $error("LatCarrier does not match the carrier recovery pipeline");
   end
 
-  // Carry the expected outputs and the sample gap in registers, because a long delay or
-  // repetition costs the simulators one tracked state per cycle.
+  // Track the expected outputs and the sample gap
   localparam int unsigned GapLimit = CyclesPerIqSample - 1;
   localparam int unsigned GapWidth = $clog2(GapLimit + 2);
 

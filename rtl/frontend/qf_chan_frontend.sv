@@ -128,8 +128,7 @@ module qf_chan_frontend
     status_o.ev_fault = early || window_fault;
   end
 
-  // Fixed latency, one output for every fourth sample. The expected outputs travel in a shift
-  // register, because a long delay costs the simulators one tracked state per cycle.
+  // Fixed latency, one output for every fourth sample
   localparam int unsigned ExpectDepth = LatFrontEnd - 1;
 
   logic [ExpectDepth-1:0] expect_q;

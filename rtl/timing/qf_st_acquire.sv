@@ -40,8 +40,6 @@ module qf_st_acquire
   localparam logic [AngleWidth-1:0] AgreeLimit = 16'h1000;
 
   // Quarter-wave table round(256 sin(2 pi m / 64)) for m = 0 to 16
-  // The tables are constant arrays, because line coverage counts nothing inside a case function
-  // that is folded into a lookup.
   localparam int unsigned SineEntries = 17;
   localparam logic signed [TableWidth-1:0] QuarterSine[SineEntries] = '{
       10'sd0,

@@ -178,11 +178,7 @@ module qf_st_phase
   end
 
   // Average the reference step over bits
-  // The carrier loop's reference wanders by a few degrees at 12 dB, and a single step or the
-  // slope inside the window would carry that into the estimate. The mean grows to 32 steps and
-  // starts again at each handover. Timing can hand over before carrier lock, so the mean can still
-  // hold part of the carrier loop's pull-in.
-  // The first step after reset has no previous anchor and is skipped.
+  // Take the mean, because a single step carries the wander of the loop's reference.
   assign step_error = $signed(ref_step_q - step_mean_q);
 
   always_comb begin

@@ -352,11 +352,7 @@ module qf_symbol_timing #(
   // where the carry of the sum then marks no boundary.
   assign phase_sum = {1'b0, phase_q} + {1'b0, advance_q};
 
-  // A handover shift of less than one sample moves the strobe by at most one sample, as the
-  // loop does. A larger shift moves the bit phase to the nearest boundary, and only a shift back
-  // across the last strobe drops the running bit, so no bit is lost or repeated. A later shift
-  // past the boundary strobes at once within the first sample, because the stamp takes only a
-  // two-sample coarse phase, and the loop or the next handover takes up the rest.
+  // Jump the bit phase on a handover shift of a sample or more
   assign shift_small = acquire_position < UnitWidth'(UnitsPerSample)
       || acquire_position > UnitWidth'(-UnitsPerSample);
 
@@ -449,11 +445,6 @@ module qf_symbol_timing #(
   end
 
   // Stamp the boundary that opens each bit
-  // The carrier phase is estimated from samples three to ten before the anchor, carried to the
-  // sample before it and smoothed across bits. The loop reference alone is kicked at every
-  // reversal by a detector that ignores amplitude, and the residual angle of clean samples
-  // removes that kick. One sample is exactly half a carrier period, so the candidate grid is
-  // unchanged modulo one sample.
   assign refine_start = step_q == StepSample && strobe_q;
 
   qf_st_phase u_phase (
