@@ -1,7 +1,5 @@
 // Strobe slaved to the carrier
 
-// Only the move and watch fields of the configuration are read here
-/* verilator lint_off UNUSEDSIGNAL */
 module qf_st_strobe
   import qf_pkg::*;
 #(
@@ -41,7 +39,6 @@ module qf_st_strobe
     output logic                         watch_o,
     output logic signed [ FreqWidth-1:0] rate_o
 );
-  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int unsigned UnitsPerSample = 16;
   localparam int unsigned GridWidth = 15;

@@ -1,8 +1,5 @@
 // Symbol timing
 
-// The channel gain and the top phase bit are not used here. The gain acts in the front end, and
-// the grid is taken modulo half a period.
-/* verilator lint_off UNUSEDSIGNAL */
 module qf_symbol_timing #(
     parameter type ref_t = qf_pkg::qf_ref_iq_t,
     parameter type bit_t = qf_pkg::qf_bit_t
@@ -18,7 +15,6 @@ module qf_symbol_timing #(
     output bit_t                  bit_o,
     output qf_pkg::qf_st_status_t status_o
 );
-  /* verilator lint_on UNUSEDSIGNAL */
 
   import qf_pkg::*;
 
