@@ -48,6 +48,7 @@ module qf_safety_monitor #(
   localparam int unsigned ChanFaultBits = FaultStamp + 1;
   localparam logic [FaultWidth-1:0] UsedBits = used_bits();
   localparam int unsigned RecTypeWidth = $bits(qf_rec_type_e);
+  localparam int unsigned GoodCountBits = $bits(cfg_i.leak_telegrams);
 
   qf_chan_mask_t                                      adc_q;
   qf_chan_mask_t                                      lock_q;
@@ -56,7 +57,7 @@ module qf_safety_monitor #(
   qf_chan_mask_t                                      stamp_q;
   qf_chan_mask_t                                      content_q;
   qf_chan_mask_t                                      good_q;
-  logic          [NumChannels-1:0][              7:0] good_count_q;
+  logic          [NumChannels-1:0][GoodCountBits-1:0] good_count_q;
   qf_chan_mask_t                                      selftest_pass_q;
   qf_chan_mask_t                                      selftest_fail_q;
   logic                                               selftest_passed_q;
@@ -236,7 +237,8 @@ module qf_safety_monitor #(
   // Step the leak of each channel on its own good telegrams, or on time when that is off
   always_comb begin
     for (int c = 0; c < NumChannels; c++) begin
-      good_leak[c] = good_q[c] && ({1'b0, good_count_q[c]} + 9'd1 >= {1'b0, cfg_i.leak_telegrams});
+      good_leak[c] = good_q[c] &&
+          ({1'b0, good_count_q[c]} + (GoodCountBits + 1)'(1) >= {1'b0, cfg_i.leak_telegrams});
       chan_leak[c] = (cfg_i.leak_telegrams != '0) ? good_leak[c] : leak;
     end
   end

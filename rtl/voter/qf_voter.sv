@@ -45,6 +45,8 @@ module qf_voter #(
   } vote_state_e;
 
   localparam int unsigned CountWidth = 16;
+  localparam int unsigned WindowWidth = $bits(cfg_i.window_cycles);
+  localparam int unsigned ToleranceWidth = $bits(cfg_i.join_tolerance);
   localparam int unsigned DisagreeWidth = 11;
   localparam int unsigned RecIndexWidth = 5;
   localparam int unsigned MetaWords = TelegramRecordWords - PayloadWords;
@@ -68,7 +70,7 @@ module qf_voter #(
   localparam int unsigned SyncErrorsWidth = 2;
 
   vote_state_e                                               state_q;
-  logic           [                 15:0]                    elapsed_q;
+  logic           [      WindowWidth-1:0]                    elapsed_q;
   qf_chan_mask_t                                             joined_q;
   qf_chan_mask_t                                             eligible_q;
   logic                                                      active_at_open_q;
@@ -179,8 +181,8 @@ module qf_voter #(
   end
 
   assign joined_next = joined_q | arrivals;
-  assign window_closed = (state_q == VoteIdle) ? (cfg_i.window_cycles <= 16'd1) :
-      ({1'b0, elapsed_q} + 17'd1 >= {1'b0, cfg_i.window_cycles});
+  assign window_closed = (state_q == VoteIdle) ? (cfg_i.window_cycles <= WindowWidth'(1)) :
+      ({1'b0, elapsed_q} + (WindowWidth + 1)'(1) >= {1'b0, cfg_i.window_cycles});
 
   // Centre of the joined stamps, later of the agreeing ones
   assign centre_mask = (state_q == VoteFuse) ? fuse_q : joined_q;
@@ -199,8 +201,10 @@ module qf_voter #(
   // Members lie within the join tolerance of the centre
   always_comb begin
     for (int c = 0; c < NumChannels; c++) begin
-      near_centre[c] = (above_q[c][TimeWidth-1:16] == '0 && above_q[c][15:0] <= cfg_i.join_tolerance) ||
-          (below_q[c][TimeWidth-1:16] == '0 && below_q[c][15:0] <= cfg_i.join_tolerance);
+      near_centre[c] = (above_q[c][TimeWidth-1:ToleranceWidth] == '0 &&
+          above_q[c][ToleranceWidth-1:0] <= cfg_i.join_tolerance) ||
+          (below_q[c][TimeWidth-1:ToleranceWidth] == '0 &&
+          below_q[c][ToleranceWidth-1:0] <= cfg_i.join_tolerance);
     end
   end
 
@@ -415,7 +419,7 @@ module qf_voter #(
             joined_q <= arrivals;
             eligible_q <= eligible;
             active_at_open_q <= selftest_active_i;
-            elapsed_q <= 16'd1;
+            elapsed_q <= WindowWidth'(1);
             if ((eligible & ~arrivals) == '0 || window_closed) begin
               state_q <= VoteCentre;
               centre_start_q <= 1'b1;
@@ -427,7 +431,7 @@ module qf_voter #(
 
         VoteCollect: begin
           joined_q  <= joined_next;
-          elapsed_q <= elapsed_q + 16'd1;
+          elapsed_q <= elapsed_q + WindowWidth'(1);
           if ((eligible & ~joined_next) == '0 || window_closed) begin
             state_q <= VoteCentre;
             centre_start_q <= 1'b1;
