@@ -79,11 +79,6 @@ module qf_st_refine
   logic [GridWidth-1:0] crossing_frac_q;
   logic signed [PositionWidth-1:0] coarse_pos_q;
   qf_time_t anchor_time_q;
-  // The distance from the raw crossing estimate to its nearest candidate is kept for the
-  // testbenches, which report how often that estimate alone would have chosen wrongly.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [GridWidth-1:0] delta_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [RefinedWidth-1:0] refined_q;
   logic signed [ProductWidth-1:0] scaled_q;
   logic signed [OffsetWidth-1:0] offset_q;
@@ -179,8 +174,6 @@ module qf_st_refine
       coarse_q <= coarse_i;
       index_q <= sample_index_i + SlotWidth'(crossing_whole);
       crossing_frac_q <= crossing_phase_q[GridWidth-1:0];
-      own_q <= own_i;
-      hold_q <= hold_i;
       {anchor_carry_q, anchor_time_q[StampLowWidth-1:0]} <= $signed(
           {2'b00, anchor_time_i[StampLowWidth-1:0]}
       ) + $signed(
@@ -198,17 +191,21 @@ module qf_st_refine
     end
   end
 
+  // Take the strobe's flags with each request
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_q  <= 1'b0;
+      hold_q <= 1'b0;
+    end else if (start_i) begin
+      own_q  <= own_i;
+      hold_q <= hold_i;
+    end
+  end
+
   // Shift the coarse estimate by the crossing offset
   always_ff @(posedge clk_i) begin
     if (stage_q[0]) begin
       coarse_pos_q <= $signed({2'b00, crossing_frac_q}) - $signed({1'b0, coarse_q, UnitShift'(0)});
-    end
-  end
-
-  // Compare the estimate with its nearest candidate
-  always_ff @(posedge clk_i) begin
-    if (stage_q[1]) begin
-      delta_q <= $signed(grid_q - coarse_pos_q[GridWidth-1:0]);
     end
   end
 

@@ -1,7 +1,5 @@
 // Strobe slaved to the carrier
 
-// Only the move and watch fields of the configuration are read here
-/* verilator lint_off UNUSEDSIGNAL */
 module qf_st_strobe
   import qf_pkg::*;
 #(
@@ -41,7 +39,6 @@ module qf_st_strobe
     output logic                         watch_o,
     output logic signed [ FreqWidth-1:0] rate_o
 );
-  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int unsigned UnitsPerSample = 16;
   localparam int unsigned GridWidth = 15;
@@ -617,17 +614,17 @@ module qf_st_strobe
   // strobe has already acted on the confirmation.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      watch_late_q <= '0;
+      watch_late_q  <= '0;
       watch_early_q <= '0;
-      watch_hit_q <= 1'b0;
+      watch_hit_q   <= 1'b0;
     end else if (restart_i || !confirmed_q) begin
-      watch_late_q <= '0;
+      watch_late_q  <= '0;
       watch_early_q <= '0;
-      watch_hit_q <= 1'b0;
+      watch_hit_q   <= 1'b0;
     end else if (step_i == StepSum && watch_take_q) begin
-      watch_late_q <= late_next_q[WatchWidth-1] ? '0 : late_next_q;
+      watch_late_q  <= late_next_q[WatchWidth-1] ? '0 : late_next_q;
       watch_early_q <= early_next_q[WatchWidth-1] ? '0 : early_next_q;
-      watch_hit_q <= late_next_q >= watch_limit_q || early_next_q >= watch_limit_q;
+      watch_hit_q   <= late_next_q >= watch_limit_q || early_next_q >= watch_limit_q;
     end
   end
 
@@ -705,6 +702,8 @@ module qf_st_strobe
 
   // The terms are taken at a strobe
   a_watch_take_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(watch_take_q) |-> step_i == StepGrid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      watch_take_q
+  ) |-> step_i == StepGrid);
 
 endmodule

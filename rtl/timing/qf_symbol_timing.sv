@@ -1,8 +1,5 @@
 // Symbol timing
 
-// The channel gain and the top phase bit are not used here. The gain acts in the front end, and
-// the grid is taken modulo half a period.
-/* verilator lint_off UNUSEDSIGNAL */
 module qf_symbol_timing #(
     parameter type ref_t = qf_pkg::qf_ref_iq_t,
     parameter type bit_t = qf_pkg::qf_bit_t
@@ -18,7 +15,6 @@ module qf_symbol_timing #(
     output bit_t                  bit_o,
     output qf_pkg::qf_st_status_t status_o
 );
-  /* verilator lint_on UNUSEDSIGNAL */
 
   import qf_pkg::*;
 
@@ -352,11 +348,7 @@ module qf_symbol_timing #(
   // where the carry of the sum then marks no boundary.
   assign phase_sum = {1'b0, phase_q} + {1'b0, advance_q};
 
-  // A handover shift of less than one sample moves the strobe by at most one sample, as the
-  // loop does. A larger shift moves the bit phase to the nearest boundary, and only a shift back
-  // across the last strobe drops the running bit, so no bit is lost or repeated. A later shift
-  // past the boundary strobes at once within the first sample, because the stamp takes only a
-  // two-sample coarse phase, and the loop or the next handover takes up the rest.
+  // Jump the bit phase on a handover shift of a sample or more
   assign shift_small = acquire_position < UnitWidth'(UnitsPerSample)
       || acquire_position > UnitWidth'(-UnitsPerSample);
 
@@ -449,11 +441,6 @@ module qf_symbol_timing #(
   end
 
   // Stamp the boundary that opens each bit
-  // The carrier phase is estimated from samples three to ten before the anchor, carried to the
-  // sample before it and smoothed across bits. The loop reference alone is kicked at every
-  // reversal by a detector that ignores amplitude, and the residual angle of clean samples
-  // removes that kick. One sample is exactly half a carrier period, so the candidate grid is
-  // unchanged modulo one sample.
   assign refine_start = step_q == StepSample && strobe_q;
 
   qf_st_phase u_phase (
@@ -478,13 +465,23 @@ module qf_symbol_timing #(
     end
   end
 
-  // Mark the stamp formed under timing lock on a confirmed candidate, which is also the stamp that
-  // takes the strobe's own candidate
+  // Hold the coarse phase, sample index and anchor time of the stamp
   always_ff @(posedge clk_i) begin
     if (refine_start) begin
       coarse_hold_q <= phase_q[PhaseFrac+:CoarseWidth];
       index_hold_q  <= sample_count_q;
       anchor_hold_q <= sample_time_q;
+    end
+  end
+
+  // Mark the stamp formed under timing lock on a confirmed candidate, which is also the stamp that
+  // takes the strobe's own candidate
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_hold_q    <= 1'b0;
+      slaved_hold_q <= 1'b0;
+      locked_hold_q <= 1'b0;
+    end else if (refine_start) begin
       own_hold_q    <= slaved && confirmed;
       slaved_hold_q <= slaved;
       locked_hold_q <= slaved && confirmed && status_o.lock;
