@@ -54,6 +54,10 @@ constexpr long kGapFewestBits = 16;
 constexpr long kGapMostBits = 160;
 constexpr double kReferenceSign = 1.0;
 
+// Crossing step threshold of the low-pass path, set from the command line. A block whose other
+// channels have a winding runs its low-pass channels with the winding's value.
+int lowpass_step_shift = 1;
+
 struct Passage {
   double offset_hz = 0.0;
   double start_ns = 20000.0;
@@ -65,7 +69,7 @@ struct Passage {
   int analog_delay = 57;
   int phase_delay = 57;
   int crossing_offset = 0;
-  int step_shift = 1;
+  int step_shift = lowpass_step_shift;
   double delay_ns = 57 * kTickNs;
   double bits = 200.0;
   double field_off_ns = -1.0;
@@ -380,6 +384,13 @@ class Chain {
   Observer* observer_ = nullptr;
 };
 
+// Name of the path in messages, empty for the low-pass path at its own step_shift
+std::string path_name(bool winding) {
+  if (winding) return " winding";
+  if (lowpass_step_shift == 1) return "";
+  return " step_shift " + std::to_string(lowpass_step_shift);
+}
+
 // Stamps while timing lock is asserted, from the given boundary on
 std::vector<double> locked_errors(const Outcome& outcome, long from_boundary) {
   std::vector<double> errors;
@@ -424,7 +435,8 @@ void test_clean(qf::Checker& checker, Chain& chain, int positions, bool winding)
 
 // Stamp jitter of every locked boundary at 12 dB and the largest offsets
 void test_noise(qf::Checker& checker, Chain& chain, long bits, bool winding) {
-  const char* path = winding ? " winding" : "";
+  std::string name = path_name(winding);
+  const char* path = name.c_str();
   for (double offset : {5000.0, -5000.0}) {
     Passage passage;
     passage.offset_hz = offset;
@@ -484,6 +496,7 @@ void test_lock(qf::Checker& checker, Chain& chain, int passages) {
   std::vector<double> sync_bits;
   std::vector<double> all_bits;
   int in_time = 0;
+  std::string path = path_name(false);
   for (int index = 0; index < passages; ++index) {
     Passage passage;
     passage.offset_hz = std::uniform_real_distribution<double>(-5000.0, 5000.0)(rng);
@@ -506,19 +519,21 @@ void test_lock(qf::Checker& checker, Chain& chain, int passages) {
                      passage.offset_hz, outcome.cr_lock_bit, outcome.st_lock_bit, outcome.sync_bit,
                      outcome.sync_correct ? "correct" : "missing or wrong");
   }
-  checker.progress("10 dB acquisition over %d passages, 95th percentile in bits: carrier lock %.1f, timing lock %.1f, "
-                   "sync %.1f, all three %.1f",
-                   passages, percentile(cr_bits, 0.95), percentile(st_bits, 0.95), percentile(sync_bits, 0.95),
-                   percentile(all_bits, 0.95));
+  checker.progress("10 dB%s acquisition over %d passages, 95th percentile in bits: carrier lock %.1f, timing lock "
+                   "%.1f, sync %.1f, all three %.1f",
+                   path.c_str(), passages, percentile(cr_bits, 0.95), percentile(st_bits, 0.95),
+                   percentile(sync_bits, 0.95), percentile(all_bits, 0.95));
 
   // Each channel of a passage must acquire, so the share of one channel is taken to the third power
   double share = static_cast<double>(in_time) / passages;
   double three_channel = share * share * share;
-  checker.progress("10 dB acquisition: %d of %d passages within %.0f bits (%.2f%%), three-channel equivalent %.1f%%",
-                   in_time, passages, kAcquisitionBits, 100.0 * share, 100.0 * three_channel);
+  checker.progress("10 dB%s acquisition: %d of %d passages within %.0f bits (%.2f%%), three-channel equivalent "
+                   "%.1f%%",
+                   path.c_str(), in_time, passages, kAcquisitionBits, 100.0 * share, 100.0 * three_channel);
   checker.check(three_channel >= kAcquisitionShare,
-                "10 dB acquisition: three-channel equivalent %.1f%% (%d of %d passages within %.0f bits), target %.0f%%",
-                100.0 * three_channel, in_time, passages, kAcquisitionBits, 100.0 * kAcquisitionShare);
+                "10 dB%s acquisition: three-channel equivalent %.1f%% (%d of %d passages within %.0f bits), target "
+                "%.0f%%",
+                path.c_str(), 100.0 * three_channel, in_time, passages, kAcquisitionBits, 100.0 * kAcquisitionShare);
 }
 
 // Lock losses, dropped or repeated bits and bit errors over long runs at 12 dB
@@ -535,6 +550,7 @@ void test_slip(qf::Checker& checker, Chain& chain, long bits, int runs, uint64_t
   double worst_average = 0.0;
   double worst_average_bit = 0.0;
   int worst_average_run = 0;
+  std::string path = path_name(false);
   for (int index = 0; index < runs; ++index) {
     Passage passage;
     double offsets[] = {273.0, -273.0, 5000.0, -5000.0};
@@ -596,14 +612,14 @@ void test_slip(qf::Checker& checker, Chain& chain, long bits, int runs, uint64_t
     total_errors += errors;
     total_decided += decided;
   }
-  checker.progress("12 dB over %d runs of %ld bits: %d lock losses, %d slips, bit error rate %.2e", runs, bits,
-                   total_falls, total_slips, total_decided ? double(total_errors) / total_decided : 0.0);
-  checker.progress("12 dB candidate choice over %ld locked stamps: %ld off by a candidate; averaged boundary phase "
-                   "rms %.2f, worst %.2f ticks against the 20-tick limit; single crossing estimate beyond 20 ticks "
-                   "%ld times",
-                   total_locked, total_far, rms(averaged), max_abs(averaged), coarse_far);
-  checker.progress("12 dB worst averaged boundary phase %+.2f ticks in run %d at bit %.1f", worst_average,
-                   worst_average_run, worst_average_bit);
+  checker.progress("12 dB%s over %d runs of %ld bits: %d lock losses, %d slips, bit error rate %.2e", path.c_str(),
+                   runs, bits, total_falls, total_slips, total_decided ? double(total_errors) / total_decided : 0.0);
+  checker.progress("12 dB%s candidate choice over %ld locked stamps: %ld off by a candidate; averaged boundary "
+                   "phase rms %.2f, worst %.2f ticks against the 20-tick limit; single crossing estimate beyond 20 "
+                   "ticks %ld times",
+                   path.c_str(), total_locked, total_far, rms(averaged), max_abs(averaged), coarse_far);
+  checker.progress("12 dB%s worst averaged boundary phase %+.2f ticks in run %d at bit %.1f", path.c_str(),
+                   worst_average, worst_average_run, worst_average_bit);
   checker.check(total_locked >= 20000, "only %ld locked stamps, at least 20,000 needed", total_locked);
 }
 
@@ -1235,6 +1251,13 @@ int main(int argc, char** argv) {
                 kLatBoundary);
   chain.set_trace(qf::plusarg(argc, argv, "trace", 0) != 0);
   chain.set_quality_trace(qf::plusarg(argc, argv, "quality", 0) != 0);
+
+  // Take the low-pass path's step_shift, which the winding cases read for the winding instead
+  if (test != "winding" && test != "winding_exact") {
+    lowpass_step_shift = static_cast<int>(qf::plusarg(argc, argv, "step_shift", 1));
+    if (lowpass_step_shift != 1)
+      checker.progress("%s: step_shift %d on the low-pass path", test.c_str(), lowpass_step_shift);
+  }
 
   if (test == "clean") {
     test_clean(checker, chain, static_cast<int>(qf::plusarg(argc, argv, "positions", 10)), false);
