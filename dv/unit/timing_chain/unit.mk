@@ -132,3 +132,19 @@ timing_chain_ramp_weak.minus3_ARGS := $(TIMING_CHAIN_RAMP_WEAK_ARGS) +offset_hz=
 # strobe, kept apart from the four parts of the case
 timing_chain_ramp_weak.fast_ARGS := +test=ramp +ebn0_centi_db=620 +ramps=10 +bits=7000 +offset_hz=-5000 +seed=3250 \
   +against_shortest=32 +against_longest=64 +along_shortest=64 +along_longest=96
+
+# The noise, slip, lock and hold cases on the low-pass path with step_shift 2, which a block whose
+# other channels have a winding must use. Each takes two minutes or more on the simulator, so they
+# run outside make test, on the harness of the chain tests and with the arguments of their twins.
+TIMING_CHAIN_STEP2_TESTS := $(addprefix timing_chain_,$(addsuffix _step2,noise slip lock hold))
+
+.PHONY: timing-chain-step2 $(addprefix unit-,$(TIMING_CHAIN_STEP2_TESTS))
+$(foreach t,$(TIMING_CHAIN_STEP2_TESTS),$(eval unit-$(t): $(BUILD)/$(SIM)/unit/timing_chain/tb ; \
+  @mkdir -p $(BUILD)/logs; echo "== unit $(t)"; \
+  $(BUILD)/$(SIM)/unit/timing_chain/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+  $$($(t:_step2=)_ARGS) +step_shift=2 2>&1 | tee $(BUILD)/logs/unit-$(t).log; test $$$${PIPESTATUS[0]} -eq 0))
+
+# Run the four and judge them all, so that one failing case does not hide the others
+timing-chain-step2: $(BUILD)/$(SIM)/unit/timing_chain/tb
+	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory $(addprefix unit-,$(TIMING_CHAIN_STEP2_TESTS))
+	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(addprefix unit-,$(TIMING_CHAIN_STEP2_TESTS))
