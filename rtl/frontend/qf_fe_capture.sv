@@ -73,12 +73,24 @@ module qf_fe_capture
     end
   end
 
-  // Accepted strobes keep the full multiplier schedule apart
-  a_strobe_spacing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      accept |=> !accept [* CyclesPerAdcSample - 1]);
-
   a_accept_or_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) adc_strobe_i |-> accept ^ early);
+
+`ifndef SYNTHESIS
+  // Accepted strobes keep the full multiplier schedule apart. The check keeps its own record of
+  // the last accepts, because a repeated sequence costs the simulators more on every cycle.
+  logic [CyclesPerAdcSample-2:0] accept_history_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_history_q <= '0;
+    end else begin
+      accept_history_q <= {accept_history_q[CyclesPerAdcSample-3:0], accept};
+    end
+  end
+
+  a_strobe_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !(|accept_history_q));
+`endif
 
 endmodule
