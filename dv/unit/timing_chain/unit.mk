@@ -111,11 +111,7 @@ TIMING_CHAIN_RAMP_RELEASE := $(addprefix timing_chain_ramp.,plus1 minus1) \
   $(addprefix timing_chain_ramp_weak.,plus1 plus2 plus3 minus1 minus2 minus3)
 UNIT_TESTS += $(filter-out $(TIMING_CHAIN_RAMP_RELEASE),$(TIMING_CHAIN_RAMP_TESTS))
 RELEASE_UNIT_TESTS += $(TIMING_CHAIN_RAMP_RELEASE)
-$(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_TOP := tb_timing_chain_top))
 $(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_BIN := timing_chain))
-$(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_FLIST := dv/unit/timing_chain/timing_chain.f))
-$(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_CPP := dv/unit/timing_chain/tb_timing_chain.cpp dv/model/stim/stim.cpp))
-$(foreach t,$(TIMING_CHAIN_RAMP_TESTS),$(eval $(t)_DEPS := dv/model/stim/stim.h))
 
 TIMING_CHAIN_RAMP_ARGS := +test=ramp +ebn0_centi_db=1200 +ramps=26 +bits=12000
 TIMING_CHAIN_RAMP_WEAK_ARGS := +test=ramp +ebn0_centi_db=620 +ramps=14 +bits=12000
@@ -139,16 +135,8 @@ timing_chain_ramp_weak.fast_ARGS := +test=ramp +ebn0_centi_db=620 +ramps=10 +bit
 
 # The noise, slip, lock and hold cases on the low-pass path with step_shift 2, which a block whose
 # other channels have a winding must use. Each takes two minutes or more on the simulator, so they
-# run outside make test, on the harness of the chain tests and with the arguments of their twins.
+# run in the release runs, on the harness of the chain tests with the arguments of their twins.
 TIMING_CHAIN_STEP2_TESTS := $(addprefix timing_chain_,$(addsuffix _step2,noise slip lock hold))
-
-.PHONY: timing-chain-step2 $(addprefix unit-,$(TIMING_CHAIN_STEP2_TESTS))
-$(foreach t,$(TIMING_CHAIN_STEP2_TESTS),$(eval unit-$(t): $(BUILD)/$(SIM)/unit/timing_chain/tb ; \
-  @mkdir -p $(BUILD)/logs; echo "== unit $(t)"; \
-  $(BUILD)/$(SIM)/unit/timing_chain/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) \
-  $$($(t:_step2=)_ARGS) +step_shift=2 2>&1 | tee $(BUILD)/logs/unit-$(t).log; test $$$${PIPESTATUS[0]} -eq 0))
-
-# Run the four and judge them all, so that one failing case does not hide the others
-timing-chain-step2: $(BUILD)/$(SIM)/unit/timing_chain/tb
-	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory $(addprefix unit-,$(TIMING_CHAIN_STEP2_TESTS))
-	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(addprefix unit-,$(TIMING_CHAIN_STEP2_TESTS))
+RELEASE_UNIT_TESTS += $(TIMING_CHAIN_STEP2_TESTS)
+$(foreach t,$(TIMING_CHAIN_STEP2_TESTS),$(eval $(t)_BIN := timing_chain))
+$(foreach t,$(TIMING_CHAIN_STEP2_TESTS),$(eval $(t)_ARGS = $$($(t:_step2=)_ARGS) +step_shift=2))
