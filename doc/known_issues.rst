@@ -121,7 +121,7 @@ Weaknesses
    * - Symbol timing
      - The quality window's lock decision reads the acquisition's agreement 35 cycles after the window's last sample, so with samples 18 to 20 cycles apart, which the unit accepts, it reads the estimate of the next sample instead of the last one. In the block the samples are 40 cycles apart, where the read is right. The locked flag of a bit is taken at the same point, so with samples up to 35 cycles apart a withdrawal at the next sample can also clear the flag of the bit before it. At these spacings only the moment at which lock is declared and the mark of such a bit can change, never toward a wrong mark, so it is neither data corruption nor a hang.
    * - Symbol timing
-     - ``step_shift`` is one field for all three channels, and a pure-delay path with ``step_shift`` 2 was not measured at 12 dB. This is a gap in the measurements and not a known fault.
+     - ``step_shift`` is one field for all three channels, so a block whose other channels have a winding runs its low-pass channels with ``step_shift`` 2. On the low-pass path with ``step_shift`` 2 the noise and slip cases at 12 dB and the lock case at 10 dB give the figures of ``step_shift`` 1 (``unit-timing_chain_noise_step2``, ``_slip_step2`` and ``_lock_step2`` in ``make release-tests``), while at 6.2 dB and +5 kHz timing lock came at bit 2,483 instead of 245 (``unit-timing_chain_hold_step2``, one seed), with the bit error rate still within the target. The chain's low-pass path is a pure delay of 57 ticks, so the 11 MHz Butterworth with ``step_shift`` 2 was not measured. A later lock costs only the copies sent before it, which fail their CRC, so this is neither data corruption nor a hang.
    * - Symbol timing
      - After a displacement of the slaved strobe by one candidate (a slow cycle slip of the carrier loop, a carrier ramp that the loop tracks, a wrong move or a fault), bits stay marked locked with their stamps a candidate off until the watch withdraws the confirmation. In the model that took a median of about 33 bits and at most 126 bits at 6.2 dB and 181 bits through the Q = 4 winding (91 reversals), within the stated bound of 128 reversals on air (``make timing-strobe-study``). Over a run of zeros no reversal reaches the watch, so such a run lasts until the data reverses again. The framer's hold of the sync stamp's mark spans the same 128 reversals, so none of these stamps is held, and the voter fuses and trusts held stamps only. A record can therefore carry such a stamp only as a pre-lock member, so this is neither data corruption nor a hang.
    * - Symbol timing
