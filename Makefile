@@ -87,34 +87,41 @@ $(foreach u,$(ALL_UNIT_TESTS),$(eval $(call unit_rules,$(u))))
 test-units: $(addprefix unit-,$(UNIT_TESTS))
 
 # Top-level tests: dv/top/top.mk sets TOP_CPP, TOP_TESTS and NAME_ARGS for each test.
-# Within make test they count line, branch and cover-point coverage as they run, so that the
-# coverage step reads their counters instead of running them again. Single tests and target runs
-# use a build without counters in its own folder (TOP_COVERAGE=0).
+# The harness is built twice, with coverage counters and without, each in its own folder. A test
+# named in COUNTED_TOP_TESTS runs on the counted build and writes its counters for the coverage
+# step. Make test counts the tests of COV_TOP_TESTS, and TOP_COVERAGE=1 counts every test.
 TOP_COVERAGE ?= 0
-top_counted := $(filter 1,$(TOP_COVERAGE))
-TOP_BUILD := $(BUILD)/$(TOP_SIM)$(if $(top_counted),-counted)
-TOP_COV_FLAGS = $(if $(top_counted),$(COV_FLAGS) $(COV_RUNTIME_FLAGS))
-TOP_COV_SOURCES = $(if $(top_counted),$(COV_DUMP) $(COV_POINTS) $(TOP_BUILD)/top/coverage_bind.sv)
-top_cov_file = $(if $(top_counted),+verilator+coverage+file+$(COV_DIR)/run/top-$(1)/coverage.dat)
+COUNTED_TOP_TESTS ?= $(if $(filter 1,$(TOP_COVERAGE)),$(TOP_TESTS) $(TARGET_TESTS) $(RELEASE_TOP_TESTS))
+top_counted = $(filter $(1),$(COUNTED_TOP_TESTS))
+TOP_PLAIN_BUILD := $(BUILD)/$(TOP_SIM)
+TOP_COUNTED_BUILD := $(BUILD)/$(TOP_SIM)-counted
+top_tb = $(if $(call top_counted,$(1)),$(TOP_COUNTED_BUILD),$(TOP_PLAIN_BUILD))/top/tb
+top_cov_file = $(if $(call top_counted,$(1)),+verilator+coverage+file+$(COV_DIR)/run/top-$(1)/coverage.dat)
 
-$(TOP_BUILD)/top/tb: $(TOP_CPP) $(RTL_SOURCES) $(wildcard dv/common/*.h dv/top/*/*.h dv/model/*/*.h) \
-  $(if $(top_counted),$(COV_DEPS) $(COV_RUNTIME))
-	@mkdir -p $(TOP_BUILD)/top
-	$(if $(top_counted),@echo "bind qf_top qf_coverage_dump u_coverage_dump ();" > $(TOP_BUILD)/top/coverage_bind.sv)
+define top_build_rules
+$(1)/top/tb: $(TOP_CPP) $(RTL_SOURCES) $(wildcard dv/common/*.h dv/top/*/*.h dv/model/*/*.h) \
+  $(if $(2),$(COV_DEPS) $(COV_RUNTIME))
+	@mkdir -p $(1)/top
+	$(if $(2),@echo "bind qf_top qf_coverage_dump u_coverage_dump ();" > $(1)/top/coverage_bind.sv)
 	$(TOP_VERILATE) $(VERILATE_FLAGS) $(if $(filter verilator,$(TOP_VERILATE)),$(VERILATOR_SPEED_FLAGS)) \
-	  $(TOP_COV_FLAGS) -CFLAGS "-I$(abspath dv/top) -I$(abspath dv/model)" \
-	  --top-module qf_top -f $(SIM_FLIST) $(TOP_COV_SOURCES) $(abspath $(TOP_CPP)) --Mdir $(TOP_BUILD)/top -o tb \
-	  > $(TOP_BUILD)/top/build.log 2>&1 || { tail -40 $(TOP_BUILD)/top/build.log; exit 1; }
+	  $(if $(2),$(COV_FLAGS) $(COV_RUNTIME_FLAGS)) -CFLAGS "-I$(abspath dv/top) -I$(abspath dv/model)" \
+	  --top-module qf_top -f $(SIM_FLIST) $(if $(2),$(COV_DUMP) $(COV_POINTS) $(1)/top/coverage_bind.sv) \
+	  $(abspath $(TOP_CPP)) --Mdir $(1)/top -o tb > $(1)/top/build.log 2>&1 || { tail -40 $(1)/top/build.log; exit 1; }
+endef
+$(eval $(call top_build_rules,$(TOP_PLAIN_BUILD),))
+$(eval $(call top_build_rules,$(TOP_COUNTED_BUILD),counted))
 
-build-top: $(TOP_BUILD)/top/tb
+.PHONY: build-top build-top-counted
+build-top: $(TOP_PLAIN_BUILD)/top/tb
+build-top-counted: $(TOP_COUNTED_BUILD)/top/tb
 
 define top_rules
 .PHONY: top-$(1)
-top-$(1): $(TOP_BUILD)/top/tb
-	@mkdir -p $(BUILD)/logs $(if $(top_counted),$(COV_DIR)/run/top-$(1))
+top-$(1): $(call top_tb,$(1))
+	@mkdir -p $(BUILD)/logs $(if $(call top_counted,$(1)),$(COV_DIR)/run/top-$(1))
 	@echo "== top $(1)"
 	@start=$$$$(date +%s); \
-	  $(TOP_BUILD)/top/tb +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$$(firstword $$(subst ., ,$(1))) $$($(1)_ARGS) \
+	  $(call top_tb,$(1)) +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$$(firstword $$(subst ., ,$(1))) $$($(1)_ARGS) \
 	  $(call top_cov_file,$(1)) 2>&1 | tee $(BUILD)/logs/top-$(1).log; status=$$$${PIPESTATUS[0]}; \
 	  echo "$$$$(($$$$(date +%s) - start)) top-$(1)" >> $(TEST_TIMES); test $$$$status -eq 0
 endef
@@ -122,18 +129,19 @@ $(foreach t,$(TOP_TESTS) $(TARGET_TESTS) $(RELEASE_TOP_TESTS),$(eval $(call top_
 
 test-top: $(addprefix top-,$(TOP_TESTS))
 
-# Run every test with its coverage counters, then judge the suite from the closing lines of the
-# logs. The top-level build and the longest tests go first, so that they do not finish last. The
-# order is that of their times with counters, longest first, down to about two and a half minutes.
-LONG_TOP_TESTS := monitor_edges cover_sources_together stamp_compare.minus0 stamp_compare.plus0 \
-  stamp_compare_pair.plus stamp_compare_masked.plus monitor_stall selftest_real_abort flow_overflow selftest_abort \
-  selftest_reset selftest_clean monitor_noise
+# Run every test once, then judge the suite from the closing lines of the logs. Unit tests and the
+# top-level tests of COV_TOP_TESTS run with their coverage counters, so that the coverage step reads
+# them instead of running the tests again. Both top-level builds start first, then the longest
+# tests, in the order of their times on the build they use, down to about a minute and a half.
+LONG_TOP_TESTS := monitor_edges cover_sources_together flow_overflow stamp_compare.minus0 stamp_compare.plus0 \
+  stamp_compare_pair.plus stamp_compare_masked.plus monitor_stall selftest_real_abort selftest_abort \
+  cover_one_profile flow_stopped flow_false_sync selftest_reset selftest_clean monitor_noise
 ALL_TEST_TARGETS := $(addprefix top-,$(filter $(TOP_TESTS),$(LONG_TOP_TESTS)) \
   $(filter-out $(LONG_TOP_TESTS),$(TOP_TESTS))) $(addprefix unit-,$(UNIT_TESTS))
 test:
 	@rm -rf $(BUILD)/logs $(COV_DIR)/run
-	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory TOP_COVERAGE=1 UNIT_COVERAGE=1 \
-	  $(ALL_TEST_TARGETS)
+	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory UNIT_COVERAGE=1 \
+	  'COUNTED_TOP_TESTS=$(COV_TOP_TESTS)' $(TOP_COUNTED_BUILD)/top/tb $(TOP_PLAIN_BUILD)/top/tb $(ALL_TEST_TARGETS)
 	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(ALL_TEST_TARGETS); status=$$?; \
 	  $(call longest_tests,$(TEST_TIMES)); exit $$status
 

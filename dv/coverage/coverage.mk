@@ -41,11 +41,20 @@ $(COV_DIR)/unit/$(1)/tb: $$($(2)_CPP) $$($(2)_FLIST) $(RTL_SOURCES) $(wildcard d
 endef
 $(foreach b,$(UNIT_BINS),$(eval $(call cov_bin_rules,$(b),$(call bin_owner,$(b)))))
 
-COV_RUNS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(TOP_TESTS))
+# Top-level tests that count coverage in make test. The counters make a top-level run about 60%
+# slower, so only this set runs with them and every other top-level test runs on the plain build.
+# Together with the unit tests it hits every cover point and leaves line and branch coverage within
+# a fraction of a point of the whole suite. Revise it when a test or a cover point is added.
+COV_TOP_TESTS := cover_irq_clear cover_one_profile cover_outlier.delay cover_sources_together cover_stuck_bit \
+  flow_false_sync flow_faults.4 flow_overflow flow_pps.jump flow_pps.missing flow_stopped regs_access regs_shadow \
+  selftest_interval selftest_offset.plus selftest_passage_wait selftest_request_during stamp_truth_ramp.minus \
+  stamp_truth_weak.minus1
+
+COV_RUNS := $(addprefix unit-,$(UNIT_TESTS)) $(addprefix top-,$(COV_TOP_TESTS))
 
 .PHONY: coverage coverage-report
 
-# Merge every run, unit and top level; a run without counters fails the report
+# Merge the counted runs, unit and top level. A run without counters fails the report.
 coverage-report:
 	@mkdir -p $(BUILD)/logs
 	@python3 dv/coverage/coverage_report.py --runs $(COV_DIR)/run --logs $(BUILD)/logs \
