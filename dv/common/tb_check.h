@@ -5,13 +5,18 @@
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <string>
 
 namespace qf {
 
 class Checker {
  public:
-  explicit Checker(const char* name) : name_(name) {}
+  // Planted-fault runs set QF_STOP_ON_FAIL=1, because one failed check settles their verdict
+  explicit Checker(const char* name) : name_(name) {
+    const char* stop = std::getenv("QF_STOP_ON_FAIL");
+    stop_on_fail_ = stop != nullptr && std::string(stop) == "1";
+  }
 
   // Record one named check. Format the message only for a printed failure, because some tests
   // make millions of passing checks.
@@ -29,6 +34,7 @@ class Checker {
       va_end(args);
       std::printf("[%s] FAIL: %s\n", name_.c_str(), text);
     }
+    if (stop_on_fail_) stop();
     return false;
   }
 
@@ -56,10 +62,20 @@ class Checker {
   uint64_t failed() const { return failed_; }
 
  private:
+  // End the process at once. Static destructors and the model's final blocks are skipped on
+  // purpose, because the check may fail inside a model evaluation.
+  [[noreturn]] void stop() const {
+    std::printf("[%s] stopping at the first failed check\n", name_.c_str());
+    finish();
+    std::fflush(stderr);
+    std::_Exit(1);
+  }
+
   static constexpr uint64_t kMaxPrinted = 40;
   std::string name_;
   uint64_t passed_ = 0;
   uint64_t failed_ = 0;
+  bool stop_on_fail_ = false;
 };
 
 // Read a +name=value plusarg, or return the fallback
