@@ -67,9 +67,11 @@ def listed_failures(path):
 
 def run_make(work, target, timeout):
     """Run one make target in the copy and return its status, output tail and processor seconds."""
+    # End each test at its first failed check, which is all a kill needs
+    environment = dict(os.environ, QF_STOP_ON_FAIL="1")
     with tempfile.TemporaryFile(mode="w+") as output:
         process = subprocess.Popen(["make", "-C", str(work), "BUILD=build", "JOBS=2", target], stdout=output,
-                                   stderr=subprocess.STDOUT, text=True, start_new_session=True)
+                                   stderr=subprocess.STDOUT, text=True, start_new_session=True, env=environment)
         # Stop the whole session at the time-out, so that no simulator is left running
         deadline = time.monotonic() + timeout
         while True:
