@@ -134,7 +134,7 @@ test-top: $(addprefix top-,$(TOP_TESTS))
 # them instead of running the tests again. Both top-level builds start first, then the longest
 # tests, in the order of their times on the build they use, down to about a minute and a half.
 LONG_TOP_TESTS := monitor_edges cover_sources_together flow_overflow stamp_compare.minus0 stamp_compare.plus0 \
-  stamp_compare_pair.plus stamp_compare_masked.plus monitor_stall selftest_real_abort selftest_abort \
+  monitor_stall selftest_real_abort selftest_abort \
   cover_one_profile flow_stopped flow_false_sync selftest_reset selftest_clean monitor_noise
 ALL_TEST_TARGETS := $(addprefix top-,$(filter $(TOP_TESTS),$(LONG_TOP_TESTS)) \
   $(filter-out $(LONG_TOP_TESTS),$(TOP_TESTS))) $(addprefix unit-,$(UNIT_TESTS))
