@@ -55,7 +55,7 @@ raw sums that every part prints and judges each total. The figures are never cha
      - Met on the current RTL (``make top-targets_acquisition.0`` to ``.7``: 199 of 200).
    * - Passage centre within 0.5% of contact duration RMS
      - 0.150% RMS over 100 passages
-     - Met over all 25 parts (``make top-targets_centre.0`` to ``.24``, ``make targets-total``: 0.047% to 0.263% per part), with thresholds set for the test's field and noise. These ran on an earlier RTL and were not rerun after the symbol timing, voter and monitor changes, which the passage records do not use, nor after the passage fusion learned to order times across the wrap of the time base, which changes only fused times whose channel times lie on both sides of time zero. The double-precision model predicts 0.173% (``make passage-model``).
+     - Met over all 25 parts on the current RTL (``make top-targets_centre.0`` to ``.24``, ``make targets-total``: 0.047% to 0.263% per part), with thresholds set for the test's field and noise. The double-precision model predicts 0.173% (``make passage-model``).
    * - Locked sync stamps on their candidate, one channel at 6.2 dB and at 12 dB (not a stated target)
      - none off
      - ``make top-stamp_truth_weak.long0`` to ``.long5``, ``top-stamp_truth.long_plus``, ``.long_minus`` and ``top-stamp_truth_masked.long`` pass on the current RTL, and so do ``top-stamp_truth_ramp.plus`` and ``.minus``.

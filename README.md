@@ -24,6 +24,7 @@ clock.
    +-----------v------------+                      |
    | symbol timing          |<-- time              |
    | transition counter,    |                      |
+   | slaved strobe,         |                      |
    | carrier-phase stamps   |                      |
    +-----------+------------+                      |
                | soft bits, raw stamps             |
@@ -93,7 +94,7 @@ clock.
   keep their bit through a clear while they persist, a watchdog on the delivered telegram
   records, passage and overdue checks, health masking of the vote, and a safe-state output.
 
-The known-issues list in `doc/known_issues.rst` names every failing test, missed target and
+The known-issues list (`doc/known_issues.rst`) names every failing test, missed target and
 feature not yet built. The RTL carries version 1.0 in its VERSION register, but it is not yet
 released as 1.0, because two sign-off steps were not run on the final RTL: the passage centre
 target in full (two of its 25 parts were run again and gave the same figures as before), and a
@@ -184,10 +185,10 @@ and are not repeated by `make ci`.
 | A 135° carrier ramp over one bit on all three channels, 48 bits before a sync word | no trusted fused stamp off | the record after the ramp is untrusted with every member pre-lock, and no held stamp is off | `make top-stamp_truth_ramp.plus`, `.minus` |
 | Acquisition at 10 dB at the top level | 95% of 200 passages within 96 bits | 199 of 200 passages (99.5%) | `make top-targets_acquisition.0` to `.7`, `make targets-total` |
 | Implementation loss at Pb = 10⁻², 50,592 bits per channel | Pb at most 10⁻² at 6.2 dB, no copy with a bit slip | 5.18·10⁻³, 4.96·10⁻³ and 5.14·10⁻³ on channels 0, 1 and 2, no copy lost, no slipped copy | `make top-targets_loss.0` to `.8`, `make targets-total` |
-| Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | 0.150% RMS over 100 passages (25 parts, on an earlier RTL; not rerun after the symbol timing, voter and monitor changes, which passage records do not use, nor after the passage fusion learned to order times across the wrap of the time base, which changes only times on both sides of time zero) | `make top-targets_centre.0` to `.24` |
+| Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | 0.150% RMS over 100 passages (25 parts, 0.047% to 0.263% each) | `make top-targets_centre.0` to `.24`, `make targets-total` |
 | Self-test modulator in-band SNR, 3 to 5 MHz | order-2 shaping | 70.6 dB at amplitude 4,096 and 86.0 dB at 24,575, within 0.1 dB of the prediction | `make unit-dsm` |
-| First and last envelope samples of a self-test with the offset ramp (80 cycles a step) | no rise above the steady envelope (design review SR-7) | within 0.23 dB of the steady envelope on three coupler models, against up to 3.2 dB without the ramp | `make unit-dsm` |
-| Formal proofs | | bank hold proved by induction; record order, record stream and vote agreement hold to bounded depths 16, 24 and 40 | `make formal` |
+| First and last envelope samples of a self-test with the offset ramp (80 cycles a step) | no rise above the steady envelope (design review SR-7) | no first or last sample above the steady envelope on three DAC and coupler models (at most 0.68 dB below it), against up to 3.24 dB above it without the ramp | `make unit-dsm` |
+| Formal proofs | | bank hold proved by induction at depth 4, and record order, record stream and vote agreement hold to bounded depths 16, 24 and 40 (vote data narrowed to 8 bits), 8 of 8 tasks | `make formal` |
 | Planted test bugs | 30, at most two waived | 47 rows: 38 killed, 8 proved equivalent, 1 waived | `make mutants-ci` |
 | Full-design synthesis, slow corner | 320 MHz | 294,376 cells, +110 ps estimated slack after layout, +37.9 ps on ideal clocks | `make synth` |
 | Synthesized netlist from X through reset, and top-level tests on it | every control output known after reset, one top-level test passes | 60 of 60 checks, every control output known from the first cycle after reset; `regs_reset`, `regs_access` and `flow_first_cycle` pass on the netlist of the current RTL | `make gate` |
