@@ -24,13 +24,17 @@ Running the plan
      - What it runs
    * - ``make test``
      - Every top-level and unit test once, ``JOBS`` at a time, with the longest top-level tests
-       first. The top-level tests run on a Verilator build with line, branch and cover-point
-       counters. Each unit test runs on its harness built by Verilator with the same counters, so
-       that one run gives both its verdict and its coverage. The suite is judged from the closing
-       line of each log against the failing tests of the known-issues list
+       first. The top-level tests of ``COV_TOP_TESTS`` (``dv/coverage/coverage.mk``) run on a
+       Verilator build with line, branch and cover-point counters, and the others on the same build
+       without counters, which runs them about 1.6 times as fast. Each unit test runs on its harness
+       built by Verilator with the same counters, so that one run gives both its verdict and its
+       coverage. The suite is judged from the closing line of each log against the failing tests of
+       the known-issues list, and the ten longest tests and ``build/logs/times.txt`` give the time
+       of each
    * - ``make coverage-report``
-     - Merges the counters that ``make test`` left, one file for each unit and top-level run, and
-       reports lines and branches per RTL file and the hits of every cover point
+     - Merges the counters that ``make test`` left, one file for each unit test and each top-level
+       test of ``COV_TOP_TESTS``, and reports lines and branches per RTL file and the hits of every
+       cover point
    * - ``make coverage``
      - ``make test``, then ``make coverage-report``
    * - ``make mutants``
@@ -42,7 +46,11 @@ Running the plan
    * - ``make formal``
      - Every task of every proof in ``formal/``, ``JOBS`` tasks side by side (see Proofs below)
    * - ``make targets``
-     - The target measurements, split into parallel parts (see Targets below)
+     - The release runs, then the target measurements, split into parallel parts (see Targets
+       below)
+   * - ``make release-tests``
+     - The release runs alone: the longer parts of the stamp comparison and chain ramp scenes, and
+       the chain cases with ``step_shift`` 2, which run before a release and not on every landing
    * - ``make gate``
      - Synthesis of ``qf_top``, then the netlist from X through reset and three short top-level
        tests on the netlist (a release step, not part of ``make ci``, see Gate-level checks)
@@ -64,7 +72,9 @@ The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs, each a one-line
 A row with an equivalence proof in ``dv/mutants/equivalence`` is settled by that proof and runs no
 test. Every other row is planted in its own copy of the committed tree, and the tests of the row
 are tried in the table's order, the cheapest first, until one fails. Each test is built in the
-copy when it is reached, so a row that is killed early builds nothing else.
+copy when it is reached, so a row that is killed early builds nothing else. Every test of a row
+runs with ``QF_STOP_ON_FAIL=1``, so that it ends at its first failed check, which is enough for a
+kill. You can set the variable on any test run.
 
 A row passes when a test fails on the copy, a stop by the testbench's cycle watchdog included, or
 when its proof passes. A build error, a planted line that is no longer found, a failed proof, and
@@ -178,7 +188,13 @@ Unit tests
        stamp off, or with no ramp under way. The mark must return on its candidate after each
        ramp, and no bit may be lost or repeated while locked and slaved. ``.fast`` takes faster
        ramps at 6.2 dB, which drop carrier lock under a confirmed strobe. The delay of the clear,
-       the clears made by the watch and the false clears are reported and not judged
+       the clears made by the watch and the false clears are reported and not judged. The parts
+       ``.plus1``, ``.minus1`` and the weak ``.plus1`` to ``.plus3`` and ``.minus1`` to ``.minus3``
+       run in ``make release-tests``
+   * - ``unit-timing_chain_noise_step2``, ``_slip_step2``, ``_lock_step2``, ``_hold_step2``
+     - The noise, slip, lock and hold cases of the chain on the low-pass path with ``step_shift`` 2,
+       as a block whose other channels have a winding runs it, with the checks and limits of their
+       twins (in ``make release-tests``)
    * - ``unit-timing_reset``, ``unit-timing_reset_offset``
      - Resets in mid-traffic, and stamps under a carrier reference that jitters as the carrier
        loop records it at 12 dB (``dv/tests/cases/timing_reference_jitter.txt``, written by
@@ -319,7 +335,8 @@ invariants listed further below.
        lies a candidate off, no trusted fused stamp lies 20 ticks or more off, the trusted fused
        stamps stay within 25 ns RMS, each record's ``stamp_apart`` and untrusted flag follow from
        its own stamps, MON_STAMP_LEVEL and FaultStamp (with ``stamp_limit`` 1) follow the monitor
-       model after every record, and VOTE_STAMP_COUNT equals the record sums
+       model after every record, and VOTE_STAMP_COUNT equals the record sums. ``.plus1``,
+       ``.minus1`` and the masked and paired scenes below run in ``make release-tests``
    * - ``top-stamp_compare_masked.plus``, ``.minus``
      - The same with channel 2 or 1 disabled, so that two channels decide
    * - ``top-stamp_compare_pair.plus``, ``.minus``
@@ -535,7 +552,7 @@ results belong in the README, and a missed target goes into the known-issues lis
      - 20 telegrams at ±5 kHz with phase noise, and at -5 kHz with channel 1 disabled
      - ``top-stamp_truth.long_plus``, ``.long_minus``, ``top-stamp_truth_masked.long``
    * - 90 % of RTL lines and branches, and every cover point below
-     - Every unit and top-level test
+     - Every unit test and the top-level tests of ``COV_TOP_TESTS``
      - ``make coverage``
 
 The target parts are not part of ``make coverage``, so their lines and cover points do not count
