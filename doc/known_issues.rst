@@ -24,6 +24,11 @@ Targets
 The stated targets are measured at the top level by ``make targets``, which is not part of the
 per-landing suite because it needs about 10⁹ simulated cycles. ``make targets-total`` adds the
 raw sums that every part prints and judges each total. The figures are never changed.
+The parts ran on the RTL before the fixes of the release review, which reset six flags of symbol
+timing and the framer and changed only comments, sizes and simulation checks elsewhere. Seven
+parts run again on the current RTL (``top-targets_stamp.0``, ``_stamp_exact.0``,
+``_stamp_winding.1``, ``_slip.0``, ``_loss.0``, ``_acquisition.0`` and ``_centre.3``) printed
+the same raw sums, digit for digit, as on the earlier RTL. The other parts were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -71,7 +76,10 @@ first cycle after reset. M15, which forms the crossing loop's counted flag from 
 sample's crossing error, survived every stamp test, because a slaved strobe no longer uses the
 crossing loop, and ``unit-timing_preslave`` now kills it. Rows M43 to M51 were drawn from the
 lines of the stamp comparison, the stamp count, the hold of the locked mark and the watch, and
-M48 is proved equivalent, because its loop only adds a write past the last group.
+M48 is proved equivalent, because its loop only adds a write past the last group. An edit above
+the line of M09 had moved it, so that the copy of its text nearest the recorded line was another
+reset, and the row now points at the interrupt reset it was drawn on again (killed by
+``unit-apb_regs``). The line of M50 was reformatted, and its text in the table follows.
 
 Cover points
 ------------

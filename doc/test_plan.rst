@@ -809,8 +809,9 @@ They are counted in the same list, from the ``unit-formal_props`` runs.
 Results
 -------
 
-The figures below were measured by the coverage step of ``make ci`` (seed 1) over every unit and
-top-level test of the suite (174 runs, all passing).
+The figures below were measured by the coverage step of ``make ci`` (seed 1) over the counted runs
+of the suite, every unit test and the top-level tests of ``COV_TOP_TESTS`` (72 runs), in a run of
+all 168 tests, all passing.
 
 .. list-table::
    :header-rows: 1
@@ -819,10 +820,10 @@ top-level test of the suite (174 runs, all passing).
      - Result
      - Target
    * - RTL lines
-     - 1,347 of 1,370 (98.3 %)
+     - 1,349 of 1,372 (98.3 %)
      - 90 %
    * - RTL branches
-     - 1,532 of 1,576 (97.2 %)
+     - 1,533 of 1,578 (97.1 %)
      - 90 %
    * - Test plan cover points
      - 40 of 40 hit (31 in the bound test plan set)

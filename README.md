@@ -121,30 +121,20 @@ The test command is:
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on the shipped build), `make elab`
-(the whole design read by synthesis, which refuses latches, loops, undriven and multiply
-driven nets), `make test` (every unit and top-level test, fixed seeds, assertions on,
-random initial state, with the top-level tests counting coverage as they run and the unit
-tests run once each on harnesses with coverage counters, so that one run gives both the verdict
-and the coverage), `make coverage-report` (line, branch and cover-point coverage over the counters of every run of
-`make test`), `make mutants-ci` (every planted test bug of the table, with the rows side by side.
-A row with an equivalence proof is settled by that proof. Any other row is planted in a copy of
-the committed tree and tried against the tests of its row in order, the cheapest first, until
-one catches it, each test built when it is reached) and `make formal` (every task of the proofs
-in `formal/`, side by side, each with a time limit of 600 s). Each step ends with a line
-`N passed, N failed`. The targets of the specification are measured by `make targets`, which
-is not part of `make ci` (see the known-issues list). `make synth`, `make pnr` and `make gate`
-run the release sign-off steps.
+It runs the checks of every landing: `make lint` (Verilator `-Wall` and slang on the shipped
+build), `make elab` (the whole design read by synthesis, which refuses latches, loops, undriven
+and multiply driven nets), `make test` (every unit and top-level test once, fixed seeds,
+assertions on, random initial state), `make coverage-report` (lines, branches and cover points
+over the unit tests and the top-level tests chosen for counting), `make mutants-ci` (every planted
+test bug of the table) and `make formal` (every proof task in `formal/`). Each step ends with a
+line `N passed, N failed`, and the test plan (`doc/test_plan.rst`) describes them.
 
-A clean-clone run of `.ci/run` with an empty HOME passed in 42 minutes (2,526 s) on 8 cores, while two target
-parts ran beside it for its first 27 minutes, on the tree as it stands apart from the documents
-that were brought up to date with its figures. That is more than the half hour aimed at, because
-this version added the timing chain ramp tests, the stamp comparison tests at the top level and
-the planted test bugs of the new logic. A run on 2 cores was not made for this version. An earlier
-clean-clone run pinned to 2 cores (`taskset -c 6,7`) passed in 97 minutes, on a suite about half
-as long as this one's.
-The tools and their versions are listed in
-`tools/README.rst`.
+A release adds `make targets`, which runs the release runs (`make release-tests`, the longer parts
+of some scenes) and then the target measurements of the specification, and `make synth`,
+`make pnr` and `make gate` (see Synthesis and layout in `syn/README.rst`). The tools and their
+versions are listed in `tools/README.rst`.
+
+CI_TIME_PARAGRAPH
 
 ## Measured results
 
@@ -155,6 +145,9 @@ and are not repeated by `make ci`.
 
 | Result | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
+| Lint of the shipped build, Verilator `-Wall` and slang | no warning | 2 passed, 0 failed | `make lint` |
+| Elaboration by synthesis, chip rules | no latch, loop, undriven or multiply driven net | 1 passed, 0 failed | `make elab` |
+| Unit and top-level tests, fixed seeds, assertions on, random initial state | every test passes | 168 tests (53 unit, 115 top-level), all passing | `make test` |
 | Filter image rejection, ±1.5 MHz around 8 and 16 MHz | at least 60 dB | 75.9 dB worst | `make unit-frontend_fir` |
 | Filter passband flatness to 1 MHz | within 0.1 dB | 0.0015 dB | `make unit-frontend_fir` |
 | Carrier lock at 10 dB, -5, 0 and +5 kHz, 30 passages each | (part of acquisition) | 95th percentile 41 to 44 bits | `make unit-carrier_lock` |
@@ -180,8 +173,9 @@ and are not repeated by `make ci`.
 | Carrier steps of 180° at 12 dB at the top level | one differential error and no lost bit | 100 of 100 steps, each followed by a valid copy, later stamps 3.78 ns RMS with none off its candidate | `make top-targets_slip.0` to `.4`, `make targets-total` |
 | Locked sync stamps against the true boundary, one channel at 6.2 dB, and 12 dB over 20 telegrams | none a candidate off | none off, and every trusted fused stamp on its candidate | `make top-stamp_truth_weak.long0` to `.long5`, `top-stamp_truth.long_plus`, `.long_minus`, `top-stamp_truth_masked.long` |
 | Watch of a confirmed candidate after a displacement of the slaved strobe (double-precision model, ±5 kHz) | the locked mark cleared within the stated bound | none beyond 128 reversals; clear a median of about 33 bits and at most 126 bits after the first stamp off at 6.2 dB, 181 bits (91 reversals) through the Q = 4 winding; false withdrawals 3.6 per 10⁵ locked bits at 6.2 dB, 2.2 through the winding, none at 10 and 12 dB | `make timing-strobe-study` |
-| Carrier-only ramps of 180° through the front end, carrier recovery and symbol timing, ±5 kHz | no locked stamp a candidate off beyond the watch bound | none over 104 ramps at 12 dB and 116 at 6.2 dB; clear a median of 32 to 38 bits and at most 97 bits after the first stamp off | `make unit-timing_chain_ramp.plus0` to `.minus1`, `unit-timing_chain_ramp_weak.plus0` to `.minus3`, `.fast` |
-| Carrier ramps of one channel at the top level, 12 dB, ±5 kHz, 16 telegrams per part | no held stamp and no trusted fused stamp a candidate off, fused stamp 25 ns RMS | none; 18 records with a stamp a candidate off in the four three-channel parts, none held, 8 left out of the fused stamp by the other two channels; trusted fused stamps 2.0 to 3.0 ns RMS per part; stamp levels, FaultStamp and the stamp counts as the model | `make top-stamp_compare.plus0` to `.minus1`, `_masked`, `_pair`, `_clean` |
+| Carrier-only ramps of 180° through the front end, carrier recovery and symbol timing, ±5 kHz | no locked stamp a candidate off beyond the watch bound | none over 104 ramps at 12 dB and 116 at 6.2 dB; clear a median of 32 to 38 bits and at most 97 bits after the first stamp off | `make unit-timing_chain_ramp.plus0` to `.minus1`, `unit-timing_chain_ramp_weak.plus0` to `.minus3`, `.fast` (all but `.plus0`, `.minus0` and `.fast` of each in `make release-tests`) |
+| Noise, slip, lock and hold cases of the chain on the low-pass path with `step_shift` 2, as a block with a winding on its other channels runs it | the limits of the `step_shift` 1 cases | all pass; the 12 dB and 10 dB figures equal those of `step_shift` 1, and at 6.2 dB and +5 kHz timing lock came at bit 2,483 instead of 245 (see the known-issues list) | `make unit-timing_chain_noise_step2`, `_slip_step2`, `_lock_step2`, `_hold_step2` (in `make release-tests`) |
+| Carrier ramps of one channel at the top level, 12 dB, ±5 kHz, 16 telegrams per part | no held stamp and no trusted fused stamp a candidate off, fused stamp 25 ns RMS | none; 18 records with a stamp a candidate off in the four three-channel parts, none held, 8 left out of the fused stamp by the other two channels; trusted fused stamps 2.0 to 3.0 ns RMS per part; stamp levels, FaultStamp and the stamp counts as the model | `make top-stamp_compare.plus0` to `.minus1`, `_masked`, `_pair`, `_clean` (all but `.plus0`, `.minus0` and `_clean` in `make release-tests`) |
 | A 135° carrier ramp over one bit on all three channels, 48 bits before a sync word | no trusted fused stamp off | the record after the ramp is untrusted with every member pre-lock, and no held stamp is off | `make top-stamp_truth_ramp.plus`, `.minus` |
 | Acquisition at 10 dB at the top level | 95% of 200 passages within 96 bits | 199 of 200 passages (99.5%) | `make top-targets_acquisition.0` to `.7`, `make targets-total` |
 | Implementation loss at Pb = 10⁻², 50,592 bits per channel | Pb at most 10⁻² at 6.2 dB, no copy with a bit slip | 5.18·10⁻³, 4.96·10⁻³ and 5.14·10⁻³ on channels 0, 1 and 2, no copy lost, no slipped copy | `make top-targets_loss.0` to `.8`, `make targets-total` |
@@ -190,11 +184,11 @@ and are not repeated by `make ci`.
 | First and last envelope samples of a self-test with the offset ramp (80 cycles a step) | no rise above the steady envelope (design review SR-7) | no first or last sample above the steady envelope on three DAC and coupler models (at most 0.68 dB below it), against up to 3.24 dB above it without the ramp | `make unit-dsm` |
 | Formal proofs | | bank hold proved by induction at depth 4, and record order, record stream and vote agreement hold to bounded depths 16, 24 and 40 (vote data narrowed to 8 bits), 8 of 8 tasks | `make formal` |
 | Planted test bugs | 30, at most two waived | 47 rows: 38 killed, 8 proved equivalent, 1 waived | `make mutants-ci` |
-| Full-design synthesis, slow corner | 320 MHz | 294,376 cells, +110 ps estimated slack after layout, +37.9 ps on ideal clocks | `make synth` |
+| Full-design synthesis, slow corner | 320 MHz | 294,808 cells, +171 ps estimated slack after layout, +52.1 ps on ideal clocks | `make synth` |
 | Synthesized netlist from X through reset, and top-level tests on it | every control output known after reset, one top-level test passes | 60 of 60 checks, every control output known from the first cycle after reset; `regs_reset`, `regs_access` and `flow_first_cycle` pass on the netlist of the current RTL | `make gate` |
-| Line and branch coverage | 90% | 98.3% and 97.2%, 40 of 40 cover points hit | `make coverage` |
-| Layout unit by unit, WC and BC corners, and equivalence of each routed netlist | no violation, no negative slack, equal to the RTL | all eleven unit tops routed with no DRC, slew or capacitance violation and positive setup and hold at both corners (worst setup +249.1 ps WC in the voter, worst hold +5.1 ps BC in the front end; timing, framer, voter, passage fusion, host and monitor rerun on the current RTL), each proved equal to its RTL from reset; per-unit table in `syn/README.rst` | `make pnr-unit UNIT=<unit>` |
+| Line and branch coverage | 90% | 98.3% of lines and 97.1% of branches over the unit tests and the top-level tests chosen for counting, 40 of 40 cover points hit | `make coverage` |
+| Layout unit by unit, WC and BC corners, and equivalence of each routed netlist | no violation, no negative slack, equal to the RTL | all eleven unit tops routed with no DRC, slew or capacitance violation and positive setup and hold at both corners (worst setup +249.1 ps WC in the voter, worst hold +5.1 ps BC in the front end), each proved equal to the current RTL from reset. The per-unit table and the RTL of each run are in `syn/README.rst` | `make pnr-unit UNIT=<unit>` |
 
 The layout runs unit by unit from one configuration and one constraint file, because the full
-design has about 294,000 cells (`syn/README.rst`). The equivalence proofs treat an unknown value
+design has about 295,000 cells (`syn/README.rst`). The equivalence proofs treat an unknown value
 of the RTL as any value, from a reset of two cycles.
