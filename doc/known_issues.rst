@@ -171,6 +171,6 @@ Weaknesses
    * - Gate level
      - The top-level tests on the netlist run in two states from a random start, and the run from X uses idle inputs and zero ADC samples only, so TDATA is never checked with TVALID high there. The gate-level simulation is zero-delay, on the synthesized netlist rather than the routed one. This is a limit of the verification of the netlist and not a known fault, because the delays that a zero-delay run leaves out are checked by static timing in synthesis and in the layout of each routed unit.
    * - Per-landing checks
-     - ``make ci`` took 42 minutes (2,526 s) on 8 cores in its last clean-clone run, above the half hour aimed at, because the timing chain ramp tests, the stamp comparison tests and the planted test bugs of the new logic were added, and it was not measured on 2 cores, where it may not finish well inside two hours. The longer parts of the new tests can move into ``make targets``, beside the long stamp truth runs, to bring it back. This concerns the time of the checks only, not the block.
+     - ``make ci`` was not timed on 8 cores on the current tree. A clean-clone run passed in 75 minutes pinned to 2 cores and in 47 minutes on 6 cores, side by side on one machine, and took 8,772 s of processor time, which puts an 8-core run near half an hour. To keep it there, the longer parts of the stamp comparison and chain ramp scenes and the ``step_shift`` 2 chain cases run in ``make release-tests`` before a release, and not on every landing. This concerns the time and reach of the checks only, not the block.
    * - Simulation
      - The team simulator runs the full top level at about 13,000 cycles per second, against 150,000 for Verilator, so the top-level tests and target runs use Verilator. This concerns only the tools that run the tests, and the same RTL is simulated either way.

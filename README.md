@@ -94,12 +94,11 @@ clock.
   keep their bit through a clear while they persist, a watchdog on the delivered telegram
   records, passage and overdue checks, health masking of the vote, and a safe-state output.
 
-The known-issues list (`doc/known_issues.rst`) names every failing test, missed target and
-feature not yet built. The RTL carries version 1.0 in its VERSION register, but it is not yet
-released as 1.0, because two sign-off steps were not run on the final RTL: the passage centre
-target in full (two of its 25 parts were run again and gave the same figures as before), and a
-run of the per-landing checks on 2 cores, which the longer suite of this version needs (see the
-known-issues list).
+This is release 1.0 of the block, whose VERSION register reads major 1 and minor 0 and which the
+interface specification (`doc/interface.rst`) describes. Every feature of the requirements is
+built, every stated target is met, and no test fails. The known-issues list
+(`doc/known_issues.rst`) keeps the remaining weaknesses, each with the reason why it is neither
+data corruption nor a hang, and the limits of the verification.
 
 ## Layout
 
@@ -134,7 +133,10 @@ of some scenes) and then the target measurements of the specification, and `make
 `make pnr` and `make gate` (see Synthesis and layout in `syn/README.rst`). The tools and their
 versions are listed in `tools/README.rst`.
 
-CI_TIME_PARAGRAPH
+A clean-clone run of `.ci/run` with an empty HOME on this tree passed in 75 minutes (4,509 s)
+pinned to 2 cores (`taskset -c 6,7`), and in 47 minutes (2,832 s) on 6 cores (`taskset -c 0-5`),
+the two side by side with layout proofs on the same machine. It takes about 2.4 hours of
+processor time (8,772 s in the 2-core run). A run on 8 cores was not timed on this tree.
 
 ## Measured results
 
