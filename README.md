@@ -133,9 +133,10 @@ of some scenes) and then the target measurements of the specification, and `make
 `make pnr` and `make gate` (see Synthesis and layout in `syn/README.rst`). The tools and their
 versions are listed in `tools/README.rst`.
 
-A clean-clone run of `.ci/run` with an empty HOME on this tree passed in 75 minutes (4,509 s)
-pinned to 2 cores (`taskset -c 6,7`), and in 47 minutes (2,832 s) on 6 cores (`taskset -c 0-5`),
-the two side by side with layout proofs on the same machine. It takes about 2.4 hours of
+A clean-clone run of `.ci/run` with an empty HOME passed in 75 minutes (4,509 s) pinned to
+2 cores (`taskset -c 6,7`), and in 47 minutes (2,832 s) on 6 cores (`taskset -c 0-5`), the two
+side by side with equivalence proofs and target runs on the same machine, on this tree apart from
+the documents brought up to date with their figures. It takes about 2.4 hours of
 processor time (8,772 s in the 2-core run). A run on 8 cores was not timed on this tree.
 
 ## Measured results
