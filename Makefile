@@ -145,26 +145,25 @@ test:
 	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(ALL_TEST_TARGETS); status=$$?; \
 	  $(call longest_tests,$(TEST_TIMES)); exit $$status
 
-# Longer parts of the per-landing tests, which run before a release instead. Their old logs are
-# removed first, so that a part that fails to build cannot pass on an earlier log.
-RELEASE_TARGETS := $(addprefix top-,$(RELEASE_TOP_TESTS)) $(addprefix unit-,$(RELEASE_UNIT_TESTS))
-release-tests:
+# Run a list of tests side by side and judge them from their logs. Their old logs are removed
+# first, so that a part that fails to build cannot pass on an earlier log.
+define suite_rules
+$(1):
 	@mkdir -p $(BUILD)/logs
-	@rm -f $(BUILD)/logs/release-times.txt $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(RELEASE_TARGETS)))
-	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory TEST_TIMES=$(BUILD)/logs/release-times.txt \
-	  $(RELEASE_TARGETS)
-	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(RELEASE_TARGETS); status=$$?; \
-	  $(call longest_tests,$(BUILD)/logs/release-times.txt); exit $$status
+	@rm -f $(BUILD)/logs/$(2)-times.txt $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(3)))
+	-@$$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory TEST_TIMES=$(BUILD)/logs/$(2)-times.txt \
+	  $(3)
+	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(3); status=$$$$?; \
+	  $(call longest_tests,$(BUILD)/logs/$(2)-times.txt); exit $$$$status
+endef
+
+# Longer parts of the per-landing tests, which run before a release instead
+RELEASE_TARGETS := $(addprefix top-,$(RELEASE_TOP_TESTS)) $(addprefix unit-,$(RELEASE_UNIT_TESTS))
+$(eval $(call suite_rules,release-tests,release,$(RELEASE_TARGETS)))
 
 # Measure the stated targets, split into parallel parts, beside the release parts of the tests
 TARGET_RUNS := $(RELEASE_TARGETS) $(addprefix top-,$(TARGET_TESTS))
-targets:
-	@mkdir -p $(BUILD)/logs
-	@rm -f $(BUILD)/logs/target-times.txt $(addprefix $(BUILD)/logs/,$(addsuffix .log,$(TARGET_RUNS)))
-	-@$(MAKE) -k -j$(JOBS) --output-sync=target --no-print-directory TEST_TIMES=$(BUILD)/logs/target-times.txt \
-	  $(TARGET_RUNS)
-	@python3 dv/report_tests.py $(BUILD)/logs doc/known_issues.rst $(TARGET_RUNS); status=$$?; \
-	  $(call longest_tests,$(BUILD)/logs/target-times.txt); exit $$status
+$(eval $(call suite_rules,targets,target,$(TARGET_RUNS)))
 
 # The per-landing checks, in this order, because the coverage report reads the counters of the
 # test step
