@@ -215,6 +215,11 @@ The block takes a raw stamp where an event is seen, subtracts the fixed latency 
    * - Bit boundary and sync stamp
      - ``LatBoundary`` = 411
      - as defined under symbol timing (the front-end and carrier latencies plus the filter's group delay of 375 cycles)
+   * - Combined bit
+     - ``CombLatency`` = 5
+     - ``bit_i.valid`` of a soft bit to its combined bit at the framer. A combined copy reaches the
+       voter in the same cycle as the single copy of its repeat, 9 cycles after the last CRC bit,
+       with the same sync stamp.
    * - Envelope
      - ``LatEnvelope`` = 90
      - as defined under passage
@@ -1245,7 +1250,7 @@ Framer
 ------
 
 Each channel has one framer. It takes one soft bit per bit period on
-``bit_i``, finds the telegram, stores it in one of its two banks and reports
+``bit_i``, finds the telegram, stores it in its banks and reports
 the completion on ``done_o``. Bits must be at least 10 cycles apart (the
 symbol timing delivers them about 640 cycles apart).
 A one-cycle pulse on ``restart_i`` returns the framer to hunt, as described
@@ -1345,15 +1350,11 @@ bit 63. Word 15 is {received CRC[31:0], 32'b0}. The computed CRC (polynomial
 0x04C11DB7 MSB-first, initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF, over the
 960 payload bits) is compared with the received one.
 
-The reference bank holds the last CRC-valid telegram of the channel. At the
-start of a capture the framer chooses the other bank. If ``hold_i`` holds that
-bank at that moment, it writes the reference bank instead and forgets the
-reference. After reset the first capture writes bank 0 and there is no
-reference.
-
-``repeat_match`` is 1 when the telegram is CRC-valid, a reference existed at
-the start of the capture and was not overwritten, and all 16 words equal the
-reference bank's words. A CRC-valid telegram becomes the new reference.
+The framer has four banks. Each capture writes its single copy into one bank and its combined
+copy into another, and the reference bank holds the last delivered CRC-valid copy of the channel.
+The choice of banks and the repeat check are described under Combining below. After reset there
+is no reference, and the first capture writes its single copy into bank 0 and its combined copy
+into bank 1.
 
 Voter read port and holds
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1369,7 +1370,7 @@ longer can clear ``repeat_match`` of that telegram, and the assertion
 ``a_reference_fetched`` reports it as a protocol error.
 
 ``hold_i[b]`` high means the voter holds bank b. The voter must raise it within
-600 cycles of ``done_o`` (before the next bit), never hold both banks, and
+600 cycles of ``done_o`` (before the next bit), never hold more than one bank, and
 never raise it for a bank that is being written. A word write into a held bank
 is suppressed and that telegram then gives no ``done_o.valid``, but the
 assertion ``a_held_bank_write`` reports it as a protocol error.
@@ -1386,10 +1387,12 @@ are valid in that cycle.
 
    * - Field
      - Meaning
+   * - ``depth``
+     - Repeats in the delivered copy, 1 for the single copy (see Combining)
    * - ``bank``
-     - Bank holding the telegram
+     - Bank holding the delivered copy
    * - ``crc_ok``
-     - Computed CRC equals the received CRC
+     - Computed CRC of the delivered copy equals its received CRC
    * - ``repeat_match``
      - See above
    * - ``sync_errors``
@@ -1420,6 +1423,80 @@ before the completion, so it adds no latency. H counts hard 1s, which are the re
 because the watch counts reversals, and a telegram whose data has too few reversals after its sync
 word is not held. ``watch_log2_i`` is ``cfg.st.watch_log2``, used as it arrives.
 
+Combining
+~~~~~~~~~
+
+The framer drives its channel's combiner on ``comb_ctl_o`` and takes the combined bits on
+``comb_i`` (see Repeat combining). ``comb_cfg_i`` is ``cfg.comb``. Below, D is the effective depth
+(``comb_cfg_i.depth``, 0 acting as 1 and values above 8 as 8). With D = 1 the framer behaves
+exactly as described in the sections above, and the combined copy is never delivered.
+
+``comb_ctl_o.start`` pulses in the cycle in which a capture starts, with ``coasted`` set for a
+coasted capture and ``same_phase`` set when the capture starts at the position where a sync is
+expected a whole number of telegrams after the last capture start (the framer's bit count since
+that start is a multiple of 1,024). ``comb_ctl_o.drop`` pulses at every time-out (bit gap, fade or
+restart, see Capture time-out), because the frame phase is then lost. ``comb_ctl_o.finish``
+pulses in the cycle of ``done_o.valid`` of every completion, with ``combined`` and ``content`` as
+below.
+
+For every captured bit at position p the framer takes the single decoded bit h and the combined
+bit b(p). It computes a second CRC over b(0) to b(959), with the same polynomial, initial value
+and final XOR, and compares it with b(960) to b(991). It writes the combined bits into a bank of
+their own in the layout of a single copy, and it counts the distance, the number of positions from
+0 to 991 at which h and b(p) differ (saturating at 1,023).
+
+At the end of a repeat the copies are decided:
+
+* The single copy is delivered when its CRC is valid.
+* Otherwise the combined copy is delivered when its CRC is valid, ``comb_i.depth`` >= 2,
+  ``comb_i.voided`` is 0, the capture was not coasted and the distance is at most
+  ``comb_cfg_i.distance``.
+* Otherwise the single copy is delivered with ``crc_ok`` clear, as in version 1.0.
+
+The content rule trips (``comb_ctl_o.content``) when ``comb_i.depth`` >= 2 and either the
+distance exceeds ``comb_cfg_i.distance`` or the single copy is CRC-valid and the distance is not
+zero. A repeat whose content differs from the accumulation therefore restarts it, and so does a
+valid single copy that the combined decisions do not match.
+
+``done_o.crc_ok`` is the CRC result of the delivered copy, ``done_o.bank`` its bank and
+``done_o.depth`` its depth (1 for a single copy, ``comb_i.depth`` for a combined one). A repeat is
+valid when its delivered copy is CRC-valid.
+
+Banks
+^^^^^
+
+The framer has four banks (``NumBanks``). The reference bank holds the last delivered CRC-valid
+copy. At the start of a capture the single copy takes the lowest-numbered bank that is neither the
+reference nor held by the voter, and the combined copy the next such bank. There are always two,
+because the voter holds at most one bank of a channel. At the completion the delivered copy's bank
+becomes the reference when that copy is CRC-valid. ``repeat_match`` is 1 when the delivered copy
+is CRC-valid, a reference existed at the start of the capture, and all 16 words of the delivered
+copy equal the reference's words.
+
+Phase rules with combining
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The framing rules above hold with "CRC-valid telegram" read as a valid repeat and "CRC failure" as
+a repeat that is not valid, so a phase is confirmed by a valid combined copy and a confirmed phase
+returns to hunt only after two repeats in a row in which neither copy was valid. One rule is added
+for an unconfirmed phase:
+
+* A repeat at an unconfirmed phase that is not valid returns to ``FrameHunt`` only when it is the
+  D-th such repeat since the phase was found. Before that the phase is held: the state stays
+  ``FrameUnconfirmed`` and only the window at the expected position is examined. If it qualifies,
+  a capture starts there. If it does not, the state returns to ``FrameHunt`` with no ignored
+  position. The D-th failure returns to ``FrameHunt`` and sets the ignored position when its
+  capture saw a rival, as in version 1.0.
+
+With D = 1 this is the version 1.0 rule. A capture in hunt that lands on the phase of the
+accumulation (``same_phase``) restarts nothing, so a phase lost and found again keeps its repeats.
+
+The false sync of design review DR-3 (a sync-like pattern inside the repeating telegram) is held
+for at most D repeats, because none of its copies is ever CRC-valid. The D-th failure sets the
+ignored position, and the true sync is found within the next telegram. The framer therefore
+escapes a false sync within D + 1 telegram periods (1,024 · (D + 1) bits) of its first capture,
+against one telegram period plus the rest of the first at D = 1.
+
 Status
 ~~~~~~
 
@@ -1433,13 +1510,13 @@ Status
    * - ``sync_count``
      - Qualifying windows that started a capture (coasted captures not counted)
    * - ``crc_ok_count``
-     - Completed telegrams with a valid CRC
+     - Completions whose delivered copy, single or combined, is CRC-valid
    * - ``crc_fail_count``
-     - Completed telegrams with a failed CRC
+     - Completions in which neither copy was delivered CRC-valid
    * - ``repeat_count``
      - Completions with ``repeat_match``
    * - ``ev_crc_fail``
-     - One-cycle pulse in the cycle of ``done_o.valid`` when the CRC failed
+     - One-cycle pulse in the cycle of ``done_o.valid`` when the delivered copy is not CRC-valid
    * - ``timeout_count``
      - Captures ended by a time-out (bit gap or fade)
 
@@ -1454,6 +1531,373 @@ Reset returns the framer to ``FrameHunt`` with all counters zero, no
 capture, no ignored position and no reference. The previous soft level is
 taken as zero, and windows qualify again only from the 33rd bit after reset.
 The bank contents are kept but are not used for the repeat check.
+
+Repeat combining
+----------------
+
+A transponder repeats its telegram back to back for as long as it is powered, so a channel sees the
+same 992 header, data and CRC bits again every 1,024 bits. Each channel has one combiner
+(``qf_combiner``) that adds the coherent soft bits of these repeats, weighted by the channel's
+amplitude, into one accumulator per bit position. This is maximal-ratio combining of the repeats
+of one channel, and N repeats of equal level gain up to 10·log10(N) dB. The framer decodes the
+combined bits beside the bits of the repeat itself and can deliver either copy to the voter.
+
+Channels are never combined with each other. A copy that depended on several channels could let a
+fault of one channel make a second copy agree with it, and the vote's rule that two independent
+channels must hold identical CRC-valid copies would no longer hold. The voter is therefore
+unchanged in what it accepts, and the combiner only gives each channel a better copy of its own.
+
+At 6.2 dB a single copy of 992 bits is CRC-valid in about 2% of the repeats, while the combination
+of two repeats is valid in about 96%. A passage of a few telegrams at that level therefore still
+gives accepted records with a depth of 2 to 4.
+
+Combining is off at the reset value (``comb.depth`` = 1). The block then behaves exactly as
+version 1.0 did, and every combining count stays at zero.
+
+Configuration (``cfg.comb``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fields are applied with the rest of the configuration, outside a passage, and the load is a
+restart of every combiner (see Restarts).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 10 64
+
+   * - Field
+     - Width
+     - Reset
+     - Meaning
+   * - ``depth``
+     - 4
+     - 1
+     - Repeats combined at most, 1 to 8. A value of 0 acts as 1 and values above 8 act as 8.
+       Depth 1 turns combining off.
+   * - ``distance``
+     - 8
+     - 32
+     - Content distance in bits. A combined copy is delivered only when the repeat's own decoded
+       bits differ from the combined decoded bits in at most this many positions.
+   * - ``step_thresh``
+     - 5
+     - 12
+     - Disagreements among the last 16 bits of a repeat that declare a polarity step (see
+       Polarity). Values below 9 act as 9 and values above 16 act as 16.
+
+The reset values of ``distance`` and ``step_thresh`` are set from the double-precision model of
+the combiner (see Model figures).
+
+Positions and repeats
+~~~~~~~~~~~~~~~~~~~~~
+
+A repeat is one capture of the framer, from the first bit of its sync word to its last CRC bit.
+Its bit at position p (0 to 991) is the framer's bit s + 1 + p, with s the sync position, so
+positions 0 to 959 carry P[959:0] and positions 960 to 991 the received CRC. The framer tells the
+combiner where each repeat starts and ends on ``ctl_i`` (see Framer, Combining), and the combiner
+counts the positions itself.
+
+The accumulation holds the repeats added since the last restart. Its depth n is the number of
+repeats in it, the one in progress included, and reads 0 after reset.
+
+Soft bits, polarity and weight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The combiner takes the symbol timing's soft bit ``bit_i.level`` (l), the same bit that the framer
+takes. A soft bit carries the coherent sign of the received symbol times the reference's 180°
+ambiguity, so every repeat is first turned to a common polarity at its sync word.
+
+The sync pattern ``CombSyncPattern`` = 0x75A7CF8A holds the coherent signs of the 32 sync bits
+relative to the last one. Bit i is set where the bit i places before the last sync bit has the
+opposite sign, so bit 0 is clear and bit i+1 equals bit i XOR ``SyncWord``\ [i]. At the start of a
+repeat the combiner takes the signs of the soft bits of the sync word, g(i) = 1 when l(s - i) < 0,
+and counts D = the number of i in 0 to 31 with g(i) different from ``CombSyncPattern``\ [i]. The
+repeat's polarity is σ = +1 when D <= 16 and σ = -1 when D > 16. Its corrected soft bit at
+position p is u(p) = σ · l(s + 1 + p). After this correction the last sync bit is positive in
+every repeat, whatever the polarity of the reference.
+
+The weight of a bit is the channel's running amplitude. With A the amplitude sum, zero after
+reset, every bit of the channel (inside a repeat or not) updates
+
+``A <- A - floor(A / 16) + |l|``
+
+and the weight w of a bit is floor(A / 16) as it was before that bit's update, or 0 when the
+channel's envelope was below its exit threshold at the last envelope sample before the bit
+(``level_i.below_exit``). The term of the bit is
+
+``t(p) = floor(u(p) · w / 2^10)``,
+
+a signed value of at most 21 bits (``CombTermWidth``). The accumulator of each position is 24
+bits (``CombAccWidth``), which holds eight terms at full scale (8 · 2^20 = 2^23) without
+overflow.
+
+Accumulation and combined bits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first repeat after a restart is written: its terms replace the stored values, so no clearing
+pass is needed. Every later repeat is added. With a correction at position f stored (see
+Polarity), the effective value of position p is the stored value negated for p >= f and the stored
+value otherwise, and a term is stored negated at those positions. In the following, S(p) is the
+effective value before the repeat's own term.
+
+The combined decision of position p is d(p) = 1 when t(p) < 0 for a written repeat, and when
+S(p) + t(p) < 0 for an added one. With d(-1) = 0 (the last sync bit, positive after the
+correction), the combined bit is
+
+``b(p) = d(p) XOR d(p-1)``.
+
+It is the differential decode of the combined decisions and equals the telegram bit when the
+accumulation holds that telegram and the noise does not flip a decision. The combiner reports
+b(p) on ``comb_o`` exactly ``CombLatency`` = 5 cycles after the ``bit_i.valid`` of that bit, so
+it reaches the framer with the bit's own decision, and the combined copy is complete at the same
+cycle as the single copy.
+
+A term joins the stored value unless a polarity step is declared while it lies in the step window
+(the 16 most recent bits of the repeat). When the window moves past it, or the repeat ends, it is
+stored. A term discarded by a step is never stored. Note that the decision d(p) of a bit is taken
+with the polarity in force at that bit, so a step costs the combined copy of its own repeat the
+bits before its declaration.
+
+Polarity
+~~~~~~~~
+
+A 180° slip of the reference against the carrier inverts the soft bits from the slip on. The sync
+word fixes the polarity once per repeat, and within a repeat the combiner compares the signs of an
+added repeat with the accumulation.
+
+For every bit of an added repeat, the bit disagrees when u(p) < 0 and S(p) >= 0, or u(p) >= 0 and
+S(p) < 0. The step window holds the disagreement flags of the most recent 16 bits of the repeat
+since its start or the last step (fewer at first). When the number of disagreements in it reaches
+the effective ``step_thresh``, a step is declared at that bit p:
+
+#. The terms in the window, p included, are discarded.
+#. The change point j is found in the window, oldest bit first: for each split k from 0 to the
+   window length W, the score is the number of agreeing bits before the split plus the number of
+   disagreeing bits from the split on, and j is the position of the first bit after the split
+   with the highest score (the earliest split on a tie; a split at W gives j = p + 1).
+#. If the previous repeat of the accumulation declared its last step at the same change point j,
+   the accumulation, not the repeat, holds the step. When no correction is stored, a correction
+   at f = j is stored and the repeat keeps its polarity. When a correction is already stored, the
+   combiner restarts with cause Step.
+#. Otherwise the repeat's polarity σ is inverted for its remaining bits.
+#. The window is emptied, the change point is kept as this repeat's last step, and
+   ``step_count`` rises by 1 (``correct_count`` too when a correction was stored).
+
+A slip in a repeat that is added therefore costs at most the 16 bits of the step window of that
+repeat's contribution. Its own combined copy may fail, because its decisions before the
+declaration used the old polarity, and the next repeat's copy is whole again.
+
+A slip in the first repeat after a restart is written into the accumulation. Every later repeat
+then steps against the accumulation at the slip's position. The second repeat declares a step and
+is inverted from there on, which keeps the accumulation consistent but leaves its combined bit at
+the slip wrong. The third repeat declares a step at the same change point, and the accumulation is
+corrected from it. The combined copies of the second and third repeats can therefore fail, and
+from the fourth repeat on no combined bit is left wrong by the slip. The same holds for a slip in
+any added repeat that the next two repeats see at the same change point.
+
+Delivery
+~~~~~~~~
+
+At the end of a repeat the framer decides which copy goes to the voter (see Framer, Combining).
+The single copy comes first, as in version 1.0. The combined copy is delivered only when the
+single copy is not CRC-valid and every condition below holds:
+
+* its CRC is valid,
+* the accumulation holds at least two repeats (n >= 2),
+* the repeat's own sync word was found at the expected position (a coasted repeat delivers no
+  combined copy),
+* no restart cause arose from the first bit of its sync word to its last CRC bit (carrier lock,
+  timing lock and the channel's open passage held on every bit, with a weight above zero),
+* the repeat's own decoded bits differ from the combined bits in at most ``distance`` positions.
+
+Either copy reaches the voter in the same cycle, with the repeat's own sync stamp, locked mark and
+hold, and with its depth: 1 for the single copy and n for the combined one. A combined copy
+vouches only for content that was sent within its repeats, and its depth tells the reader how many
+repeats that spans.
+
+Restarts
+~~~~~~~~
+
+A restart ends the accumulation, and the next repeat is written. Each cause below is seen in a
+cycle. A cause seen while a repeat is in progress (from its start to its end) voids that repeat's
+combined copy, and ``comb_o.voided`` reads 1 until the next start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Index
+     - Cause
+     - Seen
+   * - 0
+     - Frame
+     - ``ctl_i.drop`` (the frame phase is lost to a time-out, a fade or a framer restart), or
+       ``ctl_i.start`` with ``same_phase`` clear
+   * - 1
+     - Loop
+     - ``restart_i``, the restart of the carrier and timing loops at the start and end of a
+       self-test
+   * - 2
+     - Config
+     - ``apply_i``, a load of the active configuration
+   * - 3
+     - Lock
+     - A bit with ``carrier_lock_i`` or ``timing_lock_i`` low
+   * - 4
+     - Passage
+     - A bit with ``open_i`` low or with a weight of zero (envelope below the exit threshold)
+   * - 5
+     - Content
+     - ``ctl_i.finish`` with ``content`` set
+   * - 6
+     - Step
+     - A second correction was needed (see Polarity)
+   * - 7
+     - Depth
+     - A start with n equal to the effective depth and no other cause seen
+
+A start takes a restart when any cause was seen since the previous start, or when n has reached
+the effective depth. The repeat that starts is then written and n becomes 1, the stored
+correction and step records are cleared, and the restart is counted in ``restart_count`` of its
+cause. The cause is the first one seen since the previous start, the lowest index among several
+seen in one cycle, or Depth when none was seen. A restart is counted only when the effective
+depth is 2 or more and the accumulation held at least one repeat. Otherwise the repeat that
+starts is added and n rises by 1.
+
+Note that a bit with lock or passage lost is a cause wherever it falls, so a repeat whose sync word
+holds such a bit is written and gives no combined copy. The self-test injects below the entry
+threshold and holds no channel open, so combining never forms a copy of a test telegram, and the
+loop restarts at the start and end of a self-test restart every accumulation.
+
+At depth 1 every repeat is written, no combined copy is delivered and no count changes.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 18 56
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``cfg_i``
+     - in
+     - ``qf_comb_cfg_t``
+     - ``cfg.comb``
+   * - ``restart_i``
+     - in
+     - 1
+     - Loop restart pulse (cause Loop)
+   * - ``apply_i``
+     - in
+     - 1
+     - Configuration load pulse (cause Config)
+   * - ``carrier_lock_i``, ``timing_lock_i``
+     - in
+     - 1, 1
+     - The channel's carrier lock and timing lock, sampled with each ``bit_i.valid``
+   * - ``open_i``
+     - in
+     - 1
+     - The channel's own passage is open, sampled with each ``bit_i.valid``
+   * - ``level_i``
+     - in
+     - ``qf_env_level_t``
+     - Envelope level; ``below_exit`` of the last envelope sample sets the weight to zero
+   * - ``bit_i``
+     - in
+     - ``qf_bit_t``
+     - Soft bits of the symbol timing, as the framer takes them
+   * - ``ctl_i``
+     - in
+     - ``qf_comb_ctl_t``
+     - Repeat start and end from the framer
+   * - ``comb_o``
+     - out
+     - ``qf_comb_bit_t``
+     - Combined bit and the state of the accumulation
+   * - ``status_o``
+     - out
+     - ``qf_comb_status_t``
+     - Status
+
+``ctl_i`` carries one-cycle pulses from the framer, each with its qualifiers in the same cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Meaning
+   * - ``start``
+     - A repeat starts. It comes in the cycle of the framer's capture start, after the
+       ``bit_i.valid`` of the sync position s and before the next one.
+   * - ``coasted``
+     - With ``start``, no sync word was found for the repeat
+   * - ``same_phase``
+     - With ``start``, the sync position lies a whole number of telegrams after the last start
+   * - ``drop``
+     - The frame phase is lost
+   * - ``finish``
+     - The repeat's copies are decided, in the cycle of the framer's completion
+   * - ``combined``
+     - With ``finish``, the combined copy was delivered
+   * - ``content``
+     - With ``finish``, the content rule tripped (see Framer, Combining)
+
+``comb_o.valid`` is a one-cycle pulse exactly ``CombLatency`` cycles after every ``bit_i.valid``,
+and ``comb_o.bit_value`` is b(p) for a bit at position p of a repeat (its value outside a repeat is
+not specified). ``comb_o.depth`` is n and ``comb_o.voided`` the void state of the repeat in
+progress, both valid in every cycle. A ``bit_i.valid`` comes at least 10 cycles after the previous
+one, and a start or finish never meets a ``bit_i.valid`` or ``comb_o.valid``.
+
+Status (``status.comb[c]``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``depth``
+     - 4
+     - Repeats in the accumulation (n)
+   * - ``flip``
+     - 1
+     - A correction is stored
+   * - ``combined_count``
+     - 16
+     - Combined copies delivered (``finish`` with ``combined``)
+   * - ``step_count``
+     - 16
+     - Polarity steps declared
+   * - ``correct_count``
+     - 16
+     - Corrections of the accumulation
+   * - ``restart_count[k]``
+     - 8 x 16
+     - Counted restarts of cause k (index as in Restarts)
+
+The counters are 16 bits and saturate at 65,535.
+
+Reset
+~~~~~
+
+Reset empties the accumulation (n = 0, no correction, no step records, no cause seen), clears the
+amplitude sum and every counter. The accumulator memory keeps its contents, and the first repeat
+after reset is written, so they are never read. A repeat in progress when reset is asserted is
+lost.
+
+Model figures
+~~~~~~~~~~~~~
+
+The double-precision model of the combiner (``make combine-model``) runs the front end, loops and
+symbol timing in floating point on the same stimulus as the testbench and combines the repeats
+by the rules above. Its figures, which set the reset values of ``distance`` and ``step_thresh``,
+are listed in the design notes of the combiner.
 
 Voter
 -----
@@ -1511,7 +1955,7 @@ therefore counts every completion that arrives while it waits.
 ``hold_o[c][b]`` is set in the cycle after channel c joins with bank b and is
 cleared in the cycle after the last record word is accepted, or in the cycle
 of ``ev_reject`` for a rejected group. Every joined channel is held,
-outliers included. A channel never has both banks held.
+outliers included. A channel never has more than one bank held.
 
 Members and centre
 ~~~~~~~~~~~~~~~~~~
@@ -1534,7 +1978,17 @@ Decision
 
 The words of all members are compared in full (16 words). The telegram is
 accepted when two members have ``crc_ok`` set and identical copies. The agree
-mask holds the members whose copy equals the accepted copy. The disagreement
+mask holds the members whose copy equals the accepted copy.
+
+A member's copy is combined when its completion has ``depth`` of 2 or more, and single
+otherwise. A CRC-valid single copy outranks combined copies. When a member with a CRC-valid single
+copy and a member with a CRC-valid combined copy hold different copies, the group is in conflict
+and is decided on its single copies alone: the telegram is accepted only when two members with
+CRC-valid single copies are identical. A combined copy vouches only for content sent within its
+repeats, so after a content change a combined copy can hold the old content while a single copy
+holds the new one. The conflict then costs at most a rejected group, and neither copy is counted
+as a fault of its channel (see Safety monitor). Without a conflict every CRC-valid copy votes as
+above, combined or single. The disagreement
 count of a member is the number of bits, over all 16 words, in which its copy
 differs from the bitwise majority of the members' copies. With two members the
 lower channel's bit counts as the majority.
@@ -1664,6 +2118,10 @@ values in that cycle only.
    * - ``stamp_untrusted``
      - The accepted telegram's fused stamp is not trusted (see Fused stamp), 0 for a rejected
        group
+   * - ``combined``
+     - Joined channels whose copy is combined (``depth`` of 2 or more)
+   * - ``conflict``
+     - The group was in conflict and was decided on its single copies (see Decision)
 
 In every cycle of the first pass in which the members' words are read, ``expect_read_o.enable``
 is high and ``expect_read_o.word`` carries the same word number as the members' reads, 0 to 15.
@@ -2097,7 +2555,10 @@ Every record starts with a header word.
    * - 13:11
      - stamp_apart
      - telegram: locked members whose stamp the comparison left out (voter section, Stamp comparison). Passage: zero.
-   * - 10:0
+   * - 10:8
+     - combined
+     - telegram: members whose copy is combined from two or more repeats (see Repeat combining). Passage: zero.
+   * - 7:0
      - reserved
      - zero
 
@@ -2111,7 +2572,7 @@ Channel ``c`` is bit ``c`` of each three-bit mask.
    * - W0
      - header
    * - W1
-     - bits 63:32 the received CRC of the accepted copy, bits 10:8 the channels whose sync stamp is not held locked (channel c in bit 8 + c, zero for a channel that did not join), bits 5:0 the sync errors of channels 2, 1, 0 (two bits each, channel 0 in bits 1:0)
+     - bits 63:32 the received CRC of the accepted copy, bits 27:16 the depth of channels 2, 1, 0 (four bits each, channel 0 in bits 19:16, 1 for a single copy, 2 to 8 for a combined one, zero for a channel that did not join), bits 10:8 the channels whose sync stamp is not held locked (channel c in bit 8 + c, zero for a channel that did not join), bits 5:0 the sync errors of channels 2, 1, 0 (two bits each, channel 0 in bits 1:0)
    * - W2
      - fused timestamp of the sync word's first bit boundary, from the held locked members that are not apart when there is one (voter section, Fused stamp)
    * - W3 to W5
@@ -4098,7 +4559,8 @@ Results
 ~~~~~~~
 
 During ``InjSend`` and ``InjSettle``, every ``result_i`` with ``valid`` set marks the channels in
-``result_i.expect_match`` as seen. When the self-test completes, in the first cycle after
+``result_i.expect_match`` with ``result_i.combined`` clear as seen, so a channel passes only on a
+single CRC-valid copy of the injected telegram. When the self-test completes, in the first cycle after
 ``InjSettle``:
 
 * ``last_pass`` is the enabled channels that were seen and ``last_fail`` the enabled channels
@@ -4516,8 +4978,12 @@ Content and self-test
 ~~~~~~~~~~~~~~~~~~~~~
 
 A ``result_i.valid`` with ``accepted`` in which channel c has ``member[c]`` and ``crc_ok[c]`` set
-and ``agree[c]`` clear fires FaultContent of c at once. This is the most serious channel fault,
-because a CRC-valid copy with other content means the channel decoded a different transponder.
+and ``agree[c]`` and ``combined[c]`` clear fires FaultContent of c at once. This is the most
+serious channel fault, because a CRC-valid single copy with other content means the channel
+decoded a different transponder. A combined copy vouches only for content sent within its repeats
+and can hold the content that a transponder sent before a change, so its disagreement is never a
+content fault. A group in conflict (``conflict``) is decided on single copies, so the single copy
+that caused the conflict is never outvoted by combined copies.
 
 Each channel keeps a one-bit run of failed self-tests. An ``inj_status_i.ev_done`` with
 ``ev_abort`` low in the same cycle is a finished self-test. For each channel c of it:

@@ -47,7 +47,44 @@ package qf_pkg;
   localparam int unsigned PayloadWords = PayloadBits / WordWidth;
   localparam int unsigned BankWords = PayloadWords + 1;
   localparam int unsigned BankWordAddrWidth = $clog2(BankWords);
-  localparam int unsigned NumBanks = 2;
+  localparam int unsigned NumBanks = 4;
+  localparam int unsigned BankWidth = $clog2(NumBanks);
+
+  // Repeat combining
+  localparam int unsigned CombPositions = PayloadBits + CrcBits;
+  localparam int unsigned CombPositionWidth = $clog2(CombPositions);
+  localparam int unsigned CombMaxDepth = 8;
+  localparam int unsigned CombDepthWidth = 4;
+  localparam int unsigned CombAmplitudeShift = 4;
+  localparam int unsigned CombWeightShift = 10;
+  localparam int unsigned CombTermWidth = 21;
+  localparam int unsigned CombAccWidth = 24;
+  localparam int unsigned CombWindow = 16;
+  localparam int unsigned CombStepMin = 9;
+  localparam int unsigned CombDistanceWidth = 8;
+  localparam int unsigned CombLatency = 5;
+  localparam int unsigned CombCauses = 8;
+  localparam int unsigned CombCauseFrame = 0;
+  localparam int unsigned CombCauseLoop = 1;
+  localparam int unsigned CombCauseConfig = 2;
+  localparam int unsigned CombCauseLock = 3;
+  localparam int unsigned CombCausePassage = 4;
+  localparam int unsigned CombCauseContent = 5;
+  localparam int unsigned CombCauseStep = 6;
+  localparam int unsigned CombCauseDepth = 7;
+
+  // Coherent signs over the sync word against its last bit, bit i set where the bit i places
+  // before the last one is negative
+  function automatic logic [SyncBits-1:0] comb_sync_pattern();
+    logic [SyncBits-1:0] pattern;
+    pattern[0] = 1'b0;
+    for (int i = 1; i < SyncBits; i++) begin
+      pattern[i] = pattern[i-1] ^ SyncWord[i-1];
+    end
+    return pattern;
+  endfunction
+
+  localparam logic [SyncBits-1:0] CombSyncPattern = comb_sync_pattern();
 
   // Self-test DAC
   localparam int unsigned DacUnits = 15;
@@ -194,6 +231,12 @@ package qf_pkg;
   } qf_mon_cfg_t;
 
   typedef struct packed {
+    logic [CombDepthWidth-1:0]    depth;
+    logic [CombDistanceWidth-1:0] distance;
+    logic [4:0]                   step_thresh;
+  } qf_comb_cfg_t;
+
+  typedef struct packed {
     qf_chan_mask_t                  chan_enable;
     qf_chan_cfg_t [NumChannels-1:0] chan;
     qf_fe_cfg_t                     fe;
@@ -204,6 +247,7 @@ package qf_pkg;
     qf_tb_cfg_t                     tb;
     qf_inj_cfg_t                    inj;
     qf_mon_cfg_t                    mon;
+    qf_comb_cfg_t                   comb;
   } qf_cfg_t;
 
   localparam qf_chan_cfg_t ChanCfgReset = '{
@@ -295,7 +339,8 @@ package qf_pkg;
           safe_mask: 32'h0900_0000,
           leak_telegrams: 8'd1,
           stamp_limit: 8'd4
-      }
+      },
+      comb: '{depth: 4'd1, distance: 8'd32, step_thresh: 5'd12}
   };
 
   // Unit data between stages
@@ -321,22 +366,42 @@ package qf_pkg;
   } qf_bit_t;
 
   typedef struct packed {
-    logic        valid;
-    logic        bank;
-    logic        crc_ok;
-    logic        repeat_match;
-    logic [1:0]  sync_errors;
-    logic [15:0] quality;
-    logic        stamp_locked;
-    logic        stamp_held;
-    qf_time_t    stamp;
+    logic [CombDepthWidth-1:0] depth;
+    logic                      valid;
+    logic [BankWidth-1:0]      bank;
+    logic                      crc_ok;
+    logic                      repeat_match;
+    logic [1:0]                sync_errors;
+    logic [15:0]               quality;
+    logic                      stamp_locked;
+    logic                      stamp_held;
+    qf_time_t                  stamp;
   } qf_frame_done_t;
 
   typedef struct packed {
     logic                         enable;
-    logic                         bank;
+    logic [BankWidth-1:0]         bank;
     logic [BankWordAddrWidth-1:0] word;
   } qf_bank_read_t;
+
+  // Framer to combiner, one-cycle pulses with their qualifiers
+  typedef struct packed {
+    logic start;
+    logic coasted;
+    logic same_phase;
+    logic drop;
+    logic finish;
+    logic combined;
+    logic content;
+  } qf_comb_ctl_t;
+
+  // Combiner to framer, the bit CombLatency cycles after its bit_i.valid, and the accumulation
+  typedef struct packed {
+    logic                      valid;
+    logic                      bit_value;
+    logic [CombDepthWidth-1:0] depth;
+    logic                      voided;
+  } qf_comb_bit_t;
 
   typedef enum logic [1:0] {
     PassEntry = 2'd0,
@@ -374,6 +439,8 @@ package qf_pkg;
   // Outcome of one vote, one valid cycle per decided group
   typedef struct packed {
     logic          valid;
+    qf_chan_mask_t combined;
+    logic          conflict;
     logic          accepted;
     logic          selftest;
     qf_chan_mask_t eligible;
@@ -422,7 +489,8 @@ package qf_pkg;
     qf_chan_mask_t outlier;
     qf_chan_mask_t prelock;
     qf_chan_mask_t stamp_apart;
-    logic [10:0]   reserved;
+    qf_chan_mask_t combined;
+    logic [7:0]    reserved;
   } qf_rec_header_t;
 
   localparam int unsigned RecSequenceLsb = 38;
@@ -496,6 +564,15 @@ package qf_pkg;
   } qf_vote_status_t;
 
   typedef struct packed {
+    logic [CombDepthWidth-1:0]   depth;
+    logic                        flip;
+    logic [15:0]                 combined_count;
+    logic [15:0]                 step_count;
+    logic [15:0]                 correct_count;
+    logic [CombCauses-1:0][15:0] restart_count;
+  } qf_comb_status_t;
+
+  typedef struct packed {
     logic          active;
     qf_chan_mask_t chan_open;
     logic          stopped;
@@ -554,15 +631,16 @@ package qf_pkg;
   } qf_mon_status_t;
 
   typedef struct packed {
-    qf_fe_status_t [NumChannels-1:0] fe;
-    qf_cr_status_t [NumChannels-1:0] cr;
-    qf_st_status_t [NumChannels-1:0] st;
-    qf_fr_status_t [NumChannels-1:0] fr;
-    qf_vote_status_t                 vote;
-    qf_pass_status_t                 pass;
-    qf_tb_status_t                   tb;
-    qf_inj_status_t                  inj;
-    qf_mon_status_t                  mon;
+    qf_fe_status_t [NumChannels-1:0]   fe;
+    qf_cr_status_t [NumChannels-1:0]   cr;
+    qf_st_status_t [NumChannels-1:0]   st;
+    qf_fr_status_t [NumChannels-1:0]   fr;
+    qf_vote_status_t                   vote;
+    qf_pass_status_t                   pass;
+    qf_tb_status_t                     tb;
+    qf_inj_status_t                    inj;
+    qf_mon_status_t                    mon;
+    qf_comb_status_t [NumChannels-1:0] comb;
   } qf_status_t;
 
   // Interrupt causes
