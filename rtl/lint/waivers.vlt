@@ -15,3 +15,6 @@ lint_off -rule UNUSEDSIGNAL -file "*qf_symbol_timing.sv" -match "*'chan_cfg_i'*"
 
 // The strobe reads only the move and watch fields of the timing configuration.
 lint_off -rule UNUSEDSIGNAL -file "*qf_st_strobe.sv" -match "*'cfg_i'*"
+
+// The framer takes the whole combining configuration, and its step threshold acts in the combiner.
+lint_off -rule UNUSEDSIGNAL -file "*qf_framer.sv" -match "*'comb_cfg_i'*"

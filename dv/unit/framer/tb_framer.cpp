@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <map>
 #include <random>
 #include <string>
 #include <vector>
@@ -16,6 +17,10 @@
 namespace {
 
 constexpr int kDoneLatency = 9;
+constexpr int kStartLatency = 7;
+constexpr int kFadeDropLatency = 7;
+constexpr int kCombLatency = 5;
+constexpr int kRestartQuiet = 10;
 constexpr int kMinSpacing = 10;
 constexpr int kPreambleBits = 56;
 constexpr int kPortFreePeriod = 300;
@@ -60,6 +65,20 @@ struct Seen {
   bool stamp_held;
 };
 
+// Pulses of comb_ctl_o, one bit each
+constexpr unsigned kCtlStart = 1;
+constexpr unsigned kCtlCoasted = 2;
+constexpr unsigned kCtlSamePhase = 4;
+constexpr unsigned kCtlDrop = 8;
+constexpr unsigned kCtlFinish = 16;
+constexpr unsigned kCtlCombined = 32;
+constexpr unsigned kCtlContent = 64;
+
+struct Pulse {
+  uint64_t cycle;
+  unsigned bits;
+};
+
 class Bench {
  public:
   Bench(int argc, char** argv)
@@ -68,6 +87,7 @@ class Bench {
         lock_rng_(qf::plusarg(argc, argv, "seed", 1) + 0x10C6) {
     context_.commandArgs(argc, argv);
     dut_ = new Vtb_framer_top(&context_);
+    model_.set_watch_log2(watch_log2_);
   }
   ~Bench() {
     dut_->final();
@@ -79,12 +99,15 @@ class Bench {
 
   void reset(int cycles) {
     dut_->rst_ni = 0;
+    ctl_expected_.clear();
     idle_inputs();
     for (int i = 0; i < cycles; ++i) tick();
     dut_->rst_ni = 1;
     dut_->watch_log2_i = watch_log2_;
     model_.reset();
     expected_.clear();
+    have_last_bit_ = false;
+    comb_due_ = ~0ull;
     previous_sign_ = 1;
     hold_ = 0;
     hold_bits_ = 0;
@@ -93,9 +116,11 @@ class Bench {
     burst_word_ = -1;
   }
 
-  // Send differential bits as soft levels, the sign flipping on every one
+  // Send differential bits as soft levels, the sign flipping on every one. The combined bit of
+  // each comes from the script when one is set, else it repeats the bit sent.
   void send_bits(const std::vector<uint8_t>& bits, bool noisy = false) {
     for (uint8_t b : bits) {
+      bool combined_bit = next_combined_bit(b);
       if (b) previous_sign_ = -previous_sign_;
       int32_t magnitude;
       if (noisy && (rng_() % 8) == 0) {
@@ -105,8 +130,15 @@ class Bench {
       }
       int32_t level = previous_sign_ * magnitude;
       if (!noisy && (rng_() % 97) == 0) level = previous_sign_ < 0 ? -32768 : 32767;
-      send_level(static_cast<int16_t>(level));
+      send_level(static_cast<int16_t>(level), combined_bit);
     }
+  }
+
+  // Send bits with a scripted combined bit for each
+  void send_combined(const std::vector<uint8_t>& bits, const std::vector<uint8_t>& combined) {
+    combined_script_.assign(combined.begin(), combined.end());
+    send_bits(bits);
+    combined_script_.clear();
   }
 
   void send_noise(int count) {
@@ -127,16 +159,17 @@ class Bench {
   // Bits with soft levels scaled down by a power of two, or noise of at most the given magnitude
   void send_scaled(const std::vector<uint8_t>& bits, int shift) {
     for (uint8_t b : bits) {
+      bool combined_bit = next_combined_bit(b);
       if (b) previous_sign_ = -previous_sign_;
       int32_t magnitude = (1500 + static_cast<int32_t>(rng_() % 31268)) >> shift;
-      send_level(static_cast<int16_t>(previous_sign_ * magnitude));
+      send_level(static_cast<int16_t>(previous_sign_ * magnitude), combined_bit);
     }
   }
 
   void send_faded(int count, int magnitude) {
     for (int i = 0; i < count; ++i) {
       int32_t level = magnitude ? static_cast<int32_t>(rng_() % (2 * magnitude + 1)) - magnitude : 0;
-      send_level(static_cast<int16_t>(level));
+      send_level(static_cast<int16_t>(level), next_combined_bit(level < 0));
     }
   }
 
@@ -158,6 +191,28 @@ class Bench {
     model_.set_watch_log2(value);
   }
 
+  // Combining configuration and the combiner's accumulation state, driven from the next bit on
+  void set_comb_config(int depth, int distance) {
+    cfg_depth_ = depth;
+    cfg_distance_ = distance;
+  }
+  void set_comb_state(int depth, bool voided) {
+    comb_depth_ = depth;
+    comb_voided_ = voided;
+  }
+
+  // Flip the unscripted combined bits at random, one in `rate`, 0 for none
+  void set_combined_flips(int rate) { combined_flip_rate_ = rate; }
+
+  // Hold a bank for some bits as the voter would, and read it while held
+  void force_hold(int bank, int bits) {
+    hold_ = 1u << bank;
+    hold_bits_ = bits;
+    for (int w = 0; w < qf::kBankWords; ++w) hold_words_[w] = model_.bank_word(bank, w);
+    burst_word_ = 0;
+    burst_delay_ = 0;
+  }
+
   // Keep the read port busy in every cycle but one in `period`, 0 to read only in bursts
   void set_busy_port(int period) { busy_period_ = period; }
 
@@ -167,6 +222,10 @@ class Bench {
   // Pulse the restart input some cycles after the last bit, then leave the pipeline quiet; a
   // pulse within the last bit's pipeline time is taken once that bit has closed
   void restart(int delay) {
+    // The restart is taken at least 10 cycles after the last bit, and the drop follows it
+    uint64_t pulse = cycle_ + delay;
+    uint64_t take = have_last_bit_ ? std::max(pulse, last_bit_cycle_ + kRestartQuiet) : pulse;
+    expect_ctl(take + 1, kCtlDrop);
     for (int i = 0; i < delay; ++i) idle_tick();
     dut_->restart_i = 1;
     idle_tick();
@@ -187,7 +246,17 @@ class Bench {
   void clear_log() {
     log_.clear();
     seen_.clear();
+    pulses_.clear();
+    bit_cycles_.clear();
+    done_cycles_.clear();
   }
+  const std::vector<Pulse>& pulses() const { return pulses_; }
+  const std::vector<uint64_t>& bit_cycles() const { return bit_cycles_; }
+  const std::vector<uint64_t>& done_cycles() const { return done_cycles_; }
+  uint64_t combined_deliveries() const { return combined_deliveries_; }
+  uint64_t content_trips() const { return content_trips_; }
+  uint64_t same_phase_starts() const { return same_phase_starts_; }
+  uint64_t drops() const { return drops_; }
   uint64_t stamp_of_next_bit() const { return stamp_ + stamp_step_; }
   int state() const { return dut_->state_o; }
   int timeouts() const { return dut_->timeout_count_o; }
@@ -202,16 +271,43 @@ class Bench {
   void idle_inputs() {
     dut_->restart_i = 0;
     dut_->bit_valid_i = 0;
+    dut_->comb_valid_i = 0;
     dut_->read_enable_i = 0;
     dut_->hold_i = hold_;
+    drive_comb_levels();
   }
 
-  void send_level(int16_t level) {
+  void drive_comb_levels() {
+    dut_->comb_depth_cfg_i = cfg_depth_;
+    dut_->comb_distance_cfg_i = cfg_distance_;
+    dut_->comb_depth_i = comb_depth_;
+    dut_->comb_voided_i = comb_voided_;
+    model_.set_comb_config(cfg_depth_, cfg_distance_);
+  }
+
+  bool next_combined_bit(uint8_t sent) {
+    if (!combined_script_.empty()) {
+      bool value = combined_script_.front() != 0;
+      combined_script_.pop_front();
+      return value;
+    }
+    bool flip = combined_flip_rate_ > 0 && rng_() % combined_flip_rate_ == 0;
+    return (sent != 0) != flip;
+  }
+
+  void expect_ctl(uint64_t cycle, unsigned bits) { ctl_expected_[cycle] |= bits; }
+
+  void send_level(int16_t level, bool combined_bit) {
     int spacing = spacing_low_ + static_cast<int>(rng_() % (spacing_high_ - spacing_low_ + 1));
     if (next_gap_ > 0) spacing = next_gap_;
     next_gap_ = 0;
+
+    // A gap beyond the limit times out in its 2,560th cycle, and the drop follows it
+    uint64_t bit_cycle = cycle_ + spacing - 1;
+    bool gap_timeout = have_last_bit_ && bit_cycle - last_bit_cycle_ > qf::kFramerIdleCycles;
+    if (gap_timeout) expect_ctl(last_bit_cycle_ + qf::kFramerIdleCycles + 1, kCtlDrop);
     for (int i = 1; i < spacing; ++i) idle_tick();
-    if (spacing > qf::kFramerIdleCycles && model_.timeout()) ++dropped_captures_;
+    if (gap_timeout && model_.timeout()) ++dropped_captures_;
     check_status();
 
     // Update the voter stand-in's hold at the bit
@@ -239,11 +335,28 @@ class Bench {
     dut_->bit_stamp_i = stamp_;
     dut_->bit_locked_i = locked;
     dut_->hold_i = hold_;
+    drive_comb_levels();
     if (busy_period_ > 0) drive_busy();
     qf::FrameDone done;
-    if (model_.step(level, stamp_, locked, hold_, &done)) {
+    qf::CombInput comb{combined_bit, comb_depth_, comb_voided_};
+    qf::CombEvents events;
+    if (model_.step(level, stamp_, locked, hold_, comb, &done, &events)) {
       expected_.push_back({cycle_ + kDoneLatency, done});
+      expect_ctl(cycle_ + kDoneLatency,
+                 kCtlFinish | (done.combined ? kCtlCombined : 0u) | (done.content ? kCtlContent : 0u));
     }
+    if (events.start) {
+      expect_ctl(cycle_ + kStartLatency,
+                 kCtlStart | (events.coasted ? kCtlCoasted : 0u) | (events.same_phase ? kCtlSamePhase : 0u));
+    }
+    if (events.drop) expect_ctl(cycle_ + kFadeDropLatency, kCtlDrop);
+
+    // The combined bit follows its bit by the combiner's latency
+    comb_due_ = cycle_ + kCombLatency;
+    comb_value_ = combined_bit;
+    have_last_bit_ = true;
+    last_bit_cycle_ = cycle_;
+    bit_cycles_.push_back(cycle_);
     tick();
     dut_->bit_valid_i = 0;
   }
@@ -268,7 +381,7 @@ class Bench {
   }
 
   void drive_read(int word) {
-    int bank = (hold_ & 2u) ? 1 : 0;
+    int bank = __builtin_ctz(hold_);
     dut_->read_enable_i = 1;
     dut_->read_bank_i = bank;
     dut_->read_word_i = word;
@@ -284,12 +397,14 @@ class Bench {
       drive_read(static_cast<int>(cycle_ % qf::kBankWords));
     } else {
       dut_->read_enable_i = 1;
-      dut_->read_bank_i = static_cast<int>(rng_() & 1);
+      dut_->read_bank_i = static_cast<int>(rng_() % qf::kNumBanks);
       dut_->read_word_i = static_cast<int>(rng_() % qf::kBankWords);
     }
   }
 
   void tick() {
+    dut_->comb_valid_i = cycle_ == comb_due_;
+    dut_->comb_bit_i = comb_value_;
     dut_->clk_i = 0;
     dut_->eval();
     dut_->clk_i = 1;
@@ -314,6 +429,8 @@ class Bench {
       if (dut_->done_valid_o) {
         checker_.check(dut_->done_bank_o == e.bank, "cycle %llu bank %d expected %d", ull(cycle_),
                        dut_->done_bank_o, e.bank);
+        checker_.check(dut_->done_depth_o == e.depth, "cycle %llu depth %d expected %d", ull(cycle_),
+                       dut_->done_depth_o, e.depth);
         checker_.check(dut_->done_crc_ok_o == e.crc_ok, "cycle %llu crc_ok %d expected %d", ull(cycle_),
                        dut_->done_crc_ok_o, e.crc_ok);
         checker_.check(dut_->done_repeat_match_o == e.repeat_match, "cycle %llu repeat %d expected %d",
@@ -334,6 +451,7 @@ class Bench {
                        "cycle %llu stamp_held without stamp_locked", ull(cycle_));
         seen_.push_back({dut_->done_stamp_locked_o != 0, dut_->done_stamp_held_o != 0});
         pending_hold_.push_back(e);
+        done_cycles_.push_back(cycle_);
       }
       log_.push_back(e);
       expected_.pop_front();
@@ -341,6 +459,28 @@ class Bench {
       checker_.check(!dut_->done_valid_o, "cycle %llu unexpected done", ull(cycle_));
       checker_.check(!dut_->ev_crc_fail_o, "cycle %llu unexpected crc fail event", ull(cycle_));
     }
+    check_ctl();
+  }
+
+  // Compare the pulses to the combiner with those the model caused, in every cycle either has one
+  void check_ctl() {
+    unsigned seen = (dut_->ctl_start_o ? kCtlStart : 0u) | (dut_->ctl_coasted_o ? kCtlCoasted : 0u) |
+                    (dut_->ctl_same_phase_o ? kCtlSamePhase : 0u) | (dut_->ctl_drop_o ? kCtlDrop : 0u) |
+                    (dut_->ctl_finish_o ? kCtlFinish : 0u) | (dut_->ctl_combined_o ? kCtlCombined : 0u) |
+                    (dut_->ctl_content_o ? kCtlContent : 0u);
+    unsigned want = 0;
+    auto it = ctl_expected_.find(cycle_);
+    if (it != ctl_expected_.end()) {
+      want = it->second;
+      ctl_expected_.erase(it);
+    }
+    if (seen == 0 && want == 0) return;
+    checker_.check(seen == want, "cycle %llu comb_ctl %02x expected %02x", ull(cycle_), seen, want);
+    pulses_.push_back({cycle_, seen});
+    if (seen & kCtlCombined) ++combined_deliveries_;
+    if (seen & kCtlContent) ++content_trips_;
+    if (seen & kCtlSamePhase) ++same_phase_starts_;
+    if (seen & kCtlDrop) ++drops_;
   }
 
   void check_status() {
@@ -391,6 +531,24 @@ class Bench {
   int lock_flip_rate_ = 0;
   uint64_t locked_completions_ = 0;
   uint64_t prelock_completions_ = 0;
+  std::map<uint64_t, unsigned> ctl_expected_;
+  std::vector<Pulse> pulses_;
+  std::vector<uint64_t> bit_cycles_;
+  std::vector<uint64_t> done_cycles_;
+  bool have_last_bit_ = false;
+  uint64_t last_bit_cycle_ = 0;
+  uint64_t comb_due_ = ~0ull;
+  bool comb_value_ = false;
+  std::deque<uint8_t> combined_script_;
+  int combined_flip_rate_ = 0;
+  int cfg_depth_ = qf::kCombDepthReset;
+  int cfg_distance_ = qf::kCombDistanceReset;
+  int comb_depth_ = 1;
+  bool comb_voided_ = false;
+  uint64_t combined_deliveries_ = 0;
+  uint64_t content_trips_ = 0;
+  uint64_t same_phase_starts_ = 0;
+  uint64_t drops_ = 0;
 };
 
 std::vector<uint8_t> with_sync_errors(const Telegram& t, int errors) {
@@ -423,10 +581,39 @@ std::vector<uint8_t> unlocked_span(int first, int last) {
 
 std::vector<uint8_t> unlocked_at(int index) { return unlocked_span(index, index); }
 
-}  // namespace
+// Flip `count` distinct bits among positions 0 to 991 of a copy, spread from `first` on
+std::vector<uint8_t> with_errors(const std::vector<uint8_t>& bits, int count, int first) {
+  std::vector<uint8_t> out = bits;
+  for (int e = 0; e < count; ++e) out[qf::kSyncBits + (first + 29 * e) % qf::kCombPositions] ^= 1;
+  return out;
+}
 
-int main(int argc, char** argv) {
-  Bench bench(argc, argv);
+// Positions 0 to 991 at which two copies of a telegram differ
+int distance_of(const std::vector<uint8_t>& single, const std::vector<uint8_t>& combined) {
+  int distance = 0;
+  for (int p = 0; p < qf::kCombPositions; ++p) distance += single[qf::kSyncBits + p] != combined[qf::kSyncBits + p];
+  return distance;
+}
+
+// Start pulses of the log, in order, with their qualifiers
+std::vector<unsigned> starts_of(const std::vector<Pulse>& pulses) {
+  std::vector<unsigned> starts;
+  for (const Pulse& p : pulses) {
+    if (p.bits & kCtlStart) starts.push_back(p.bits);
+  }
+  return starts;
+}
+
+std::vector<Pulse> pulses_with(const std::vector<Pulse>& pulses, unsigned bit) {
+  std::vector<Pulse> out;
+  for (const Pulse& p : pulses) {
+    if (p.bits & bit) out.push_back(p);
+  }
+  return out;
+}
+
+// Version 1.0 cases with combining off, then random traffic
+void run_base(Bench& bench) {
   qf::Checker& checker = bench.checker();
   std::mt19937_64& rng = bench.rng();
   bench.reset(4);
@@ -1018,18 +1205,473 @@ int main(int argc, char** argv) {
   checker.check(bench.locked_completions() > 0 && bench.prelock_completions() > 0,
                 "completions with both lock flags, %llu locked and %llu pre-lock",
                 (unsigned long long)bench.locked_completions(), (unsigned long long)bench.prelock_completions());
-  checker.check(bench.model().forced_count() > 0, "a held preferred bank forced a capture into the other");
+  checker.check(bench.model().skipped_count() > 0, "a held bank moved the bank choice of a capture");
   checker.check(bench.model().coast_count() > 0, "random traffic coasted through a missing sync");
   checker.check(bench.dropped_captures() > 0, "random traffic ended a capture on a time-out");
   checker.check(bench.model().fade_count() > 0, "random traffic dropped a phase on a fade");
   checker.check(bench.restarted_captures() > 0, "random traffic dropped a capture on a restart");
-  checker.progress("forced banks %llu, coasted captures %llu, captures ended on a time-out %llu, phases "
+  checker.progress("held banks skipped %llu, coasted captures %llu, captures ended on a time-out %llu, phases "
                    "dropped on a fade %llu, captures dropped on a restart %llu",
-                   (unsigned long long)bench.model().forced_count(), (unsigned long long)bench.model().coast_count(),
+                   (unsigned long long)bench.model().skipped_count(), (unsigned long long)bench.model().coast_count(),
                    (unsigned long long)bench.dropped_captures(), (unsigned long long)bench.model().fade_count(),
                    (unsigned long long)bench.restarted_captures());
   checker.progress("completions with a locked sync stamp %llu, with a pre-lock one %llu, held %llu",
                    (unsigned long long)bench.locked_completions(), (unsigned long long)bench.prelock_completions(),
                    (unsigned long long)bench.held_completions());
-  return checker.finish();
+  checker.check(bench.combined_deliveries() == 0 && bench.content_trips() == 0,
+                "combining off: %llu combined copies, %llu content trips", (unsigned long long)bench.combined_deliveries(),
+                (unsigned long long)bench.content_trips());
+}
+
+// One repeat of the delivery table and the outcome the rules give for it
+struct RepeatCase {
+  const char* name;
+  int single_errors;
+  int combined_errors;
+  bool coasted;
+  int depth;
+  bool voided;
+  bool combined;
+  bool crc_ok;
+  bool content;
+  int state;
+};
+
+// Combining cases: delivery, content rule, banks, phase rules, pulses to the combiner, random
+// traffic
+void run_combining(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  std::mt19937_64& rng = bench.rng();
+  constexpr int kLimit = 32;
+
+  // Each delivery path in turn at a confirmed phase, D = 4 and a limit of 32. Single errors
+  // start at position 7 and combined errors at 500, so they never meet.
+  checker.progress("combining: delivery paths and the content rule");
+  {
+    const std::vector<RepeatCase> cases = {
+        {"single copy valid", 0, 0, false, 3, false, false, true, false, qf::kFrameConfirmed},
+        {"combined copy at depth 2", 1, 0, false, 2, false, true, true, false, qf::kFrameConfirmed},
+        {"single copy valid, distance 1", 0, 1, false, 2, false, false, true, true, qf::kFrameConfirmed},
+        {"combined copy refused at depth 1", 1, 0, false, 1, false, false, false, false, qf::kFrameConfirmed},
+        {"combined copy at depth 8", 3, 0, false, 8, false, true, true, false, qf::kFrameConfirmed},
+        {"combined copy refused, voided", 1, 0, false, 3, true, false, false, false, qf::kFrameConfirmed},
+        {"combined copy at the distance limit", kLimit, 0, false, 2, false, true, true, false,
+         qf::kFrameConfirmed},
+        {"combined copy refused, coasted", 1, 0, true, 3, false, false, false, false, qf::kFrameConfirmed},
+        {"combined copy after a coasted failure", 2, 0, false, 4, false, true, true, false, qf::kFrameConfirmed},
+        {"combined copy refused over the distance limit", kLimit + 1, 0, false, 2, false, false, false, true,
+         qf::kFrameConfirmed},
+        {"neither copy valid, second failure in a row", 1, 1, false, 3, false, false, false, false,
+         qf::kFrameHunt},
+    };
+    bench.reset(3);
+    bench.clear_log();
+    bench.set_comb_config(4, kLimit);
+    bench.set_comb_state(1, false);
+    bench.send_noise(40);
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.send_bits(t.bits);
+    bench.flush();
+    checker.check(bench.log().size() == 1 && bench.log()[0].crc_ok && bench.state() == qf::kFrameConfirmed,
+                  "delivery: the first copy confirms the phase");
+    for (size_t i = 0; i < cases.size(); ++i) {
+      const RepeatCase& c = cases[i];
+      std::vector<uint8_t> single = with_errors(t.bits, c.single_errors, 7);
+      if (c.coasted) single = with_sync_errors(Telegram{single}, 4);
+      std::vector<uint8_t> combined = with_errors(t.bits, c.combined_errors, 500);
+      int distance = distance_of(single, combined);
+      checker.check(distance == c.single_errors + c.combined_errors, "%s: distance %d", c.name, distance);
+      bench.set_comb_state(c.depth, c.voided);
+      bench.send_combined(single, combined);
+      bench.flush();
+      const auto& log = bench.log();
+      std::vector<Pulse> finishes = pulses_with(bench.pulses(), kCtlFinish);
+      bool ok = log.size() == i + 2 && finishes.size() == i + 2;
+      if (ok) {
+        const qf::FrameDone& d = log.back();
+        unsigned f = finishes.back().bits;
+        ok = d.crc_ok == c.crc_ok && d.depth == (c.combined ? c.depth : 1) &&
+             ((f & kCtlCombined) != 0) == c.combined && ((f & kCtlContent) != 0) == c.content &&
+             d.repeat_match == c.crc_ok && d.sync_errors == (c.coasted ? 3 : 0) && bench.state() == c.state;
+      }
+      checker.check(ok, "delivery: %s (%zu dones, state %d)", c.name, log.size(), bench.state());
+    }
+
+    // Back in hunt, the next copy lands on the phase of the accumulation
+    bench.set_comb_state(1, false);
+    bench.send_bits(t.bits);
+    bench.flush();
+    std::vector<unsigned> starts = starts_of(bench.pulses());
+    checker.check(!starts.empty() && (starts.back() & kCtlSamePhase) && bench.log().back().crc_ok,
+                  "delivery: a capture in hunt at the old phase starts with same_phase");
+  }
+
+  // The configured depth turns combining off at 1, and 0 acts as 1
+  checker.progress("combining: depth 1 and 0 deliver no combined copy");
+  {
+    bench.reset(3);
+    bench.clear_log();
+    bench.set_comb_config(1, kLimit);
+    bench.set_comb_state(1, false);
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.send_bits(t.bits);
+    bench.set_comb_state(2, false);
+    bench.send_combined(with_payload_error(t, 40), t.bits);
+    bench.set_comb_config(0, kLimit);
+    bench.send_combined(with_payload_error(t, 41), t.bits);
+    bench.flush();
+    const auto& log = bench.log();
+    bool ok = log.size() == 3 && log[0].crc_ok && !log[1].crc_ok && !log[2].crc_ok && log[1].depth == 1 &&
+              log[2].depth == 1 && pulses_with(bench.pulses(), kCtlCombined).empty() &&
+              bench.state() == qf::kFrameHunt;
+    checker.check(ok, "depth 1 and 0: the single copies fail and the phase is lost (%zu dones)", log.size());
+  }
+
+  // Bank choice around a held bank: the first capture writes banks 0 and 1, then the voter holds
+  // bank 1 over two captures, which take banks 2 and 3, then 0 and 3
+  checker.progress("combining: bank choice with a held bank");
+  {
+    bench.reset(3);
+    bench.clear_log();
+    bench.set_comb_config(4, kLimit);
+    bench.set_comb_state(1, false);
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.send_bits(t.bits);
+    bench.flush();
+    bench.force_hold(1, 2 * qf::kTelegramBits + 12);
+    bench.send_bits(t.bits);
+    bench.set_comb_state(2, false);
+    bench.send_combined(with_payload_error(t, 600), t.bits);
+    bench.set_comb_state(3, false);
+    bench.send_bits(t.bits);
+    bench.flush();
+    const auto& log = bench.log();
+    bool ok = log.size() == 4 && log[0].bank == 0 && log[1].bank == 2 && log[2].bank == 3 && log[2].depth == 2 &&
+              log[3].bank == 0 && log[1].repeat_match && log[2].repeat_match && log[3].repeat_match;
+    checker.check(ok, "banks 0, 2, 3 and 0 with bank 1 held, repeats of the combined copy match (%zu dones)",
+                  log.size());
+  }
+
+  // A confirmed phase stays confirmed while only combined copies are valid, and each combined copy
+  // matches the one before it
+  checker.progress("combining: a confirmed phase kept by combined copies");
+  {
+    bench.reset(3);
+    bench.clear_log();
+    bench.set_comb_config(8, kLimit);
+    bench.set_comb_state(1, false);
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.send_bits(t.bits);
+    bool confirmed = true;
+    for (int i = 0; i < 6; ++i) {
+      bench.set_comb_state(2 + i, false);
+      bench.send_combined(with_errors(t.bits, 1 + i, 11 * i), t.bits);
+      bench.flush();
+      confirmed = confirmed && bench.state() == qf::kFrameConfirmed;
+    }
+    const auto& log = bench.log();
+    bool ok = log.size() == 7 && confirmed;
+    for (size_t i = 1; ok && i < log.size(); ++i) {
+      ok = log[i].crc_ok && log[i].depth == static_cast<int>(i) + 1 && log[i].repeat_match;
+    }
+    checker.check(ok, "six combined copies keep the phase confirmed and match (%zu dones)", log.size());
+  }
+
+  // An unconfirmed phase confirmed by its combined copy
+  checker.progress("combining: unconfirmed phase confirmed by a combined copy");
+  {
+    bench.reset(3);
+    bench.clear_log();
+    bench.set_comb_config(2, kLimit);
+    bench.set_comb_state(2, false);
+    bench.send_noise(50);
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.send_combined(with_payload_error(t, 10), t.bits);
+    bench.flush();
+    const auto& log = bench.log();
+    checker.check(log.size() == 1 && log[0].crc_ok && log[0].depth == 2 && !log[0].repeat_match &&
+                      bench.state() == qf::kFrameConfirmed,
+                  "first capture delivered combined at depth 2 confirms the phase (%zu dones)", log.size());
+  }
+
+  // A false sync in the data is held for D failed repeats, the D-th sets the ignored position and
+  // the true phase follows within the next telegram
+  checker.progress("combining: false sync held for D repeats");
+  for (int depth : {2, 3, 8}) {
+    bench.reset(3);
+    bench.clear_log();
+    bench.set_comb_config(depth, kLimit);
+    bench.set_comb_state(2, false);
+    Telegram t = make_telegram(rng, 300, 0);
+    int false_end = qf::kSyncBits + 300 + qf::kSyncBits - 1;
+    int close = false_end + qf::kCombPositions - qf::kTelegramBits;
+    bench.send_noise(50);
+    bench.send_bits(std::vector<uint8_t>(t.bits.begin() + 150, t.bits.end()));
+    bench.send_bits(std::vector<uint8_t>(t.bits.begin(), t.bits.begin() + close + 1));
+    bench.flush();
+    int held_state = bench.state();
+    bench.send_bits(std::vector<uint8_t>(t.bits.begin() + close + 1, t.bits.end()));
+    for (int i = 0; i < depth + 1; ++i) bench.send_bits(t.bits);
+    bench.flush();
+    const auto& log = bench.log();
+    std::vector<unsigned> starts = starts_of(bench.pulses());
+    bool ok = log.size() == static_cast<size_t>(depth + 2) && starts.size() == log.size() &&
+              held_state == qf::kFrameUnconfirmed;
+    for (int i = 0; ok && i < depth; ++i) {
+      ok = !log[i].crc_ok && ((starts[i] & kCtlSamePhase) != 0) == (i > 0);
+    }
+    if (ok) {
+      ok = log[depth].crc_ok && log[depth + 1].crc_ok && log[depth + 1].repeat_match &&
+           !(starts[depth] & kCtlSamePhase) && (starts[depth + 1] & kCtlSamePhase);
+    }
+    checker.check(ok, "D %d: %d failed captures at the false sync, then the true phase (%zu dones, held state %d)",
+                  depth, depth, log.size(), held_state);
+  }
+
+  // A held phase whose expected window does not qualify returns to hunt with no ignored position,
+  // so the next copy is taken at the old phase
+  checker.progress("combining: held phase with a missing sync");
+  {
+    bench.reset(3);
+    bench.clear_log();
+    bench.set_comb_config(3, kLimit);
+    bench.set_comb_state(2, false);
+    bench.send_noise(60);
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.send_bits(with_payload_error(t, 100));
+    bench.flush();
+    int held_state = bench.state();
+    bench.send_bits(with_sync_errors(t, 4));
+    bench.flush();
+    int missed_state = bench.state();
+    bench.send_bits(t.bits);
+    bench.flush();
+    const auto& log = bench.log();
+    std::vector<unsigned> starts = starts_of(bench.pulses());
+    bool ok = log.size() == 2 && !log[0].crc_ok && log[1].crc_ok && held_state == qf::kFrameUnconfirmed &&
+              missed_state == qf::kFrameHunt && starts.size() == 2 && (starts[1] & kCtlSamePhase) &&
+              bench.state() == qf::kFrameConfirmed;
+    checker.check(ok, "held, then hunt on the missing sync, then the old phase (%zu dones, states %d %d)", log.size(),
+                  held_state, missed_state);
+  }
+
+  // The effective depth: 15 acts as 8 and 0 as 1, at a phase with no rival
+  checker.progress("combining: hold of an unconfirmed phase at depth 15 and 0");
+  for (int configured : {15, 0}) {
+    int depth = configured == 0 ? 1 : 8;
+    bench.reset(3);
+    bench.clear_log();
+    bench.set_comb_config(configured, kLimit);
+    bench.set_comb_state(1, false);
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    std::vector<int> states;
+    for (int i = 0; i < 10; ++i) {
+      bench.send_bits(with_payload_error(t, 100 + 50 * i));
+      bench.flush();
+      states.push_back(bench.state());
+    }
+    bool ok = bench.log().size() == 10;
+    for (int i = 0; ok && i < 10; ++i) {
+      int failures = i < depth ? i + 1 : (i - depth) % depth + 1;
+      int want = failures == depth ? qf::kFrameHunt : qf::kFrameUnconfirmed;
+      ok = !bench.log()[i].crc_ok && states[i] == want;
+    }
+    std::vector<unsigned> starts = starts_of(bench.pulses());
+    for (size_t i = 1; ok && i < starts.size(); ++i) ok = (starts[i] & kCtlSamePhase) != 0;
+    checker.check(ok && starts.size() == 10, "depth %d: every copy captured, hunt after each %d-th failure",
+                  configured, depth);
+  }
+
+  // same_phase: set a whole number of telegrams after the last start, clear at a new phase and
+  // after a time-out
+  checker.progress("combining: same_phase at new phases and after a time-out");
+  {
+    bench.reset(3);
+    bench.clear_log();
+    bench.set_comb_config(4, kLimit);
+    bench.set_comb_state(1, false);
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.send_bits(t.bits);
+    bench.send_bits(t.bits);
+    bench.send_bits(with_payload_error(t, 5));
+    bench.send_bits(with_payload_error(t, 6));
+    bench.send_preamble();
+    bench.send_bits(t.bits);
+    bench.send_bits(t.bits);
+    bench.flush();
+    // The first sync after the time-out ends exactly 1,024 bits after it, where the lost phase
+    // would have put it
+    bench.set_gap(qf::kFramerIdleCycles + 100);
+    bench.send_bits(std::vector<uint8_t>(qf::kTelegramBits - qf::kSyncBits, 1));
+    bench.send_bits(t.bits);
+    bench.send_bits(t.bits);
+    bench.flush();
+    std::vector<unsigned> starts = starts_of(bench.pulses());
+    const std::vector<bool> want = {false, true, true, true, false, true, false, true};
+    bool ok = starts.size() == want.size() && bench.log().size() == want.size() &&
+              pulses_with(bench.pulses(), kCtlDrop).size() == 1;
+    for (size_t i = 0; ok && i < want.size(); ++i) ok = ((starts[i] & kCtlSamePhase) != 0) == want[i];
+    checker.check(ok, "same_phase of eight starts across a new phase and a time-out (%zu starts)", starts.size());
+  }
+
+  // Cycles of the pulses: start 7 cycles after the sync position's bit, finish with done_o 9
+  // cycles after the last CRC bit, drop after a gap, a restart and a fade
+  checker.progress("combining: cycles of the pulses to the combiner");
+  {
+    bench.reset(3);
+    bench.clear_log();
+    bench.set_comb_config(2, kLimit);
+    bench.set_comb_state(1, false);
+    bench.send_noise(20);
+    bench.send_preamble();
+    Telegram t = make_telegram(rng);
+    bench.send_bits(t.bits);
+    bench.send_bits(t.bits);
+    bench.flush();
+    const std::vector<uint64_t>& bits = bench.bit_cycles();
+    int sync = 20 + kPreambleBits + qf::kSyncBits - 1;
+    std::vector<Pulse> starts = pulses_with(bench.pulses(), kCtlStart);
+    std::vector<Pulse> finishes = pulses_with(bench.pulses(), kCtlFinish);
+    bool ok = starts.size() == 2 && finishes.size() == 2 && bench.done_cycles().size() == 2;
+    for (int i = 0; ok && i < 2; ++i) {
+      int position = sync + i * qf::kTelegramBits;
+      ok = starts[i].cycle == bits[position] + 7 && finishes[i].cycle == bits[position + qf::kCombPositions] + 9 &&
+           finishes[i].cycle == bench.done_cycles()[i];
+    }
+    checker.check(ok, "start 7 and finish 9 cycles after their bits, finish with done_o");
+
+    // Drop after a gap, in the 2,561st cycle after the last bit
+    bench.clear_log();
+    bench.send_bits(std::vector<uint8_t>(t.bits.begin(), t.bits.begin() + 300));
+    uint64_t last = bench.bit_cycles().back();
+    bench.set_gap(qf::kFramerIdleCycles + 17);
+    bench.send_noise(1);
+    std::vector<Pulse> drops = pulses_with(bench.pulses(), kCtlDrop);
+    checker.check(drops.size() == 1 && drops[0].cycle == last + qf::kFramerIdleCycles + 1,
+                  "gap: one drop, %llu cycles after the last bit",
+                  drops.empty() ? 0ull : (unsigned long long)(drops[0].cycle - last));
+
+    // Drop after a restart 3 cycles after a bit, taken 10 cycles after it
+    bench.clear_log();
+    bench.send_preamble();
+    bench.send_bits(std::vector<uint8_t>(t.bits.begin(), t.bits.begin() + 600));
+    last = bench.bit_cycles().back();
+    bench.restart(3);
+    drops = pulses_with(bench.pulses(), kCtlDrop);
+    checker.check(drops.size() == 1 && drops[0].cycle == last + 11, "restart: one drop, %llu cycles after the last bit",
+                  drops.empty() ? 0ull : (unsigned long long)(drops[0].cycle - last));
+
+    // Drop 7 cycles after the faded bit
+    bench.clear_log();
+    bench.send_preamble();
+    bench.send_bits(std::vector<uint8_t>(t.bits.begin(), t.bits.begin() + 400));
+    size_t first_faded = bench.bit_cycles().size();
+    bench.send_faded(200, 0);
+    bench.flush();
+    drops = pulses_with(bench.pulses(), kCtlDrop);
+    const std::vector<uint64_t>& faded = bench.bit_cycles();
+    ok = drops.size() == 1;
+    bool on_bit = false;
+    for (size_t k = first_faded; ok && k < faded.size(); ++k) on_bit = on_bit || drops[0].cycle == faded[k] + 7;
+    checker.check(ok && on_bit && bench.timeouts() == 3, "fade: one drop 7 cycles after a faded bit (%d time-outs)",
+                  bench.timeouts());
+  }
+
+  // Random traffic with combining: every completion, pulse and status field against the model
+  checker.progress("combining: random traffic");
+  const std::array<int, 9> kDepths = {0, 1, 2, 3, 4, 5, 8, 9, 15};
+  const std::array<int, 4> kDistances = {0, 3, 32, 255};
+  bench.set_long_holds(true);
+  bench.set_lock_flips(40);
+  bench.set_combined_flips(4);
+  for (int round = 0; round < 40; ++round) {
+    if (round % 8 == 0) {
+      int depth = kDepths[rng() % kDepths.size()];
+      int distance = kDistances[rng() % kDistances.size()];
+      checker.progress("reset, round %d, depth %d, distance %d", round, depth, distance);
+      bench.set_comb_config(depth, distance);
+      bench.reset(2 + static_cast<int>(rng() % 3));
+    }
+    bench.send_noise(static_cast<int>(rng() % 200));
+    if (rng() % 2) bench.send_preamble();
+    Telegram t = make_telegram(rng, (rng() % 4 == 0) ? static_cast<int>(rng() % 900) : -1,
+                               static_cast<int>(rng() % 3));
+    int copies = 3 + static_cast<int>(rng() % 6);
+    int start = (rng() % 3 == 0) ? static_cast<int>(rng() % 1000) : 0;
+    int accumulated = 1;
+    for (int i = 0; i < copies; ++i) {
+      std::vector<uint8_t> single = t.bits;
+      int kind = static_cast<int>(rng() % 10);
+      if (kind <= 1) single = with_errors(t.bits, 1 + static_cast<int>(rng() % 3), static_cast<int>(rng() % 992));
+      if (kind == 2) single = with_errors(t.bits, 20 + static_cast<int>(rng() % 20), static_cast<int>(rng() % 992));
+      if (kind == 3) single = with_sync_errors(t, 1 + static_cast<int>(rng() % 5));
+      if (kind == 4) single = with_sync_errors(Telegram{with_errors(t.bits, 2, static_cast<int>(rng() % 992))}, 4);
+      std::vector<uint8_t> combined = t.bits;
+      int comb_kind = static_cast<int>(rng() % 10);
+      if (comb_kind == 0) combined = with_errors(t.bits, 1 + static_cast<int>(rng() % 3), static_cast<int>(rng() % 992));
+      if (comb_kind == 1) combined = single;
+      if (comb_kind == 2) {
+        for (auto& b : combined) b = rng() & 1;
+      }
+      accumulated = (rng() % 4 == 0) ? 1 : std::min(accumulated + 1, 8);
+      bench.set_comb_state(accumulated, rng() % 6 == 0);
+      if (i == 0 && start > 0) {
+        single.erase(single.begin(), single.begin() + start);
+        combined.erase(combined.begin(), combined.begin() + start);
+      }
+      size_t cut = rng() % single.size();
+      auto head = [&](const std::vector<uint8_t>& v) { return std::vector<uint8_t>(v.begin(), v.begin() + cut); };
+      auto tail = [&](const std::vector<uint8_t>& v) { return std::vector<uint8_t>(v.begin() + cut, v.end()); };
+      int event = static_cast<int>(rng() % 24);
+      if (event == 0) {
+        bench.send_combined(head(single), head(combined));
+        bench.restart(static_cast<int>(rng() % 15));
+      } else if (event == 1) {
+        bench.send_combined(head(single), head(combined));
+        bench.send_faded(40 + static_cast<int>(rng() % 100), static_cast<int>(rng() % 400));
+      } else if (event == 2) {
+        bench.send_combined(head(single), head(combined));
+        int gap = qf::kFramerIdleCycles - 2 + static_cast<int>(rng() % 5);
+        if (rng() % 2) gap += static_cast<int>(rng() % 4000);
+        bench.set_gap(gap);
+      } else {
+        cut = 0;
+      }
+      bench.send_combined(tail(single), tail(combined));
+    }
+  }
+  bench.flush();
+  bench.set_long_holds(false);
+  bench.set_lock_flips(0);
+  bench.set_combined_flips(0);
+
+  // Make sure the random traffic reached the combining paths
+  checker.check(bench.combined_deliveries() > 0, "random traffic delivered combined copies");
+  checker.check(bench.content_trips() > 0, "random traffic tripped the content rule");
+  checker.check(bench.same_phase_starts() > 0, "random traffic started repeats at the same phase");
+  checker.check(bench.model().held_phase_count() > 0, "random traffic held an unconfirmed phase");
+  checker.check(bench.drops() > 0, "random traffic dropped the frame phase");
+  checker.progress("combined copies %llu, content trips %llu, same-phase starts %llu, held phases %llu, drops %llu",
+                   (unsigned long long)bench.combined_deliveries(), (unsigned long long)bench.content_trips(),
+                   (unsigned long long)bench.same_phase_starts(),
+                   (unsigned long long)bench.model().held_phase_count(), (unsigned long long)bench.drops());
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Bench bench(argc, argv);
+  std::string part = qf::plusarg_string(argc, argv, "part", "all");
+  if (part == "all" || part == "base") run_base(bench);
+  if (part == "all" || part == "combining") run_combining(bench);
+  bench.checker().check(part == "all" || part == "base" || part == "combining", "unknown part %s", part.c_str());
+  return bench.checker().finish();
 }
