@@ -1434,7 +1434,8 @@ exactly as described in the sections above, and the combined copy is never deliv
 ``comb_ctl_o.start`` pulses in the cycle in which a capture starts, with ``coasted`` set for a
 coasted capture and ``same_phase`` set when the capture starts at the position where a sync is
 expected a whole number of telegrams after the last capture start (the framer's bit count since
-that start is a multiple of 1,024). ``comb_ctl_o.drop`` pulses at every time-out (bit gap, fade or
+that start is a multiple of 1,024, and ``same_phase`` is clear for the first capture after a
+time-out). ``comb_ctl_o.drop`` pulses at every time-out (bit gap, fade or
 restart, see Capture time-out), because the frame phase is then lost. ``comb_ctl_o.finish``
 pulses in the cycle of ``done_o.valid`` of every completion, with ``combined`` and ``content`` as
 below.
@@ -1443,7 +1444,7 @@ For every captured bit at position p the framer takes the single decoded bit h a
 bit b(p). It computes a second CRC over b(0) to b(959), with the same polynomial, initial value
 and final XOR, and compares it with b(960) to b(991). It writes the combined bits into a bank of
 their own in the layout of a single copy, and it counts the distance, the number of positions from
-0 to 991 at which h and b(p) differ (saturating at 1,023).
+0 to 991 at which h and b(p) differ.
 
 At the end of a repeat the copies are decided:
 
@@ -2665,7 +2666,7 @@ Configuration and apply
 
 The configuration registers are shadow registers. Writes change only the shadow, and reads of a configuration register return the shadow. The units see the active configuration (``cfg_o``), which takes the whole shadow at once when you write 1 to CTRL.APPLY. After reset both hold the package reset values, which form a working configuration.
 
-The active configuration is loaded at the clock edge that ends a cycle in which the apply request is pending and both ``passage_active_i`` and ``selftest_active_i`` are low. The request is pending from the edge that ends the write to CTRL.APPLY, so the earliest load is one cycle after that write. While a passage or a self-test runs, the request waits and CFG_STATUS.APPLY_PENDING (and CTRL.APPLY) read 1. It cannot be withdrawn. Note the following cases:
+The active configuration is loaded at the clock edge that ends a cycle in which the apply request is pending and both ``passage_active_i`` and ``selftest_active_i`` are low. The request is pending from the edge that ends the write to CTRL.APPLY, so the earliest load is one cycle after that write. While a passage or a self-test runs, the request waits and CFG_STATUS.APPLY_PENDING (and CTRL.APPLY) read 1. It cannot be withdrawn. Each load also raises ``cfg_load_o`` of the host interface for one cycle, the first cycle in which ``cfg_o`` holds the loaded values, and this pulse restarts every combiner (cause Config). Note the following cases:
 
 * If ``passage_active_i`` rises in the cycle in which a pending apply would be taken, the load does not happen and waits for the end of the passage. The active configuration therefore never changes at an edge that ends a cycle with ``passage_active_i`` high.
 * Shadow writes made while the request is pending are taken by that same load. A shadow write that completes at the same edge as the load takes effect in the shadow only, so the active configuration keeps the value from before the write and CFG_STATUS.MATCH reads 0.
@@ -3520,6 +3521,27 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - RW
      - 0x4
      - Stamp disagreement level that latches a fault, 0 off (cfg.mon.stamp_limit)
+   * - 0x1E0
+     - COMB_CFG
+     - DEPTH
+     - 3:0
+     - RW
+     - 0x1
+     - Repeats combined at most, 1 turns combining off (cfg.comb.depth)
+   * -
+     -
+     - DISTANCE
+     - 15:8
+     - RW
+     - 0x20
+     - Largest content distance in bits at which a combined copy is delivered (cfg.comb.distance)
+   * -
+     -
+     - STEP_THRESH
+     - 20:16
+     - RW
+     - 0xC
+     - Disagreements among the last 16 bits of a repeat that declare a polarity step (cfg.comb.step_thresh)
 
 .. list-table:: Channel status registers (c = 0 to 2)
    :header-rows: 1
@@ -4055,6 +4077,109 @@ Addresses are byte addresses. Reset values marked live are status values supplie
      - RO
      - live
      - Stamp disagreement level of channel 2 (status.mon.level[2].stamp)
+
+.. list-table:: Combiner status registers (c = 0 to 2)
+   :header-rows: 1
+   :widths: 14 18 20 7 7 12 42
+
+   * - Address
+     - Register
+     - Field
+     - Bits
+     - Access
+     - Reset
+     - Meaning
+   * - 0x600 + 0x20 c
+     - COMB_STATUS
+     - DEPTH
+     - 3:0
+     - RO
+     - live
+     - Repeats in the accumulation (status.comb[c].depth)
+   * -
+     -
+     - FLIP
+     - 4
+     - RO
+     - live
+     - A polarity correction is stored (status.comb[c].flip)
+   * - 0x604 + 0x20 c
+     - COMB_COUNT
+     - COMBINED
+     - 15:0
+     - RO
+     - live
+     - Combined copies delivered (status.comb[c].combined_count)
+   * -
+     -
+     - STEP
+     - 31:16
+     - RO
+     - live
+     - Polarity steps declared (status.comb[c].step_count)
+   * - 0x608 + 0x20 c
+     - COMB_CORRECT
+     - COUNT
+     - 15:0
+     - RO
+     - live
+     - Corrections of the accumulation (status.comb[c].correct_count)
+   * - 0x60C + 0x20 c
+     - COMB_RESTART01
+     - FRAME
+     - 15:0
+     - RO
+     - live
+     - Restarts of cause Frame (status.comb[c].restart_count[0])
+   * -
+     -
+     - LOOP
+     - 31:16
+     - RO
+     - live
+     - Restarts of cause Loop (status.comb[c].restart_count[1])
+   * - 0x610 + 0x20 c
+     - COMB_RESTART23
+     - CONFIG
+     - 15:0
+     - RO
+     - live
+     - Restarts of cause Config (status.comb[c].restart_count[2])
+   * -
+     -
+     - LOCK
+     - 31:16
+     - RO
+     - live
+     - Restarts of cause Lock (status.comb[c].restart_count[3])
+   * - 0x614 + 0x20 c
+     - COMB_RESTART45
+     - PASSAGE
+     - 15:0
+     - RO
+     - live
+     - Restarts of cause Passage (status.comb[c].restart_count[4])
+   * -
+     -
+     - CONTENT
+     - 31:16
+     - RO
+     - live
+     - Restarts of cause Content (status.comb[c].restart_count[5])
+   * - 0x618 + 0x20 c
+     - COMB_RESTART67
+     - STEP
+     - 15:0
+     - RO
+     - live
+     - Restarts of cause Step (status.comb[c].restart_count[6])
+   * -
+     -
+     - DEPTH
+     - 31:16
+     - RO
+     - live
+     - Restarts of cause Depth (status.comb[c].restart_count[7])
 
 
 Requests that meet

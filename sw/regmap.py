@@ -217,6 +217,11 @@ REGISTERS = [
     ("MON_STAMP", 0x1D8, 0, [
         ("LIMIT", 7, 0, RW, "mon.stamp_limit", "Stamp disagreement level that latches a fault, 0 off (cfg.mon.stamp_limit)"),
     ]),
+    ("COMB_CFG", 0x1E0, 0, [
+        ("DEPTH", 3, 0, RW, "comb.depth", "Repeats combined at most, 1 turns combining off (cfg.comb.depth)"),
+        ("DISTANCE", 15, 8, RW, "comb.distance", "Largest content distance in bits at which a combined copy is delivered (cfg.comb.distance)"),
+        ("STEP_THRESH", 20, 16, RW, "comb.step_thresh", "Disagreements among the last 16 bits of a repeat that declare a polarity step (cfg.comb.step_thresh)"),
+    ]),
     # Channel status
     ("FE_STATUS", 0x400, 0x40, [
         ("STUCK_MASK", 11, 0, RO, None, "ADC bits found stuck (status.fe[c].stuck_mask)"),
@@ -349,6 +354,34 @@ REGISTERS = [
         ("CHAN0", 7, 0, RO, None, "Stamp disagreement level of channel 0 (status.mon.level[0].stamp)"),
         ("CHAN1", 15, 8, RO, None, "Stamp disagreement level of channel 1 (status.mon.level[1].stamp)"),
         ("CHAN2", 23, 16, RO, None, "Stamp disagreement level of channel 2 (status.mon.level[2].stamp)"),
+    ]),
+    # Combiner status
+    ("COMB_STATUS", 0x600, 0x20, [
+        ("DEPTH", 3, 0, RO, None, "Repeats in the accumulation (status.comb[c].depth)"),
+        ("FLIP", 4, 4, RO, None, "A polarity correction is stored (status.comb[c].flip)"),
+    ]),
+    ("COMB_COUNT", 0x604, 0x20, [
+        ("COMBINED", 15, 0, RO, None, "Combined copies delivered (status.comb[c].combined_count)"),
+        ("STEP", 31, 16, RO, None, "Polarity steps declared (status.comb[c].step_count)"),
+    ]),
+    ("COMB_CORRECT", 0x608, 0x20, [
+        ("COUNT", 15, 0, RO, None, "Corrections of the accumulation (status.comb[c].correct_count)"),
+    ]),
+    ("COMB_RESTART01", 0x60C, 0x20, [
+        ("FRAME", 15, 0, RO, None, "Restarts of cause Frame (status.comb[c].restart_count[0])"),
+        ("LOOP", 31, 16, RO, None, "Restarts of cause Loop (status.comb[c].restart_count[1])"),
+    ]),
+    ("COMB_RESTART23", 0x610, 0x20, [
+        ("CONFIG", 15, 0, RO, None, "Restarts of cause Config (status.comb[c].restart_count[2])"),
+        ("LOCK", 31, 16, RO, None, "Restarts of cause Lock (status.comb[c].restart_count[3])"),
+    ]),
+    ("COMB_RESTART45", 0x614, 0x20, [
+        ("PASSAGE", 15, 0, RO, None, "Restarts of cause Passage (status.comb[c].restart_count[4])"),
+        ("CONTENT", 31, 16, RO, None, "Restarts of cause Content (status.comb[c].restart_count[5])"),
+    ]),
+    ("COMB_RESTART67", 0x618, 0x20, [
+        ("STEP", 15, 0, RO, None, "Restarts of cause Step (status.comb[c].restart_count[6])"),
+        ("DEPTH", 31, 16, RO, None, "Restarts of cause Depth (status.comb[c].restart_count[7])"),
     ]),
 ]
 
@@ -510,7 +543,8 @@ GROUPS = [
     (0x000, 0x100, "Host registers"),
     (0x100, 0x400, "Configuration registers (shadow)"),
     (0x400, 0x500, "Channel status registers (c = 0 to 2)"),
-    (0x500, 0x1000, "Shared status registers"),
+    (0x500, 0x600, "Shared status registers"),
+    (0x600, 0x1000, "Combiner status registers (c = 0 to 2)"),
 ]
 
 
@@ -535,7 +569,13 @@ def rst_tables():
 
 
 def check():
+    addresses = {}
     for reg, offset, stride, fields in REGISTERS:
+        for copy in range(CHANNELS if stride else 1):
+            address = offset + stride * copy
+            if address in addresses:
+                sys.exit("regmap: %s and %s share the address 0x%03X" % (addresses[address], reg, address))
+            addresses[address] = reg
         used = 0
         for field, msb, lsb, _, reset, _ in fields:
             width = msb - lsb + 1

@@ -45,9 +45,9 @@ Files
 Register block
 --------------
 
-The shadow and the active configuration are two ``qf_cfg_t`` registers, both reset to ``CfgReset``. Each register address has a read image built from the shadow, and a write merges the strobed bytes of ``pwdata_i`` into that image and writes the fields back. The same address list serves reads and writes, so a field has one position in both. IRQ_ENABLE is not part of ``qf_cfg_t``. It is an 8-bit host register beside IRQ_STATUS that a write changes directly, so the host can mask or unmask a cause while a long passage holds the apply back.
+The shadow and the active configuration are two ``qf_cfg_t`` registers, both reset to ``CfgReset``. Each register address has a read image built from the shadow, and a write merges the strobed bytes of ``pwdata_i`` into that image and writes the fields back. The same address list serves reads and writes, so a field has one position in both. IRQ_ENABLE is not part of ``qf_cfg_t``. It is a 10-bit host register beside IRQ_STATUS that a write changes directly, so the host can mask or unmask a cause while a long passage holds the apply back.
 
-Read data and the error flag are registered at the end of the setup phase. This keeps ``prdata_o`` and ``pslverr_o`` as flop outputs and leaves a whole cycle for the address decode and the read multiplexer. The load passes the shadow through one 8-bit compare and multiplexer that keeps ``inj.abort_hold`` at or below ``pass.entry_hold``, and the same clamped image is what the active configuration is compared with. The compare (1043 bits) feeds the read multiplexer directly, so CFG_STATUS.MATCH is exact in the cycle after any write or load. ``pready_o`` is a flop that is cleared by reset and set at the first edge after it. A transfer whose access phase overlaps the release therefore gets one wait state, and the read data is sampled again in that cycle.
+Read data and the error flag are registered at the end of the setup phase. This keeps ``prdata_o`` and ``pslverr_o`` as flop outputs and leaves a whole cycle for the address decode and the read multiplexer. The load passes the shadow through one 8-bit compare and multiplexer that keeps ``inj.abort_hold`` at or below ``pass.entry_hold``, and the same clamped image is what the active configuration is compared with. The compare (1060 bits) feeds the read multiplexer directly, so CFG_STATUS.MATCH is exact in the cycle after any write or load. The load condition is also registered into ``cfg_load_o``, which is high in the first cycle in which ``cfg_o`` shows the loaded values. The top level connects it to ``apply_i`` of the three combiners, which restart on every load. ``pready_o`` is a flop that is cleared by reset and set at the first edge after it. A transfer whose access phase overlaps the release therefore gets one wait state, and the read data is sampled again in that cycle.
 
 Interrupt causes are collected from the record path and the status struct, latched with set priority over the write-1-to-clear, and ``irq_o`` is registered from the latched and enabled bits.
 
@@ -66,7 +66,7 @@ The RAM has one cycle of read latency. The egress issues a read when the words i
 Timing
 ------
 
-Every output of the unit is a flop output except ``vote_rec_ready_o`` and ``pass_rec_ready_o``, which decode the grant register. The widest logic paths are the APB read path (address compare, multiplexer over 80 registers, the hold clamp and the 1043-bit compare) and the shadow write merge, each between flops within one cycle. The sequence counter (16 bits), slot counters and the lost counter are short adds. Synthesis of the unit alone (``make synth-unit UNIT=host``) gives 10,826 cells, 2,585 registers and a setup slack of +306 ps at the slow corner with ideal clocks (+286 ps with the layout estimate).
+Every output of the unit is a flop output except ``vote_rec_ready_o`` and ``pass_rec_ready_o``, which decode the grant register. The widest logic paths are the APB read path (address compare, multiplexer over 132 registers, the hold clamp and the 1060-bit compare) and the shadow write merge, each between flops within one cycle. The sequence counter (16 bits), slot counters and the lost counter are short adds. Synthesis of the unit alone (``make synth-unit UNIT=host``) gives 11,188 cells, 2,620 registers and a setup slack of +318 ps at the slow corner with ideal clocks (+202 ps with the layout estimate).
 
 Verification
 ------------
@@ -79,8 +79,8 @@ Verification
      - What it checks
      - Result
    * - ``make unit-apb_regs``
-     - Register block alone. Reset value and access of every field from ``sw/qf_regs.h``, the header against the package struct layout and ``CfgReset``, every status field, full and partial strobes, PSLVERR for unmapped, unaligned and read-only accesses with no effect, ``pprot_i`` ignored, apply held by passage and by self-test, apply meeting a passage start, every interrupt cause, set against W1C in one cycle, masked causes, IRQ_ENABLE acting at once during a passage and untouched by the apply, overflow and lost count, latched time across a carry, reset in mid-transfer, access in and just after reset
-     - 5591 passed, 0 failed (simulator and Verilator)
+     - Register block alone. Reset value and access of every field from ``sw/qf_regs.h``, the header against the package struct layout and ``CfgReset``, every status field, full and partial strobes, PSLVERR for unmapped, unaligned and read-only accesses with no effect, ``pprot_i`` ignored, apply held by passage and by self-test, apply meeting a passage start, every interrupt cause, set against W1C in one cycle, masked causes, IRQ_ENABLE acting at once during a passage and untouched by the apply, overflow and lost count, latched time across a carry, reset in mid-transfer, access in and just after reset, the combiner configuration and status registers, and ``cfg_load_o`` in every cycle in which ``cfg_o`` changes, held back by a passage, and high for two cycles when an APPLY write meets a load
+     - 6162 passed, 0 failed (simulator and Verilator)
    * - ``make unit-record_path``
      - Whole unit against the model in ``dv/model/host_record_model.h``. Ready per cycle against the model grant, every beat and TLAST, stable beats under stall, both sources at once, latency on an idle stream, drain at one word per cycle, overflow and sequence gaps, 72,000 cycles of random traffic with random TREADY and bubbles, reset in mid-record on the stream, the sequence wrap over 65,544 short records sent back to back (about 197,000 cycles), BUF_STATUS and REC_SEQ through APB
      - 1061047 passed, 0 failed in the simulator on the current RTL, and passes on Verilator in ``make test``

@@ -30,13 +30,15 @@ Structure
 Event path
 ----------
 
-Every input is registered once at the boundary, together with the condition that qualifies it,
-so a lock loss is stored already gated by ``chan_open_i`` and a vote result already reduced to one
-bit per channel and rule. The stamp count takes ``stamp_apart`` of an accepted result as it comes
-from the voter, with no open-state gate. The counts and the fault word update in the next cycle, and
-``safe_state_o`` is registered from the fault word one cycle after that. The paths are short, so
-every rule has a fixed latency, and an assertion at the end of ``qf_safety_monitor`` checks the
-latency of the single-event rules and of the safe state.
+Every input is registered once at the boundary, together with the condition that qualifies it, so a
+lock loss is stored already gated by ``chan_open_i`` and a vote result already reduced to one bit
+per channel and rule. The stamp count takes ``stamp_apart`` of an accepted result as it comes from
+the voter, with no open-state gate. The content bit is registered only for a single copy
+(``combined`` clear), because a combined copy can hold the content a transponder sent before a
+change and is no evidence of a wrong decode. The counts and the fault word update in the next
+cycle, and ``safe_state_o`` is registered from the fault word one cycle after that. The paths are
+short, so every rule has a fixed latency, and an assertion at the end of ``qf_safety_monitor``
+checks the latency of the single-event rules and of the safe state.
 
 The front end folds its window faults and its dropped strobes into one ``ev_fault`` pulse. The
 monitor separates them again from the status fields. A window fault is a stuck bit, ``frozen`` or
@@ -117,6 +119,16 @@ while the cause persists, followed by random event streams under changing config
 specification and compared with the model as well: the limit and FaultStamp, the health and safe
 state latencies, rejected groups, two channels blamed at once, limit 0 with a saturated level,
 self-test records, the leak on good telegrams and a clear swept across the update cycle.
+
+The model has no field for combined copies. The testbench therefore hands it a channel whose
+combined copy differs from the accepted telegram as a channel that is no member, which gives the
+same outcome under the specification (no content fault and no good telegram). The directed section
+for combined copies checks the fault word and the levels against values worked out from the
+specification, and the random streams add combined copies and conflicts from a generator of their
+own, so the other inputs follow the same stream as before. ``make unit-monitor_overdue_raise``
+raises ``overdue_time`` in the cycle in which the timer would expire. The specification uses the
+configuration as it arrives, so the expiry moves to the new time, while the timer's registered
+limit compare still expires on the old one. This test fails on the current RTL.
 
 Synthesis
 ---------

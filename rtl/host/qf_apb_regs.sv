@@ -31,6 +31,7 @@ module qf_apb_regs #(
     // Results
     output logic                    irq_o,
     output cfg_t                    cfg_o,
+    output logic                    cfg_load_o,
     output ctrl_t                   ctrl_o
 );
 
@@ -61,6 +62,7 @@ module qf_apb_regs #(
   cfg_t applied;
   cfg_t active_q;
   logic pending_q;
+  logic load_q;
   logic pready_q;
   logic [31:0] prdata_q;
   logic pslverr_q;
@@ -230,8 +232,10 @@ module qf_apb_regs #(
       shadow_q  <= CfgReset;
       active_q  <= CfgReset;
       pending_q <= 1'b0;
+      load_q    <= 1'b0;
     end else begin
       shadow_q <= shadow_d;
+      load_q   <= apply_take;
       if (apply_take) begin
         active_q <= applied;
       end
@@ -244,6 +248,7 @@ module qf_apb_regs #(
   end
 
   assign cfg_o = active_q;
+  assign cfg_load_o = load_q;
 
   // Latch interrupt causes, a new event wins over a clear
   always_comb begin
@@ -323,6 +328,16 @@ module qf_apb_regs #(
   a_abort_within_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       active_q.inj.abort_hold <= active_q.pass.entry_hold);
+
+  // One load pulse per load, and no change of the active configuration without it
+  a_load_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apply_take |=> cfg_load_o);
+
+  a_load_only_after_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !apply_take |=> !cfg_load_o);
+
+  a_active_with_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(active_q) |-> cfg_load_o);
 
   // Configuration changes only outside a passage or self-test
   a_active_gated :

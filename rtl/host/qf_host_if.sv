@@ -38,6 +38,7 @@ module qf_host_if #(
     // Interrupt, configuration and host requests
     output logic                                     irq_o,
     output cfg_t                                     cfg_o,
+    output logic                                     cfg_load_o,
     output ctrl_t                                    ctrl_o,
     output logic                                     ev_drop_o
 );
@@ -87,6 +88,7 @@ module qf_host_if #(
       .ev_drop_i        (ev_drop),
       .irq_o            (irq_o),
       .cfg_o            (cfg_o),
+      .cfg_load_o       (cfg_load_o),
       .ctrl_o           (ctrl_o)
   );
 

@@ -54,6 +54,7 @@ module qf_reg_config #(
   localparam logic [11:0] AddrMonOverdue = 12'h1D0;
   localparam logic [11:0] AddrMonSafeMask = 12'h1D4;
   localparam logic [11:0] AddrMonStamp = 12'h1D8;
+  localparam logic [11:0] AddrCombCfg = 12'h1E0;
 
   logic [31:0] merged;
 
@@ -173,6 +174,11 @@ module qf_reg_config #(
       AddrMonOverdue:       image_o = shadow_i.mon.overdue_time;
       AddrMonSafeMask:      image_o = shadow_i.mon.safe_mask;
       AddrMonStamp:         image_o[7:0] = shadow_i.mon.stamp_limit;
+      AddrCombCfg: begin
+        image_o[CombDepthWidth-1:0] = shadow_i.comb.depth;
+        image_o[8+:CombDistanceWidth] = shadow_i.comb.distance;
+        image_o[20:16] = shadow_i.comb.step_thresh;
+      end
       default:              hit_o = 1'b0;
     endcase
 
@@ -314,6 +320,11 @@ module qf_reg_config #(
         AddrMonOverdue:       shadow_o.mon.overdue_time = merged;
         AddrMonSafeMask:      shadow_o.mon.safe_mask = merged;
         AddrMonStamp:         shadow_o.mon.stamp_limit = merged[7:0];
+        AddrCombCfg: begin
+          shadow_o.comb.depth       = merged[CombDepthWidth-1:0];
+          shadow_o.comb.distance    = merged[8+:CombDistanceWidth];
+          shadow_o.comb.step_thresh = merged[20:16];
+        end
         default:              ;
       endcase
 

@@ -48,6 +48,14 @@ module qf_reg_status #(
   localparam logic [11:0] AddrMonStampLevel = 12'h59C;
   localparam int unsigned LevelWidth = 8;
 
+  // Per-channel combiner status registers
+  localparam logic [11:0] CombStatusStride = 12'h020;
+  localparam logic [11:0] AddrCombStatus = 12'h600;
+  localparam logic [11:0] AddrCombCount = 12'h604;
+  localparam logic [11:0] AddrCombCorrect = 12'h608;
+  localparam logic [11:0] AddrCombRestart = 12'h60C;
+  localparam int unsigned RestartRegs = CombCauses / 2;
+
   always_comb begin
     logic [11:0] chan;
     hit_o   = 1'b1;
@@ -191,6 +199,28 @@ module qf_reg_status #(
         hit_o = 1'b1;
         image_o[15:0] = status_i.fr[c].repeat_count;
         image_o[31:16] = status_i.fr[c].timeout_count;
+      end
+      if (addr_i == AddrCombStatus + chan * CombStatusStride) begin
+        hit_o = 1'b1;
+        image_o[CombDepthWidth-1:0] = status_i.comb[c].depth;
+        image_o[4] = status_i.comb[c].flip;
+      end
+      if (addr_i == AddrCombCount + chan * CombStatusStride) begin
+        hit_o = 1'b1;
+        image_o[15:0] = status_i.comb[c].combined_count;
+        image_o[31:16] = status_i.comb[c].step_count;
+      end
+      if (addr_i == AddrCombCorrect + chan * CombStatusStride) begin
+        hit_o = 1'b1;
+        image_o[15:0] = status_i.comb[c].correct_count;
+      end
+
+      // Pack two restart counts per word, the lower cause in the low half
+      for (int unsigned r = 0; r < RestartRegs; r++) begin
+        if (addr_i == AddrCombRestart + 12'(4 * r) + chan * CombStatusStride) begin
+          hit_o   = 1'b1;
+          image_o = {status_i.comb[c].restart_count[2*r+1], status_i.comb[c].restart_count[2*r]};
+        end
       end
     end
   end

@@ -169,6 +169,7 @@ module qf_safety_monitor #(
             chan_open_i[c] && !(result_i.joined[c] && result_i.crc_ok[c]);
         stamp_q[c] <= result_i.valid && result_i.accepted && result_i.stamp_apart[c];
         content_q[c] <= result_i.valid && result_i.accepted && result_i.member[c] &&
+            !result_i.combined[c] &&
             result_i.crc_ok[c] && !result_i.agree[c];
         good_q[c] <= result_i.valid && result_i.accepted && !result_i.selftest &&
             result_i.member[c] && result_i.crc_ok[c] && result_i.agree[c] &&
@@ -448,7 +449,12 @@ module qf_safety_monitor #(
     a_content_latency :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         result_i.valid && result_i.accepted && result_i.member[c] && result_i.crc_ok[c] &&
-        !result_i.agree[c] |-> ##2 !healthy_o[c] && fault_q[FaultChanBits*c+FaultContent]);
+        !result_i.agree[c] && !result_i.combined[c] |-> ##2
+        !healthy_o[c] && fault_q[FaultChanBits*c+FaultContent]);
+
+    // A combined copy never counts as a content fault
+    a_combined_no_content :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) result_i.combined[c] |=> !content_q[c]);
 
     // A stamp event at limit 1 latches its bit and masks the channel two cycles later
     a_stamp_latency :

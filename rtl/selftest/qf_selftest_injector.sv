@@ -257,9 +257,9 @@ module qf_selftest_injector
     end
   end
 
-  // Collect channels with an exact copy
-  assign seen_next = seen_q
-      | ((result_i.valid && (state_q == InjSend || state_q == InjSettle)) ? result_i.expect_match : '0);
+  // Collect channels with an exact single copy
+  assign seen_next = seen_q | ((result_i.valid && (state_q == InjSend || state_q == InjSettle)) ?
+      result_i.expect_match & ~result_i.combined : '0);
   assign pass_next = seen_next & chan_enable_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -498,6 +498,11 @@ module qf_selftest_injector
 
   a_events_exclusive :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(ev_done_q && ev_abort_q));
+
+  // A combined copy never marks its channel as seen
+  a_seen_single_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (seen_next & ~seen_q & result_i.combined) == '0);
 
   a_abort_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ev_abort_telegram_q |-> ev_abort_q);

@@ -15,8 +15,9 @@
 
 namespace {
 
-constexpr int kCfgBits = 1043;
-constexpr int kStatusBits = 1346;
+constexpr int kCfgBits = 1060;
+constexpr int kCfgWords = (kCfgBits + 31) / 32;
+constexpr int kStatusBits = 1889;
 constexpr int kStatusWords = (kStatusBits + 31) / 32;
 constexpr uint32_t kStatusTopMask = (1u << (kStatusBits - 32 * (kStatusWords - 1))) - 1u;
 constexpr int kChannels = 3;
@@ -126,6 +127,9 @@ std::vector<Field> cfg_fields() {
   list.push_back(QF_FIELD(MON_SAFE_MASK, MASK, QF_MON_SAFE_MASK_OFFSET, 32));
   list.push_back(QF_FIELD(MON_LEAK, TELEGRAMS, QF_MON_LEAK_OFFSET, 8));
   list.push_back(QF_FIELD(MON_STAMP, LIMIT, QF_MON_STAMP_OFFSET, 8));
+  list.push_back(QF_FIELD(COMB_CFG, DEPTH, QF_COMB_CFG_OFFSET, 4));
+  list.push_back(QF_FIELD(COMB_CFG, DISTANCE, QF_COMB_CFG_OFFSET, 8));
+  list.push_back(QF_FIELD(COMB_CFG, STEP_THRESH, QF_COMB_CFG_OFFSET, 5));
   return list;
 }
 
@@ -221,6 +225,21 @@ std::vector<Field> status_fields() {
     if (c == 0) list.push_back(QF_LIVE(MON_STAMP_LEVEL, CHAN0, QF_MON_STAMP_LEVEL_OFFSET, 8));
   }
   list.push_back(QF_LIVE(MON_STATUS, EV_FAULT, QF_MON_STATUS_OFFSET, 1));
+  for (int c = kChannels - 1; c >= 0; --c) {
+    list.push_back(QF_LIVE(COMB_STATUS, DEPTH, QF_COMB_STATUS_OFFSET(c), 4));
+    list.push_back(QF_LIVE(COMB_STATUS, FLIP, QF_COMB_STATUS_OFFSET(c), 1));
+    list.push_back(QF_LIVE(COMB_COUNT, COMBINED, QF_COMB_COUNT_OFFSET(c), 16));
+    list.push_back(QF_LIVE(COMB_COUNT, STEP, QF_COMB_COUNT_OFFSET(c), 16));
+    list.push_back(QF_LIVE(COMB_CORRECT, COUNT, QF_COMB_CORRECT_OFFSET(c), 16));
+    list.push_back(QF_LIVE(COMB_RESTART67, DEPTH, QF_COMB_RESTART67_OFFSET(c), 16));
+    list.push_back(QF_LIVE(COMB_RESTART67, STEP, QF_COMB_RESTART67_OFFSET(c), 16));
+    list.push_back(QF_LIVE(COMB_RESTART45, CONTENT, QF_COMB_RESTART45_OFFSET(c), 16));
+    list.push_back(QF_LIVE(COMB_RESTART45, PASSAGE, QF_COMB_RESTART45_OFFSET(c), 16));
+    list.push_back(QF_LIVE(COMB_RESTART23, LOCK, QF_COMB_RESTART23_OFFSET(c), 16));
+    list.push_back(QF_LIVE(COMB_RESTART23, CONFIG, QF_COMB_RESTART23_OFFSET(c), 16));
+    list.push_back(QF_LIVE(COMB_RESTART01, LOOP, QF_COMB_RESTART01_OFFSET(c), 16));
+    list.push_back(QF_LIVE(COMB_RESTART01, FRAME, QF_COMB_RESTART01_OFFSET(c), 16));
+  }
   return list;
 }
 
@@ -345,7 +364,10 @@ class Bench {
   }
 
   // Advance one clock, moving the time base on every cycle
+  // The configuration load pulse must be high in every cycle in which cfg_o shows new values.
   void step() {
+    uint32_t before[kCfgWords];
+    std::copy(dut_->cfg_o.data(), dut_->cfg_o.data() + kCfgWords, before);
     dut_->clk_i = 1;
     dut_->eval();
     dut_->clk_i = 0;
@@ -353,7 +375,14 @@ class Bench {
     dut_->time_i = time_;
     dut_->eval();
     ++cycle_;
+    const bool changed = !std::equal(before, before + kCfgWords, dut_->cfg_o.data());
+    if (changed) check_.check(dut_->cfg_load_o == 1, "cycle %llu: cfg_o changed without the load pulse",
+                              static_cast<unsigned long long>(cycle_));
+    if (dut_->cfg_load_o) ++loads_;
   }
+
+  // Cycles with the load pulse high so far
+  uint64_t loads() const { return loads_; }
 
   void set_time(uint64_t value) {
     time_ = value;
@@ -368,6 +397,7 @@ class Bench {
     dut_->eval();
     for (int i = 0; i < cycles; ++i) {
       check_.check(dut_->pready_o == 0, "pready low in reset");
+      check_.check(dut_->cfg_load_o == 0, "load pulse low in reset");
       step();
     }
     dut_->rst_ni = 1;
@@ -438,6 +468,7 @@ class Bench {
   std::map<uint32_t, uint32_t> cfg_mask_;
   uint64_t time_ = 0;
   uint64_t cycle_ = 0;
+  uint64_t loads_ = 0;
 };
 
 // Expected register images of shadow and active configuration
@@ -679,6 +710,156 @@ int main(int argc, char** argv) {
     check.check(value == 0x00808080, "FAULT reads 0x%08x with FaultStamp of every channel, expected 0x00808080",
                 value);
     check.check(bench.read(QF_MON_STATUS_OFFSET) == 0, "MON_STATUS shows a fault bit");
+    bench.drive_status(std::vector<uint32_t>(kStatusWords, 0));
+  }
+
+  // Combiner configuration: offset, reset values of cfg.comb, writes in the shadow, and the load pulse
+  check.progress("combiner configuration and load pulse");
+  {
+    check.check(QF_COMB_CFG_OFFSET == 0x1E0 && QF_COMB_STATUS_OFFSET(0) == 0x600 && QF_COMB_STATUS_OFFSET(2) == 0x640 &&
+                    QF_COMB_RESTART01_OFFSET(0) == 0x60C && QF_COMB_RESTART67_OFFSET(1) == 0x638,
+                "combiner register offsets differ from the register map");
+    const Field* depth = find_field(bench.cfg(), "COMB_CFG.DEPTH");
+    const Field* distance = find_field(bench.cfg(), "COMB_CFG.DISTANCE");
+    const Field* step_thresh = find_field(bench.cfg(), "COMB_CFG.STEP_THRESH");
+    check.check(depth && distance && step_thresh, "combiner fields not found in the header");
+    auto active = [&](const Field* f) { return f ? bench.cfg_field(*f) : 0xDEADu; };
+
+    // Depth 1, distance 32, step threshold 12
+    uint32_t value = bench.read(QF_COMB_CFG_OFFSET);
+    check.check(value == 0x000C2001, "COMB_CFG reset 0x%08x, expected 0x000C2001", value);
+    check.check(active(depth) == 1 && active(distance) == 32 && active(step_thresh) == 12,
+                "cfg_o.comb after reset: depth %u distance %u step %u, expected 1, 32, 12", active(depth),
+                active(distance), active(step_thresh));
+    check.check(dut->cfg_load_o == 0, "load pulse high with no apply pending");
+
+    // Only the fields stick, and a byte write changes only its byte
+    bench.write(QF_COMB_CFG_OFFSET, 0xFFFFFFFFu);
+    value = bench.read(QF_COMB_CFG_OFFSET);
+    check.check(value == 0x001FFF0F, "COMB_CFG reads 0x%08x after writing ones, expected 0x001FFF0F", value);
+    bench.write(QF_COMB_CFG_OFFSET, 0x5AC3A5E1u, 0x1);
+    bench.write(QF_COMB_CFG_OFFSET, 0x00090000u, 0x4);
+    value = bench.read(QF_COMB_CFG_OFFSET);
+    check.check(value == 0x0009FF01, "COMB_CFG reads 0x%08x after byte writes, expected 0x0009FF01", value);
+    check.check(active(depth) == 1 && active(distance) == 32 && active(step_thresh) == 12,
+                "cfg_o.comb changed by a shadow write");
+    check.check(!(cfg_status(bench) & QF_CFG_STATUS_MATCH_MASK), "MATCH reads 1 with COMB_CFG changed in the shadow");
+
+    // The pulse is high exactly in the first cycle that shows the loaded values
+    const uint64_t loads = bench.loads();
+    bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
+    check.check(dut->cfg_load_o == 0 && active(depth) == 1, "load before the edge that follows the APPLY write");
+    bench.step();
+    check.check(dut->cfg_load_o == 1, "no load pulse in the first cycle after the load");
+    check.check(active(depth) == 1 && active(distance) == 0xFF && active(step_thresh) == 9,
+                "cfg_o.comb after the apply: depth %u distance %u step %u, expected 1, 255, 9", active(depth),
+                active(distance), active(step_thresh));
+    bench.step();
+    check.check(dut->cfg_load_o == 0, "load pulse longer than one cycle");
+    check.check(bench.loads() == loads + 1, "%llu load pulse cycles for one apply",
+                static_cast<unsigned long long>(bench.loads() - loads));
+    check.check(cfg_status(bench) == QF_CFG_STATUS_MATCH_MASK, "no MATCH after applying COMB_CFG");
+
+    // An apply that loads unchanged values still pulses
+    bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
+    bench.step();
+    check.check(dut->cfg_load_o == 1, "no load pulse for an apply of unchanged values");
+    bench.step();
+
+    // No pulse while a passage holds the request, one pulse after the passage ends
+    bench.write(QF_COMB_CFG_OFFSET, 0x000C2004u);
+    dut->passage_active_i = 1;
+    dut->eval();
+    const uint64_t held_from = bench.loads();
+    bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
+    for (int i = 0; i < 40; ++i) bench.step();
+    check.check(bench.loads() == held_from && active(depth) == 1, "load pulse or load while a passage runs");
+    dut->passage_active_i = 0;
+    dut->eval();
+    bench.step();
+    check.check(dut->cfg_load_o == 1 && active(depth) == 4, "pulse %d depth %u in the cycle after the passage ended",
+                dut->cfg_load_o, active(depth));
+    bench.step();
+    check.check(bench.loads() == held_from + 1, "%llu load pulse cycles for a held apply",
+                static_cast<unsigned long long>(bench.loads() - held_from));
+
+    // A write of APPLY at the edge of a held load gives a second load, with the pulse two cycles high
+    bench.write(QF_COMB_CFG_OFFSET, 0x000C2001u);
+    dut->passage_active_i = 1;
+    dut->eval();
+    bench.write(QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
+    bench.step();
+    const uint64_t twice_from = bench.loads();
+    dut->psel_i = 1;
+    dut->pwrite_i = 1;
+    dut->paddr_i = QF_CTRL_OFFSET;
+    dut->pwdata_i = QF_CTRL_APPLY_MASK;
+    dut->pstrb_i = 0xF;
+    dut->eval();
+    bench.step();
+    dut->penable_i = 1;
+    dut->passage_active_i = 0;
+    dut->eval();
+    bench.step();
+    bench.idle();
+    dut->eval();
+    check.check(dut->cfg_load_o == 1 && active(depth) == 1, "first of two loads: pulse %d depth %u", dut->cfg_load_o,
+                active(depth));
+    bench.step();
+    check.check(dut->cfg_load_o == 1, "no pulse for the second load after an APPLY write at the load edge");
+    bench.step();
+    check.check(dut->cfg_load_o == 0 && bench.loads() == twice_from + 2, "%llu pulse cycles for two loads, expected 2",
+                static_cast<unsigned long long>(bench.loads() - twice_from));
+    check.check(cfg_status(bench) == QF_CFG_STATUS_MATCH_MASK, "pending or no MATCH after the second load");
+    expect_cfg_o(bench, model, "combiner configuration back at reset values");
+  }
+
+  // Combiner status of each channel, restart counts in cause order
+  check.progress("combiner status registers");
+  {
+    std::vector<uint32_t> words(kStatusWords, 0);
+    auto put = [&](const char* name, int c, uint32_t value) {
+      const Field* f = find_field(bench.status(), name, kChannels - 1 - c);
+      check.check(f != nullptr, "status field %s of channel %d not found", name, c);
+      if (f) set_bits(words.data(), f->struct_lsb, f->struct_width, value);
+    };
+    const char* restart_names[] = {"COMB_RESTART01.FRAME",   "COMB_RESTART01.LOOP",    "COMB_RESTART23.CONFIG",
+                                   "COMB_RESTART23.LOCK",    "COMB_RESTART45.PASSAGE", "COMB_RESTART45.CONTENT",
+                                   "COMB_RESTART67.STEP",    "COMB_RESTART67.DEPTH"};
+    auto restart = [](int c, int cause) { return 0x1000u * (cause + 1) + 0x10u * c + 0x5u; };
+    for (int c = 0; c < kChannels; ++c) {
+      put("COMB_STATUS.DEPTH", c, 6 + c);
+      put("COMB_STATUS.FLIP", c, c & 1);
+      put("COMB_COUNT.COMBINED", c, 0x0A01u + c);
+      put("COMB_COUNT.STEP", c, 0x0B02u + c);
+      put("COMB_CORRECT.COUNT", c, 0xFC03u + c);
+      for (int cause = 0; cause < 8; ++cause) put(restart_names[cause], c, restart(c, cause));
+    }
+    bench.drive_status(words);
+    for (int c = 0; c < kChannels; ++c) {
+      const uint32_t base = 0x600u + 0x20u * c;
+      const uint32_t want[] = {
+          static_cast<uint32_t>(6 + c) | static_cast<uint32_t>(c & 1) << 4,
+          (0x0B02u + c) << 16 | (0x0A01u + c),
+          0xFC03u + c,
+          restart(c, 1) << 16 | restart(c, 0),
+          restart(c, 3) << 16 | restart(c, 2),
+          restart(c, 5) << 16 | restart(c, 4),
+          restart(c, 7) << 16 | restart(c, 6),
+      };
+      for (int r = 0; r < 7; ++r) {
+        const uint32_t got = bench.read(base + 4u * r);
+        check.check(got == want[r], "channel %d: 0x%03x reads 0x%08x, expected 0x%08x", c, base + 4u * r, got, want[r]);
+      }
+      check.check(bench.read(base + 0x1C, true) == 0, "0x%03x after the combiner block is mapped", base + 0x1C);
+    }
+    check.check(bench.read(QF_FR_REPEAT_OFFSET(0)) == 0 && bench.read(QF_MON_STATUS_OFFSET) == 0,
+                "a combiner field shows in another status register");
+    for (int c = 0; c < kChannels; ++c) {
+      const uint32_t before = bench.read(QF_COMB_COUNT_OFFSET(c));
+      bench.write(QF_COMB_COUNT_OFFSET(c), 0, 0xF, true);
+      check.check(bench.read(QF_COMB_COUNT_OFFSET(c)) == before, "write to read-only COMB_COUNT of channel %d", c);
+    }
     bench.drive_status(std::vector<uint32_t>(kStatusWords, 0));
   }
   for (const auto& f : bench.host()) {

@@ -25,6 +25,7 @@ module tb_apb_regs_top
     input  logic                              ev_drop_i,
     output logic                              irq_o,
     output logic     [   $bits(qf_cfg_t)-1:0] cfg_o,
+    output logic                              cfg_load_o,
     output logic                              ctrl_o_selftest,
     output logic     [        FaultWidth-1:0] ctrl_o_fault_clear
 );
@@ -55,6 +56,7 @@ module tb_apb_regs_top
       .ev_drop_i        (ev_drop_i),
       .irq_o            (irq_o),
       .cfg_o            (cfg),
+      .cfg_load_o       (cfg_load_o),
       .ctrl_o           (ctrl)
   );
 

@@ -44,6 +44,13 @@ class Bench {
   int abort_hold = 2;
   int repeat_count = 1;
 
+  // Self-test vote results, driven for one cycle by the next step
+  void vote(uint8_t expect_match, uint8_t combined) {
+    vote_ = true;
+    match_ = expect_match;
+    combined_ = combined;
+  }
+
   void reset(bool request = false) {
     dut_->rst_ni = 0;
     drive(request);
@@ -68,6 +75,7 @@ class Bench {
     const bool was_active = dut_->active_o;
     const unsigned was_state = dut_->state_o;
     clock();
+    vote_ = false;
     const bool enabled = dut_->dac_en_o;
     if (enabled) {
       if (!last_enable_) {
@@ -125,6 +133,11 @@ class Bench {
     dut_->level_valid_i = sample ? 7 : 0;
     dut_->level_above_entry_i = above;
     dut_->level_below_exit_i = static_cast<uint8_t>(7u & ~above);
+    dut_->result_valid_i = vote_;
+    dut_->result_accepted_i = vote_;
+    dut_->result_selftest_i = vote_;
+    dut_->result_expect_match_i = vote_ ? match_ : 0;
+    dut_->result_combined_i = vote_ ? combined_ : 0;
   }
 
   void clock() {
@@ -140,6 +153,9 @@ class Bench {
   qf::Checker checker_;
   uint64_t cycle_ = 0;
   bool last_enable_ = false;
+  bool vote_ = false;
+  uint8_t match_ = 0;
+  uint8_t combined_ = 0;
 };
 
 // Element counts of a whole self-test: the ramp up, the conventional modulator's output plus 8,
@@ -329,6 +345,57 @@ void test_request_timing(Bench& bench) {
   bench.abort_hold = 2;
 }
 
+// A channel passes only on an exact single copy. Votes during sending and settling mark the
+// channels in expect_match with combined clear, and the result holds the enabled channels.
+void test_results(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("self-test results from single and combined copies");
+  bench.ramp_step = 0;
+  bench.abort_hold = 2;
+  bench.enable = 7;
+
+  // Every channel matches, channels 0 and 2 only with combined copies
+  start_sending(bench);
+  bench.clear_capture();
+  bench.run(100);
+  bench.vote(7, 5);
+  bench.step();
+  checker.check(bench.run_until([&] { return bench.active_fall != 0; }, 3'000'000), "no end of the first self-test");
+  checker.check(bench.done_pulses == 1 && bench.abort_pulses == 0, "first self-test: %llu completions, %llu aborts",
+                ull(bench.done_pulses), ull(bench.abort_pulses));
+  checker.check(bench.dut().last_pass_o == 2 && bench.dut().last_fail_o == 5,
+                "combined copies of channels 0 and 2: pass %u fail %u, expected pass 2 fail 5", bench.dut().last_pass_o,
+                bench.dut().last_fail_o);
+
+  // A single copy after a combined one still passes, also in the settle time
+  start_sending(bench);
+  bench.clear_capture();
+  bench.run(100);
+  bench.vote(4, 4);
+  bench.step();
+  bench.vote(1, 0);
+  bench.step();
+  checker.check(bench.run_until([&] { return bench.dut().state_o == kSettle; }, 3'000'000), "no settle");
+  bench.run(100);
+  bench.vote(6, 2);
+  bench.step();
+  checker.check(bench.run_until([&] { return bench.active_fall != 0; }, 100'000), "no end of the second self-test");
+  checker.check(bench.dut().last_pass_o == 5 && bench.dut().last_fail_o == 2,
+                "single copies of channels 0 and 2, combined ones of 1 and 2: pass %u fail %u, expected pass 5 fail 2",
+                bench.dut().last_pass_o, bench.dut().last_fail_o);
+
+  // A single copy outside sending and settling is not seen
+  bench.reset();
+  bench.run(10);
+  bench.step(true);
+  bench.vote(7, 0);
+  bench.step();
+  checker.check(bench.run_until([&] { return bench.active_fall != 0; }, 3'000'000), "no end of the third self-test");
+  checker.check(bench.dut().last_pass_o == 0 && bench.dut().last_fail_o == 7,
+                "copies before sending: pass %u fail %u, expected pass 0 fail 7", bench.dut().last_pass_o,
+                bench.dut().last_fail_o);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -339,6 +406,7 @@ int main(int argc, char** argv) {
     test_abort_hold(bench);
     test_no_channel(bench);
     test_request_timing(bench);
+    test_results(bench);
   } catch (const std::exception& error) {
     checker.check(false, "exception: %s", error.what());
   }

@@ -14,13 +14,20 @@ module tb_inj_top
     input  logic          [NumChannels-1:0] level_valid_i,
     input  logic          [NumChannels-1:0] level_above_entry_i,
     input  logic          [NumChannels-1:0] level_below_exit_i,
+    input  logic                            result_valid_i,
+    input  logic                            result_accepted_i,
+    input  logic                            result_selftest_i,
+    input  qf_chan_mask_t                   result_expect_match_i,
+    input  qf_chan_mask_t                   result_combined_i,
     output logic                            active_o,
     output logic                            dac_en_o,
     output logic          [   DacUnits-1:0] dac_unit_o,
     output logic          [            2:0] state_o,
     output logic                            pending_o,
     output logic                            ev_done_o,
-    output logic                            ev_abort_o
+    output logic                            ev_abort_o,
+    output qf_chan_mask_t                   last_pass_o,
+    output qf_chan_mask_t                   last_fail_o
 );
 
   qf_inj_cfg_t cfg;
@@ -45,7 +52,16 @@ module tb_inj_top
   end
 
   assign expect_read = '0;
-  assign result = '0;
+
+  // Vote outcome with only the fields the injector reads
+  always_comb begin
+    result = '0;
+    result.valid = result_valid_i;
+    result.accepted = result_accepted_i;
+    result.selftest = result_selftest_i;
+    result.expect_match = result_expect_match_i;
+    result.combined = result_combined_i;
+  end
 
   qf_selftest_injector u_injector (
       .clk_i        (clk_i),
@@ -67,5 +83,7 @@ module tb_inj_top
   assign pending_o = status.pending;
   assign ev_done_o = status.ev_done;
   assign ev_abort_o = status.ev_abort;
+  assign last_pass_o = status.last_pass;
+  assign last_fail_o = status.last_fail;
 
 endmodule

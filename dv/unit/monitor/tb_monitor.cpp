@@ -121,7 +121,7 @@ class Bench {
       checker_.check(true, "cycle match");
     }
     edge();
-    model_.clock(in_);
+    model_.clock(model_inputs());
     fired_ |= model_.last_fire();
     clear_pulses();
     if (++total_ > kCycleLimit) throw std::runtime_error("cycle limit reached");
@@ -144,6 +144,8 @@ class Bench {
     }
     front_end_event_ = 0;
     in_.result = qf::tlm::MonitorResult{};
+    combined = 0;
+    conflict = false;
     in_.selftest_outside = false;
     in_.inj_ev_done = false;
     in_.inj_ev_abort = false;
@@ -173,6 +175,15 @@ class Bench {
   }
 
  private:
+  // The model predates combined copies. A combined copy that disagrees with the accepted telegram
+  // neither fires FaultContent nor counts as a good telegram, which is what the model does for a
+  // channel that is no member, so the model sees such a channel without its member bit.
+  MonitorInputs model_inputs() const {
+    MonitorInputs in = in_;
+    in.result.member &= static_cast<uint8_t>(~(combined & ~in_.result.agree));
+    return in;
+  }
+
   void edge() {
     dut_->clk_i = 1;
     dut_->eval();
@@ -226,6 +237,8 @@ class Bench {
     dut_->pass_stamp2_i = in.pass_event[2].stamp;
     const qf::tlm::MonitorResult& r = in.result;
     dut_->result_valid_i = r.valid;
+    dut_->result_combined_i = combined;
+    dut_->result_conflict_i = conflict;
     dut_->result_accepted_i = r.accepted;
     dut_->result_selftest_i = r.selftest;
     dut_->result_eligible_i = r.eligible;
@@ -253,6 +266,10 @@ class Bench {
   }
 
  public:
+  // Result fields that the model does not carry, cleared with the result after each cycle
+  uint8_t combined = 0;
+  bool conflict = false;
+
   // Fields the monitor must ignore, changed by the random phases
   uint32_t background_ = 0;
   // Front-end ev_fault, which the monitor must ignore
@@ -464,6 +481,70 @@ void test_channel_rules(Bench& bench) {
   bench.step();
   checker.check(!bench.step().safe_state, "safe state after clearing one of two unhealthy channels");
   bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+}
+
+// A CRC-valid combined copy that differs from the accepted telegram is no content fault, the same
+// single copy is one, and a combined copy that agrees is a good telegram
+void test_combined(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("combined copies and the content rule");
+  bench.in() = quiet_inputs();
+  bench.in().chan_open = 7;
+  bench.reset(3);
+  bench.run(5);
+  const uint32_t content2 = mon::chan_bit(2, mon::kContent);
+
+  // Drive one accepted result in cycle t and return the outputs of cycle t + 2
+  auto vote = [&](uint8_t crc_ok, uint8_t agree, uint8_t combined, bool conflict) {
+    qf::tlm::MonitorResult& r = bench.in().result;
+    r.valid = true;
+    r.accepted = true;
+    r.eligible = 7;
+    r.joined = 7;
+    r.member = 7;
+    r.crc_ok = crc_ok;
+    r.agree = agree;
+    bench.combined = combined;
+    bench.conflict = conflict;
+    bench.step();
+    bench.step();
+    return bench.step();
+  };
+
+  MonitorOutputs out = vote(7, 3, 4, false);
+  checker.check((out.fault & content2) == 0 && out.healthy == 7,
+                "combined copy of channel 2 that disagrees: fault %08X healthy %u, expected no content fault", out.fault,
+                out.healthy);
+  out = vote(7, 3, 4, true);
+  checker.check((out.fault & content2) == 0 && out.healthy == 7,
+                "combined copy that disagrees in a group in conflict: fault %08X healthy %u", out.fault, out.healthy);
+  out = vote(7, 3, 5, false);
+  checker.check(out.fault == 0, "combined copies of channels 0 and 2: fault %08X", out.fault);
+
+  // The same copy as a single copy, and beside a combined copy of another channel
+  out = vote(7, 3, 0, false);
+  checker.check(out.fault == content2 && out.healthy == 3,
+                "single copy of channel 2 that disagrees: fault %08X healthy %u, expected %08X and 3", out.fault,
+                out.healthy, content2);
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+  out = vote(7, 3, 1, false);
+  checker.check(out.fault == content2, "single copy of channel 2 beside a combined copy of channel 0: fault %08X",
+                out.fault);
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+
+  // A CRC failure raises the crc level of channel 1, an agreeing combined copy of it leaks the level
+  bench.in().cfg.crc_limit = 0;
+  bench.in().cfg.leak_telegrams = 1;
+  vote(5, 5, 0, false);
+  bench.step();
+  checker.check(bench.step().level[1][mon::kCountCrc] == 1, "crc level of channel 1 not raised by its CRC failure");
+  out = vote(7, 7, 2, false);
+  checker.check(out.level[1][mon::kCountCrc] == 0 && out.fault == 0,
+                "agreeing combined copy of channel 1: crc level %u fault %08X, expected a leak to 0",
+                out.level[1][mon::kCountCrc], out.fault);
   bench.run(3);
 }
 
@@ -902,6 +983,28 @@ void test_overdue_on(Bench& bench) {
   checker.check(!run_until_fault(bench, 1u << mon::kOverdue, 2 * kBit), "overdue fired before its time");
   checker.check(run_until_fault(bench, 1u << mon::kOverdue, 10, &at) && at == on + 2 * kBit + 1,
                 "overdue fault read in cycle %llu, limit set in cycle %llu", ull(at), ull(on));
+  bench.in().cfg.overdue_time = 0;
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.run(3);
+}
+
+// An overdue time raised in the cycle of an expiry is used as it arrives, so the expiry moves to
+// the new time: with 1 from reset and 2 from cycle 640, FaultOverdue reads 1 from cycle 1281
+void test_overdue_raise(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  checker.progress("overdue time raised in the cycle of an expiry");
+  const uint32_t bit = 1u << mon::kOverdue;
+  bench.in() = quiet_inputs();
+  bench.in().cfg.overdue_time = 1;
+  bench.reset(2);
+  uint64_t first = 0;
+  while (bench.cycle() < 3 * kBit && first == 0) {
+    if (bench.cycle() == kBit) bench.in().cfg.overdue_time = 2;
+    const uint64_t now = bench.cycle();
+    if (bench.step().fault & bit) first = now;
+  }
+  checker.check(first == 2 * kBit + 1, "FaultOverdue reads 1 from cycle %llu, expected %llu", ull(first),
+                ull(2 * kBit + 1));
   bench.in().cfg.overdue_time = 0;
   bench.in().fault_clear = 0xFFFFFFFFu;
   bench.run(3);
@@ -1451,6 +1554,9 @@ void test_random(Bench& bench, std::mt19937_64& rng, uint64_t cycles) {
   checker.progress("random streams, %llu cycles", ull(cycles));
   auto chance = [&](double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; };
   auto below = [&](uint64_t n) { return n ? rng() % n : 0; };
+  std::mt19937_64 copy = rng;
+  std::mt19937_64 combine_rng(copy() ^ 0xC0B1u);
+  uint64_t combined_apart = 0;
 
   bench.in() = MonitorInputs{};
   bench.window_pulses_ = false;
@@ -1575,6 +1681,12 @@ void test_random(Bench& bench, std::mt19937_64& rng, uint64_t cycles) {
       // Apart stamps come from agreeing members, with some outside that set and on rejected groups
       r.stamp_apart = static_cast<uint8_t>(r.member & r.agree & (chance(0.7) ? 0 : below(8)));
       if (chance(0.03)) r.stamp_apart = static_cast<uint8_t>(below(8));
+      // Draw combined copies, which come only from CRC-valid members, from their own generator
+      // to leave the stream of the other inputs as it was
+      const uint64_t draw = combine_rng();
+      bench.combined = draw % 2 == 0 ? static_cast<uint8_t>(r.member & r.crc_ok & (draw >> 8)) : 0;
+      bench.conflict = (draw >> 16) % 20 == 0;
+      if (r.accepted && (bench.combined & r.member & r.crc_ok & ~r.agree)) ++combined_apart;
     }
 
     // Block inputs and self-test ends
@@ -1622,7 +1734,10 @@ void test_random(Bench& bench, std::mt19937_64& rng, uint64_t cycles) {
                        bench.expected().fault, bench.expected().healthy, ull(bench.mismatches()));
   }
 
-  // Every rule must have fired on the random streams
+  // Every rule must have fired on the random streams, and differing combined copies must have come
+  checker.progress("%llu accepted results with a differing combined copy", ull(combined_apart));
+  checker.check(combined_apart >= 100, "only %llu accepted results with a differing combined copy",
+                ull(combined_apart));
   checker.check(bench.fired() == mon::kDefinedBits, "rules never fired on the random streams: %08X",
                 mon::kDefinedBits & ~bench.fired());
 }
@@ -1643,10 +1758,12 @@ int main(int argc, char** argv) {
       if (open_case == 4) test_leak_passages(bench);
       if (open_case == 5) test_selftest_masked(bench);
       if (open_case == 6) test_stamp(bench);
+      if (open_case == 7) test_overdue_raise(bench);
       return checker.finish();
     }
     test_reset(bench);
     test_channel_rules(bench);
+    test_combined(bench);
     test_levels(bench);
     test_selftest(bench);
     test_watchdog(bench);

@@ -36,6 +36,8 @@ module tb_monitor_top
     input  qf_time_t                           pass_stamp1_i,
     input  qf_time_t                           pass_stamp2_i,
     input  logic                               result_valid_i,
+    input  qf_chan_mask_t                      result_combined_i,
+    input  logic                               result_conflict_i,
     input  logic                               result_accepted_i,
     input  logic                               result_selftest_i,
     input  qf_chan_mask_t                      result_eligible_i,
@@ -134,6 +136,8 @@ module tb_monitor_top
 
   // Vote outcome and injector status
   assign result.valid = result_valid_i;
+  assign result.combined = result_combined_i;
+  assign result.conflict = result_conflict_i;
   assign result.accepted = result_accepted_i;
   assign result.selftest = result_selftest_i;
   assign result.eligible = result_eligible_i;
