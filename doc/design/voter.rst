@@ -17,7 +17,13 @@ Structure
    * - Module
      - Contents
    * - ``qf_voter``
-     - Group collection, bank holds, vote sequence, record output, status
+     - Vote sequence, members and outliers, first pass, decision with the conflict rule,
+       ``result_o``, counters and status
+   * - ``qf_voter_group``
+     - Joins, window and close of the group, bank holds, the fields of each joined completion, lost
+       completions
+   * - ``qf_voter_record``
+     - Record layout (header and W1 to W9) and the second pass to ``rec_o``
    * - ``qf_voter_centre``
      - Median of three, mean of two or single stamp, two cycles
    * - ``qf_voter_stamps``
@@ -36,7 +42,7 @@ Vote sequence
    * - State
      - Work
    * - ``VoteIdle``, ``VoteCollect``
-     - Join completions, hold their banks, count the window
+     - ``qf_voter_group`` joins completions, holds their banks and counts the window
    * - ``VoteCentre``
      - Latch the odometer, centre of the joined stamps, pair distances of
        the stamps
@@ -44,14 +50,22 @@ Vote sequence
      - Distances to the centre in both directions, members and outliers
    * - ``VoteRead``, ``VoteDrain``
      - Read 16 words from every member in lockstep, wait for the compare
-       pipeline
+       pipeline, register the conflict flag and the copies that vote
    * - ``VoteDecide``
      - Accept or reject, agree mask, stamp comparison, fused mask,
        classification, counters
    * - ``VoteFuse``
      - Centre of the stamps in the fused mask
    * - ``VoteRecord``
-     - Second pass, 25 words to ``rec_o``
+     - ``qf_voter_record`` sends 25 words to ``rec_o``
+
+The group unit sees the sequence only through two signals. ``collect_i`` is high in ``VoteIdle``
+and ``VoteCollect``, and a pulse on ``release_i`` (the rejection in ``VoteDecide`` or the last
+record word taken) clears the joined mask and the holds. In return it reports the first join
+(``open_o``) and the close (``close_o``) in the cycle in which they happen, so the sequence moves
+to ``VoteCollect`` or ``VoteCentre`` at the same edge as the single state machine did before the
+split. The state encoding is unchanged. The record writer starts on the cycle in which the fused
+stamp arrives and reports the last word taken on ``end_o``.
 
 Every wide add or compare has a register after it. The centre unit compares
 stamps by the sign of their 64-bit difference, so an order across the wrap of
@@ -123,6 +137,38 @@ fetch register is free, and the read data is taken in the cycle right after
 the read, because the framer may use its port for its own compare in any
 other cycle.
 
+Banks
+-----
+
+Each framer has four banks, so a hold is a one-hot word of four bits per channel and the bank
+number in ``done_i`` and ``read_o`` has two bits (``BankWidth``). A join sets the hold of its bank
+alone, and a channel never holds more than one bank, which leaves the framer two free banks for
+the single and the combined copy of its next capture.
+
+Single and combined copies
+--------------------------
+
+Each join keeps the completion's ``depth``. A joined channel with a depth of 2 or more is
+combined. The conflict rule needs only the equality flags of the three pairs, the CRC flags and
+the combined mask, all of which are final when the compare pipeline has drained. In every cycle
+of ``VoteDrain`` the voter forms, for each pair, whether one member is a CRC-valid single copy and
+the other a CRC-valid combined copy, and flags a conflict when such a pair is not equal. It
+registers the flag and the mask of the copies that vote: the CRC-valid single members in a
+conflict, and every CRC-valid member otherwise. ``VoteDecide`` then looks for an equal pair within
+that mask, exactly as it looked within the CRC-valid members before. The conflict therefore costs
+neither a cycle nor logic on the decision path, and the agree mask, the source of the payload,
+the disagreement counts and the stamp comparison are formed as before.
+
+A group in conflict is accepted only on two identical CRC-valid single copies, and the record
+then carries one of them. Note that one differing combined copy is enough for a conflict, even
+when another combined copy equals the single one, so a group with one single and two combined
+copies of different content is rejected.
+
+``result_o.combined`` is the combined mask of the joined channels and ``result_o.conflict`` the
+registered flag. The header's ``combined`` field is the combined mask of the members, and W1 bits
+27:16 carry the depth of every joined channel as it arrived, four bits each, with zero for a
+channel that did not join.
+
 Completions that cannot join
 ----------------------------
 
@@ -150,8 +196,19 @@ Assertions
      - Property
    * - ``a_two_valid_agree``
      - A record word is only offered with two agreeing CRC-valid members
-   * - ``a_read_held``, ``a_one_bank``
-     - Only held banks are read, and a channel holds at most one bank
+   * - ``a_read_held``, ``a_one_bank``, ``a_hold_joined``
+     - Only held banks are read, a channel holds at most one bank, and it holds one exactly while
+       it is in the group
+   * - ``a_release_closed``
+     - The group is released only after it has closed
+   * - ``a_depth_range``
+     - Every completion has a depth from 1 to 8
+   * - ``a_conflict_members``, ``a_conflict_singles``, ``a_conflict_source``
+     - A conflict has a CRC-valid single and a CRC-valid combined member, an accepted group in
+       conflict has two agreeing CRC-valid single copies, and its record carries a single one
+   * - ``a_depth_word``
+     - W1 carries the depth of every joined channel, and the header's combined mask is the members
+       with a depth of two or more
    * - ``a_record_stable``
      - ``rec_o`` stays stable while it waits for ``rec_ready_i``
    * - ``a_vote_duration``
@@ -183,7 +240,7 @@ Assertions
      - Every counter holds at 65,535 and never steps back outside reset
 
 The trackers that only feed assertions (the outgoing word index, the header's
-prelock mask, the vote cycle count, the reference centre and the counter
+prelock and combined masks, the vote cycle count, the reference centre and the counter
 history) stand under ``ifndef SYNTHESIS``, so synthesis drops them together
 with the assertions that read them.
 
@@ -192,9 +249,12 @@ Verification
 
 ``make unit-voter`` runs ``dv/unit/voter``. Three framer stand-ins in C++
 answer the read ports one cycle late and drive the port with random data in
-other cycles, as a framer's own reads would. The bit-true model
-``dv/model/voter_model.h`` forms the group from the arrival cycles and
-predicts every record word, the rejections and the status.
+other cycles, as a framer's own reads would. Each stand-in writes a new completion into a random
+bank other than its last one. The bit-true model ``dv/model/voter_model.h`` forms the group from
+the arrival cycles and predicts every record word, the rejections and the status. The testbench
+applies the conflict rule around the model: it finds the members from a trial vote, and in a
+conflict it votes with the CRC flags of the combined copies cleared and restores the reported CRC
+fields afterwards. It adds the combined mask to the header and the depths to W1 itself.
 
 .. list-table::
    :header-rows: 1
@@ -285,17 +345,43 @@ predicts every record word, the rejections and the status.
    * - All three channels complete on every cycle for 22,000 cycles behind a
        held record
      - ``lost_count`` saturates at 65,535
+   * - One single copy against two combined copies of other content
+     - Rejected in conflict, ``combined`` 6
+   * - Two single copies against one combined copy of other content
+     - Accepted in conflict with the single content, combined channel outside the agree mask and
+       counted as disagreeing, header ``combined`` 1, depths 2, 1, 1 in W1
+   * - A combined copy equal to the single ones, with three and with two channels
+     - Accepted without conflict, combined copy in the agree mask
+   * - Three combined copies, equal and with one of other content
+     - Accepted without conflict, depths 2, 3 and 8 in W1
+   * - CRC-invalid combined copies beside valid single ones, and a CRC-invalid single copy beside
+       two valid combined ones
+     - No conflict, accepted or rejected by the CRC-valid copies alone
+   * - A combined outlier of other content, and a channel that does not join
+     - No conflict, ``result_o.combined`` with the outlier and the header without it, the outlier's
+       depth in W1 and zero for the missing channel
+   * - One single copy, one combined copy equal to it and one combined copy of other content
+     - Rejected in conflict
+   * - Groups on banks 0, 1 and 0, then 2, 3 and 3, then 3, 2 and 2
+     - Holds on those banks only, payload read from them
+   * - 800 random groups of single and combined copies (depth 2 to 8) of the content before and
+       after a change, with CRC failures, outliers and random enables
+     - Model with the conflict rule, word by word, and at least 10 groups each accepted in
+       conflict, rejected in conflict, with a combined copy in the agree mask, with a valid
+       combined copy outvoted without conflict, and with two members
 
-Every group is also checked for exactly one ``result_o`` and 16 reads of the
-expected telegram in step with the members' reads.
+Every group is also checked for exactly one ``result_o``, its ``combined`` and ``conflict``
+fields, and 16 reads of the expected telegram in step with the members' reads.
 
 Both simulators pass. The last run of ``make unit-voter`` ended with
-``16186658 passed, 0 failed``, and the longest vote took 73 cycles without the
-stalled cycles, as before the stamp comparison.
+``17266347 passed, 0 failed``, and the longest vote took 73 cycles without the
+stalled cycles, as before the split.
 
-Synthesis of the voter alone (``make synth-unit UNIT=voter``) gives 12,385 cells and 2,774
-registers, with a setup slack of +136.0 ps at the slow corner with ideal clocks (+197 ps in the
-layout estimate), on a path from ``chan_healthy_i`` into ``lost_count``. The paths through
-the stamp comparison keep 790 ps or more. The record invariant of
-``a_two_valid_agree`` is also checked by the formal proof ``vote_agree`` of ``make formal``,
-bounded at depth 40 with the data narrowed to 8 bits, as the known-issues list states.
+Synthesis of the voter alone (``make synth-unit UNIT=voter``) gives 12,452 cells and 2,803
+registers, with a setup slack of +133.0 ps at the slow corner with ideal clocks (+193 ps in the
+layout estimate), on a path from ``chan_enable_i`` into ``lost_count``. The paths through the
+stamp comparison and the decision keep 920 ps or more. The record invariant of
+``a_two_valid_agree`` and the rule that a record in conflict carries two identical CRC-valid single
+copies are also checked by the formal proof ``vote_agree`` of ``make formal``, bounded at depth 40
+with the data narrowed to 8 bits, as the known-issues list states. Its cover task reaches a record
+decided in a conflict within the same depth.

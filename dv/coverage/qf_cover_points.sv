@@ -58,8 +58,8 @@ module qf_cover_points
 
   // Vote decision
   assign vote_decide = (qf_top.u_voter.state_q == VoteDecide);
-  assign vote_valid = qf_top.u_voter.member_q & qf_top.u_voter.crc_ok_q;
-  assign vote_invalid = qf_top.u_voter.member_q & ~qf_top.u_voter.crc_ok_q;
+  assign vote_valid = qf_top.u_voter.member_q & qf_top.u_voter.crc_ok;
+  assign vote_invalid = qf_top.u_voter.member_q & ~qf_top.u_voter.crc_ok;
   assign invalid_pair = (vote_invalid[0] && vote_invalid[1] && qf_top.u_voter.equal[0]) ||
       (vote_invalid[0] && vote_invalid[2] && qf_top.u_voter.equal[1]) ||
       (vote_invalid[1] && vote_invalid[2] && qf_top.u_voter.equal[2]);
@@ -95,8 +95,8 @@ module qf_cover_points
   c_vote_outlier_dropped :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       (qf_top.u_voter.state_q == VoteTrim) &&
-      |(qf_top.u_voter.joined_q & ~qf_top.u_voter.near_centre) &&
-      |(qf_top.u_voter.joined_q & qf_top.u_voter.near_centre));
+      |(qf_top.u_voter.joined & ~qf_top.u_voter.near_centre) &&
+      |(qf_top.u_voter.joined & qf_top.u_voter.near_centre));
 
   c_vote_selftest_header :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -48,57 +48,29 @@ module qf_voter #(
   localparam int unsigned WindowWidth = $bits(cfg_i.window_cycles);
   localparam int unsigned ToleranceWidth = $bits(cfg_i.join_tolerance);
   localparam int unsigned DisagreeWidth = 11;
-  localparam int unsigned RecIndexWidth = 5;
-  localparam int unsigned MetaWords = TelegramRecordWords - PayloadWords;
-  localparam int unsigned LastRecWord = TelegramRecordWords - 1;
   localparam int unsigned VoteCycleLimit = 4500;
   localparam int unsigned HalfWidth = TimeWidth / 2;
   localparam logic [BankWordAddrWidth-1:0] CrcWord = BankWordAddrWidth'(BankWords - 1);
 
-  // Meta words of the telegram record
-  localparam int unsigned WordHeader = 0;
-  localparam int unsigned WordCrc = 1;
-  localparam int unsigned WordFused = 2;
-  localparam int unsigned WordStamp0 = 3;
-  localparam int unsigned WordQuality = 6;
-  localparam int unsigned WordDisagree = 7;
-  localparam int unsigned WordOdoCount = 8;
-  localparam int unsigned WordOdoStamp = 9;
-
-  // W1 fields below the received CRC
-  localparam int unsigned PrelockLsb = 8;
-  localparam int unsigned SyncErrorsWidth = 2;
-
   vote_state_e                                               state_q;
-  logic           [      WindowWidth-1:0]                    elapsed_q;
-  qf_chan_mask_t                                             joined_q;
-  qf_chan_mask_t                                             eligible_q;
-  logic                                                      active_at_open_q;
   qf_chan_mask_t                                             member_q;
   qf_chan_mask_t                                             outlier_q;
+  qf_chan_mask_t                                             voting_q;
+  logic                                                      conflict_q;
   qf_chan_mask_t                                             agree_q;
   qf_chan_mask_t                                             fuse_q;
   qf_chan_mask_t                                             stamp_apart_q;
   logic                                                      stamp_untrusted_q;
-  qf_time_t       [      NumChannels-1:0]                    stamp_q;
-  qf_chan_mask_t                                             stamp_locked_q;
-  qf_chan_mask_t                                             stamp_held_q;
-  logic           [      NumChannels-1:0]                    bank_q;
-  qf_chan_mask_t                                             crc_ok_q;
-  qf_chan_mask_t                                             repeat_q;
-  logic           [      NumChannels-1:0][              1:0] sync_errors_q;
-  logic           [      NumChannels-1:0][             15:0] quality_q;
-  logic           [      NumChannels-1:0][     NumBanks-1:0] hold_q;
   qf_time_t                                                  centre_q;
-  qf_time_t       [      NumChannels-1:0]                    above_q;
-  qf_time_t       [      NumChannels-1:0]                    below_q;
-  logic           [      NumChannels-1:0]                    above_borrow_q;
-  logic           [      NumChannels-1:0]                    below_borrow_q;
-  logic           [BankWordAddrWidth-1:0]                    read_word_q;
+  qf_time_t      [      NumChannels-1:0]                     above_q;
+  qf_time_t      [      NumChannels-1:0]                     below_q;
+  logic          [      NumChannels-1:0]                     above_borrow_q;
+  logic          [      NumChannels-1:0]                     below_borrow_q;
+  logic          [BankWordAddrWidth-1:0]                     read_word_q;
   logic                                                      read_issue_q;
-  logic           [BankWordAddrWidth-1:0]                    arrive_word_q;
-  logic           [      NumChannels-1:0][             15:0] header_q;
-  logic           [      NumChannels-1:0][      CrcBits-1:0] crc_word_q;
+  logic          [BankWordAddrWidth-1:0]                     arrive_word_q;
+  logic          [      NumChannels-1:0][    HeaderBits-1:0] header_q;
+  logic          [      NumChannels-1:0][       CrcBits-1:0] crc_word_q;
   logic                                                      source_q;
   qf_rec_type_e                                              rec_type_q;
   logic                                                      outside_q;
@@ -106,41 +78,54 @@ module qf_voter #(
   odo_t                                                      odo_q;
   logic                                                      centre_start_q;
   logic                                                      stamps_start_q;
-  logic           [    RecIndexWidth-1:0]                    next_index_q;
-  logic                                                      next_valid_q;
-  logic           [        WordWidth-1:0]                    next_data_q;
-  logic                                                      fetch_q;
-  rec_t                                                      out_q;
-  logic           [       CountWidth-1:0]                    accepted_count_q;
-  logic           [       CountWidth-1:0]                    rejected_count_q;
-  logic           [       CountWidth-1:0]                    selftest_count_q;
-  logic           [       CountWidth-1:0]                    outlier_count_q;
-  logic           [      NumChannels-1:0][   CountWidth-1:0] disagree_count_q;
-  logic           [       CountWidth-1:0]                    lost_count_q;
-  logic           [       CountWidth-1:0]                    stamp_apart_count_q;
-  logic           [       CountWidth-1:0]                    stamp_untrusted_count_q;
+  logic          [       CountWidth-1:0]                     accepted_count_q;
+  logic          [       CountWidth-1:0]                     rejected_count_q;
+  logic          [       CountWidth-1:0]                     selftest_count_q;
+  logic          [       CountWidth-1:0]                     outlier_count_q;
+  logic          [      NumChannels-1:0][    CountWidth-1:0] disagree_count_q;
+  logic          [       CountWidth-1:0]                     lost_count_q;
+  logic          [       CountWidth-1:0]                     stamp_apart_count_q;
+  logic          [       CountWidth-1:0]                     stamp_untrusted_count_q;
   logic                                                      ev_reject_q;
   logic                                                      ev_outside_q;
   result_t                                                   result_q;
 
-  qf_chan_mask_t                                             eligible;
-  qf_chan_mask_t                                             arrivals;
+  logic                                                      group_collect;
+  logic                                                      group_release;
+  logic                                                      group_open;
+  logic                                                      group_close;
   qf_chan_mask_t                                             lost;
-  logic           [                  1:0]                    lost_step;
-  qf_chan_mask_t                                             joined_next;
-  logic                                                      window_closed;
+  qf_chan_mask_t                                             joined;
+  qf_chan_mask_t                                             eligible_at_open;
+  logic                                                      active_at_open;
+  logic          [      NumChannels-1:0][     BankWidth-1:0] bank;
+  qf_chan_mask_t                                             crc_ok;
+  qf_chan_mask_t                                             repeat_match;
+  logic          [      NumChannels-1:0][CombDepthWidth-1:0] depth;
+  logic          [      NumChannels-1:0][               1:0] sync_errors;
+  logic          [      NumChannels-1:0][              15:0] quality;
+  qf_time_t      [      NumChannels-1:0]                     stamp;
+  qf_chan_mask_t                                             stamp_locked;
+  qf_chan_mask_t                                             stamp_held;
   qf_chan_mask_t                                             centre_mask;
   logic                                                      centre_valid;
   qf_time_t                                                  centre;
-  qf_time_t       [      NumChannels-1:0]                    centre_stamps;
+  qf_time_t      [      NumChannels-1:0]                     centre_stamps;
   qf_chan_mask_t                                             near_centre;
   logic                                                      compare_clear;
   logic                                                      compare_busy;
-  logic           [                  2:0]                    equal;
+  logic          [                  2:0]                     equal;
   qf_chan_mask_t                                             expect_equal;
   result_t                                                   decision;
-  logic           [      NumChannels-1:0][DisagreeWidth-1:0] disagree;
+  logic          [      NumChannels-1:0][ DisagreeWidth-1:0] disagree;
+  qf_chan_mask_t                                             combined;
   qf_chan_mask_t                                             valid_member;
+  qf_chan_mask_t                                             valid_single;
+  qf_chan_mask_t                                             valid_combined;
+  logic                                                      mixed01;
+  logic                                                      mixed02;
+  logic                                                      mixed12;
+  logic                                                      conflict;
   logic                                                      pair01;
   logic                                                      pair02;
   logic                                                      pair12;
@@ -153,46 +138,56 @@ module qf_voter #(
   qf_chan_mask_t                                             stamp_fuse;
   qf_chan_mask_t                                             joined_prelock;
   logic                                                      selftest;
-  logic                                                      move;
-  logic                                                      fetch_ready;
-  logic                                                      fetch_read;
-  logic           [BankWordAddrWidth-1:0]                    fetch_word;
-  logic           [        WordWidth-1:0]                    meta_word;
-  qf_rec_header_t                                            header;
+  logic                                                      record_start;
+  logic                                                      record_active;
+  logic                                                      record_read;
+  logic          [BankWordAddrWidth-1:0]                     record_word;
   logic                                                      record_end;
 
-  // Join completions from eligible channels that are not yet in the group
-  assign eligible = chan_enable_i & chan_healthy_i;
+  // Collect the group and hold the banks of its channels
+  assign group_collect = (state_q == VoteIdle || state_q == VoteCollect);
+  assign group_release = (state_q == VoteDecide && !accept) || record_end;
 
-  always_comb begin
-    for (int c = 0; c < NumChannels; c++) begin
-      arrivals[c] = done_i[c].valid && eligible[c] && !joined_q[c] &&
-          (state_q == VoteIdle || state_q == VoteCollect);
-    end
-  end
-
-  // Count eligible completions that find the group closed or their channel already in it
-  always_comb begin
-    lost_step = '0;
-    for (int unsigned c = 0; c < NumChannels; c++) begin
-      lost[c] = done_i[c].valid && eligible[c] && !arrivals[c];
-      lost_step += 2'(lost[c]);
-    end
-  end
-
-  assign joined_next = joined_q | arrivals;
-  assign window_closed = (state_q == VoteIdle) ? (cfg_i.window_cycles <= WindowWidth'(1)) :
-      ({1'b0, elapsed_q} + (WindowWidth + 1)'(1) >= {1'b0, cfg_i.window_cycles});
+  qf_voter_group #(
+      .done_t     (done_t),
+      .WindowWidth(WindowWidth)
+  ) u_group (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .window_cycles_i  (cfg_i.window_cycles),
+      .chan_enable_i    (chan_enable_i),
+      .chan_healthy_i   (chan_healthy_i),
+      .selftest_active_i(selftest_active_i),
+      .done_i           (done_i),
+      .collect_i        (group_collect),
+      .release_i        (group_release),
+      .open_o           (group_open),
+      .close_o          (group_close),
+      .lost_o           (lost),
+      .joined_o         (joined),
+      .eligible_o       (eligible_at_open),
+      .active_at_open_o (active_at_open),
+      .hold_o           (hold_o),
+      .bank_o           (bank),
+      .crc_ok_o         (crc_ok),
+      .repeat_o         (repeat_match),
+      .depth_o          (depth),
+      .sync_errors_o    (sync_errors),
+      .quality_o        (quality),
+      .stamp_o          (stamp),
+      .stamp_locked_o   (stamp_locked),
+      .stamp_held_o     (stamp_held)
+  );
 
   // Centre of the joined stamps, later of the agreeing ones
-  assign centre_mask = (state_q == VoteFuse) ? fuse_q : joined_q;
+  assign centre_mask = (state_q == VoteFuse) ? fuse_q : joined;
 
   qf_voter_centre u_centre (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .start_i (centre_start_q),
       .mask_i  (centre_mask),
-      .stamps_i(stamp_q),
+      .stamps_i(stamp),
       .valid_o (centre_valid),
       .centre_o(centre),
       .stamps_o(centre_stamps)
@@ -225,11 +220,26 @@ module qf_voter #(
       .disagree_o    (disagree)
   );
 
-  // Accept only two CRC-valid identical copies
-  assign valid_member = member_q & crc_ok_q;
-  assign pair01 = valid_member[0] && valid_member[1] && equal[0];
-  assign pair02 = valid_member[0] && valid_member[2] && equal[1];
-  assign pair12 = valid_member[1] && valid_member[2] && equal[2];
+  // Mark the copies combined from two or more repeats
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      combined[c] = joined[c] && (depth[c] >= CombDepthWidth'(2));
+    end
+  end
+
+  // Find a CRC-valid single copy that differs from a CRC-valid combined one
+  assign valid_member = member_q & crc_ok;
+  assign valid_single = valid_member & ~combined;
+  assign valid_combined = valid_member & combined;
+  assign mixed01 = (valid_single[0] && valid_combined[1]) || (valid_combined[0] && valid_single[1]);
+  assign mixed02 = (valid_single[0] && valid_combined[2]) || (valid_combined[0] && valid_single[2]);
+  assign mixed12 = (valid_single[1] && valid_combined[2]) || (valid_combined[1] && valid_single[2]);
+  assign conflict = (mixed01 && !equal[0]) || (mixed02 && !equal[1]) || (mixed12 && !equal[2]);
+
+  // Accept only two identical copies among those that vote
+  assign pair01 = voting_q[0] && voting_q[1] && equal[0];
+  assign pair02 = voting_q[0] && voting_q[2] && equal[1];
+  assign pair12 = voting_q[1] && voting_q[2] && equal[2];
   assign accept = pair01 || pair02 || pair12;
 
   always_comb begin
@@ -245,8 +255,8 @@ module qf_voter #(
   assign selftest = (header_q[source][15:12] == SelfTestHeaderMark);
 
   // Compare the stamps in pairs, then decide with the agree mask
-  // The stamps come from the centre unit's copy one cycle into the vote, because reading stamp_q
-  // here loaded the centre's 64-bit order path past the clock.
+  // The stamps come from the centre unit's copy one cycle into the vote, because reading the
+  // group's stamps here loaded the centre's 64-bit order path past the clock.
   qf_voter_stamps u_stamps (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -254,8 +264,8 @@ module qf_voter #(
       .tolerance_i   (cfg_i.stamp_tolerance),
       .stamps_i      (centre_stamps),
       .agree_i       (agree),
-      .stamp_locked_i(stamp_locked_q),
-      .stamp_held_i  (stamp_held_q),
+      .stamp_locked_i(stamp_locked),
+      .stamp_held_i  (stamp_held),
       .valid_o       (stamps_valid),
       .apart_o       (stamp_apart),
       .untrusted_o   (stamp_untrusted),
@@ -263,77 +273,60 @@ module qf_voter #(
   );
 
   // Flag every joined stamp that is not held locked, outliers included
-  assign joined_prelock = joined_q & ~(stamp_locked_q & stamp_held_q);
+  assign joined_prelock = joined & ~(stamp_locked & stamp_held);
 
-  // Record words ahead of the payload
-  always_comb begin
-    header = '0;
-    header.rec_type = rec_type_q;
-    header.length = 6'(TelegramRecordWords);
-    header.flags[FlagSelfTestOutside] = outside_q;
-    header.flags[FlagStampUntrusted] = stamp_untrusted_q;
-    header.member = member_q;
-    header.crc_ok = crc_ok_q & member_q;
-    header.agree = agree_q;
-    header.repeat_match = repeat_q & member_q;
-    header.outlier = outlier_q;
-    header.prelock = member_q & joined_prelock;
-    header.stamp_apart = stamp_apart_q;
-  end
+  // Second pass into the record output
+  assign record_start   = (state_q == VoteFuse) && centre_valid;
+  assign record_active  = (state_q == VoteRecord);
 
-  always_comb begin
-    meta_word = '0;
-    unique case (next_index_q)
-      RecIndexWidth'(WordHeader): meta_word = header;
-      RecIndexWidth'(WordCrc): begin
-        meta_word[WordWidth-1-:CrcBits] = crc_word_q[source_q];
-        meta_word[PrelockLsb+:NumChannels] = joined_prelock;
-        for (int c = 0; c < NumChannels; c++) begin
-          meta_word[SyncErrorsWidth*c+:SyncErrorsWidth] = joined_q[c] ? sync_errors_q[c] : '0;
-        end
-      end
-      RecIndexWidth'(WordFused): meta_word = fused_q;
-      RecIndexWidth'(WordStamp0), RecIndexWidth'(WordStamp0 + 1), RecIndexWidth'(WordStamp0 + 2): begin
-        for (int c = 0; c < NumChannels; c++) begin
-          if (next_index_q == RecIndexWidth'(WordStamp0 + c) && joined_q[c]) begin
-            meta_word = stamp_q[c];
-          end
-        end
-      end
-      RecIndexWidth'(WordQuality): begin
-        for (int c = 0; c < NumChannels; c++) begin
-          meta_word[16*c+:16] = joined_q[c] ? quality_q[c] : 16'd0;
-        end
-      end
-      RecIndexWidth'(WordDisagree): begin
-        for (int c = 0; c < NumChannels; c++) begin
-          meta_word[16*c+:16] = member_q[c] ? 16'(disagree[c]) : 16'd0;
-        end
-      end
-      RecIndexWidth'(WordOdoCount): meta_word = {32'd0, odo_q.count};
-      RecIndexWidth'(WordOdoStamp): meta_word = odo_q.stamp;
-      default: meta_word = '0;
-    endcase
-  end
+  qf_voter_record #(
+      .odo_t        (odo_t),
+      .rec_t        (rec_t),
+      .DisagreeWidth(DisagreeWidth)
+  ) u_record (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (record_start),
+      .active_i         (record_active),
+      .rec_type_i       (rec_type_q),
+      .outside_i        (outside_q),
+      .stamp_untrusted_i(stamp_untrusted_q),
+      .joined_i         (joined),
+      .member_i         (member_q),
+      .outlier_i        (outlier_q),
+      .crc_ok_i         (crc_ok),
+      .agree_i          (agree_q),
+      .repeat_i         (repeat_match),
+      .prelock_i        (joined_prelock),
+      .stamp_apart_i    (stamp_apart_q),
+      .combined_i       (combined),
+      .depth_i          (depth),
+      .sync_errors_i    (sync_errors),
+      .crc_i            (crc_word_q[source_q]),
+      .fused_i          (fused_q),
+      .stamp_i          (stamp),
+      .quality_i        (quality),
+      .disagree_i       (disagree),
+      .odo_i            (odo_q),
+      .payload_i        (read_data_i[source_q]),
+      .read_o           (record_read),
+      .read_word_o      (record_word),
+      .rec_o            (rec_o),
+      .rec_ready_i      (rec_ready_i),
+      .end_o            (record_end)
+  );
 
-  // Second pass: read ahead one word while the output waits
-  assign move = next_valid_q && (!out_q.valid || rec_ready_i);
-  assign fetch_ready = (state_q == VoteRecord) && (!next_valid_q || move) && !fetch_q &&
-      (next_index_q <= RecIndexWidth'(LastRecWord));
-  assign fetch_read = fetch_ready && (next_index_q >= RecIndexWidth'(MetaWords));
-  assign fetch_word = BankWordAddrWidth'(next_index_q - RecIndexWidth'(MetaWords));
-  assign record_end = out_q.valid && out_q.last && rec_ready_i;
-
+  // Read every member in the first pass and the accepted copy in the second
   always_comb begin
     for (int c = 0; c < NumChannels; c++) begin
       read_o[c] = '0;
-      read_o[c].bank = bank_q[c];
+      read_o[c].bank = bank[c];
       if (state_q == VoteRead) begin
         read_o[c].enable = member_q[c];
         read_o[c].word   = read_word_q;
       end else begin
-        read_o[c].enable = fetch_read && (c == int'(source_q));
-        read_o[c].word   = fetch_word;
+        read_o[c].enable = record_read && (c == int'(source_q));
+        read_o[c].word   = record_word;
       end
     end
   end
@@ -343,14 +336,16 @@ module qf_voter #(
     decision = '0;
     if (state_q == VoteDecide) begin
       decision.valid = 1'b1;
+      decision.combined = combined;
+      decision.conflict = conflict_q;
       decision.accepted = accept;
       decision.selftest = accept && selftest;
-      decision.eligible = eligible_q;
-      decision.joined = joined_q;
+      decision.eligible = eligible_at_open;
+      decision.joined = joined;
       decision.member = member_q;
-      decision.crc_ok = crc_ok_q & joined_q;
+      decision.crc_ok = crc_ok & joined;
       decision.agree = accept ? agree : '0;
-      decision.expect_match = member_q & crc_ok_q & expect_equal;
+      decision.expect_match = member_q & crc_ok & expect_equal;
       decision.stamp_apart = accept ? stamp_apart : '0;
       decision.stamp_untrusted = accept && stamp_untrusted;
     end
@@ -367,23 +362,18 @@ module qf_voter #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= VoteIdle;
-      elapsed_q <= '0;
-      joined_q <= '0;
       member_q <= '0;
       outlier_q <= '0;
+      voting_q <= '0;
+      conflict_q <= 1'b0;
       agree_q <= '0;
       fuse_q <= '0;
       stamp_apart_q <= '0;
       stamp_untrusted_q <= 1'b0;
-      hold_q <= '0;
       read_word_q <= '0;
       read_issue_q <= 1'b0;
       centre_start_q <= 1'b0;
       stamps_start_q <= 1'b0;
-      next_index_q <= '0;
-      next_valid_q <= 1'b0;
-      fetch_q <= 1'b0;
-      out_q <= '0;
       accepted_count_q <= '0;
       rejected_count_q <= '0;
       selftest_count_q <= '0;
@@ -394,8 +384,6 @@ module qf_voter #(
       stamp_untrusted_count_q <= '0;
       ev_reject_q <= 1'b0;
       ev_outside_q <= 1'b0;
-      eligible_q <= '0;
-      active_at_open_q <= 1'b0;
       result_q <= '0;
     end else begin
       centre_start_q <= 1'b0;
@@ -403,36 +391,21 @@ module qf_voter #(
       read_issue_q <= 1'b0;
       ev_reject_q <= 1'b0;
       ev_outside_q <= 1'b0;
-      lost_count_q <= saturate_add(lost_count_q, lost_step);
+      lost_count_q <= saturate_add(lost_count_q, 2'($countones(lost)));
       result_q <= decision;
-
-      // Hold the bank of each joining channel
-      for (int c = 0; c < NumChannels; c++) begin
-        if (arrivals[c]) begin
-          hold_q[c] <= NumBanks'(1) << done_i[c].bank;
-        end
-      end
 
       unique case (state_q)
         VoteIdle: begin
-          if (|arrivals) begin
-            joined_q <= arrivals;
-            eligible_q <= eligible;
-            active_at_open_q <= selftest_active_i;
-            elapsed_q <= WindowWidth'(1);
-            if ((eligible & ~arrivals) == '0 || window_closed) begin
-              state_q <= VoteCentre;
-              centre_start_q <= 1'b1;
-            end else begin
-              state_q <= VoteCollect;
-            end
+          if (group_close) begin
+            state_q <= VoteCentre;
+            centre_start_q <= 1'b1;
+          end else if (group_open) begin
+            state_q <= VoteCollect;
           end
         end
 
         VoteCollect: begin
-          joined_q  <= joined_next;
-          elapsed_q <= elapsed_q + WindowWidth'(1);
-          if ((eligible & ~joined_next) == '0 || window_closed) begin
+          if (group_close) begin
             state_q <= VoteCentre;
             centre_start_q <= 1'b1;
           end
@@ -449,9 +422,9 @@ module qf_voter #(
         end
 
         VoteTrim: begin
-          member_q <= joined_q & near_centre;
-          outlier_q <= joined_q & ~near_centre;
-          outlier_count_q <= saturate_add(outlier_count_q, 2'($countones(joined_q & ~near_centre)));
+          member_q <= joined & near_centre;
+          outlier_q <= joined & ~near_centre;
+          outlier_count_q <= saturate_add(outlier_count_q, 2'($countones(joined & ~near_centre)));
           read_word_q <= '0;
           state_q <= VoteRead;
         end
@@ -464,7 +437,10 @@ module qf_voter #(
           end
         end
 
+        // Keep only the single copies in a conflict, taken from the drained equality flags
         VoteDrain: begin
+          voting_q   <= conflict ? valid_single : valid_member;
+          conflict_q <= conflict;
           if (!compare_busy) begin
             state_q <= VoteDecide;
           end
@@ -483,7 +459,7 @@ module qf_voter #(
             stamp_untrusted_count_q <= saturate_add(stamp_untrusted_count_q, 2'(stamp_untrusted));
             if (selftest) begin
               selftest_count_q <= saturate_add(selftest_count_q, 2'd1);
-              ev_outside_q <= !active_at_open_q;
+              ev_outside_q <= !active_at_open;
             end
             for (int c = 0; c < NumChannels; c++) begin
               if (member_q[c] && !agree[c]) begin
@@ -493,72 +469,24 @@ module qf_voter #(
           end else begin
             rejected_count_q <= saturate_add(rejected_count_q, 2'd1);
             ev_reject_q <= 1'b1;
-            hold_q <= '0;
-            joined_q <= '0;
             state_q <= VoteIdle;
           end
         end
 
         VoteFuse: begin
           if (centre_valid) begin
-            next_index_q <= '0;
-            next_valid_q <= 1'b0;
-            fetch_q <= 1'b0;
             state_q <= VoteRecord;
           end
         end
 
         VoteRecord: begin
-          if (out_q.valid && rec_ready_i && !move) begin
-            out_q.valid <= 1'b0;
-          end
-          if (move) begin
-            out_q.valid  <= 1'b1;
-            out_q.data   <= next_data_q;
-            out_q.last   <= (next_index_q == RecIndexWidth'(LastRecWord + 1));
-            next_valid_q <= 1'b0;
-          end
-          if (fetch_ready) begin
-            if (fetch_read) begin
-              fetch_q <= 1'b1;
-            end else begin
-              next_data_q  <= meta_word;
-              next_valid_q <= 1'b1;
-              next_index_q <= next_index_q + 1'b1;
-            end
-          end
-          if (fetch_q) begin
-            fetch_q <= 1'b0;
-            next_data_q <= read_data_i[source_q];
-            next_valid_q <= 1'b1;
-            next_index_q <= next_index_q + 1'b1;
-          end
           if (record_end) begin
-            out_q <= '0;
-            hold_q <= '0;
-            joined_q <= '0;
             state_q <= VoteIdle;
           end
         end
 
         default: state_q <= VoteIdle;
       endcase
-    end
-  end
-
-  // Group data captured at each join
-  always_ff @(posedge clk_i) begin
-    for (int c = 0; c < NumChannels; c++) begin
-      if (arrivals[c]) begin
-        stamp_q[c] <= done_i[c].stamp;
-        stamp_locked_q[c] <= done_i[c].stamp_locked;
-        stamp_held_q[c] <= done_i[c].stamp_held;
-        bank_q[c] <= done_i[c].bank;
-        crc_ok_q[c] <= done_i[c].crc_ok;
-        repeat_q[c] <= done_i[c].repeat_match;
-        sync_errors_q[c] <= done_i[c].sync_errors;
-        quality_q[c] <= done_i[c].quality;
-      end
     end
   end
 
@@ -570,17 +498,17 @@ module qf_voter #(
       centre_q <= centre;
       for (int unsigned c = 0; c < NumChannels; c++) begin
         {above_borrow_q[c], above_q[c][HalfWidth-1:0]} <=
-            {1'b0, stamp_q[c][HalfWidth-1:0]} - {1'b0, centre[HalfWidth-1:0]};
+            {1'b0, stamp[c][HalfWidth-1:0]} - {1'b0, centre[HalfWidth-1:0]};
         {below_borrow_q[c], below_q[c][HalfWidth-1:0]} <=
-            {1'b0, centre[HalfWidth-1:0]} - {1'b0, stamp_q[c][HalfWidth-1:0]};
+            {1'b0, centre[HalfWidth-1:0]} - {1'b0, stamp[c][HalfWidth-1:0]};
       end
     end
     if (state_q == VoteSpread) begin
       for (int unsigned c = 0; c < NumChannels; c++) begin
-        above_q[c][TimeWidth-1:HalfWidth] <= stamp_q[c][TimeWidth-1:HalfWidth] -
+        above_q[c][TimeWidth-1:HalfWidth] <= stamp[c][TimeWidth-1:HalfWidth] -
             centre_q[TimeWidth-1:HalfWidth] - HalfWidth'(above_borrow_q[c]);
         below_q[c][TimeWidth-1:HalfWidth] <= centre_q[TimeWidth-1:HalfWidth] -
-            stamp_q[c][TimeWidth-1:HalfWidth] - HalfWidth'(below_borrow_q[c]);
+            stamp[c][TimeWidth-1:HalfWidth] - HalfWidth'(below_borrow_q[c]);
       end
     end
   end
@@ -610,15 +538,13 @@ module qf_voter #(
     if (state_q == VoteDecide) begin
       source_q   <= source;
       rec_type_q <= selftest ? RecSelfTest : RecTelegram;
-      outside_q  <= selftest && !active_at_open_q;
+      outside_q  <= selftest && !active_at_open;
     end
     if (state_q == VoteFuse && centre_valid) begin
       fused_q <= centre;
     end
   end
 
-  assign hold_o = hold_q;
-  assign rec_o = out_q;
   assign result_o = result_q;
 
   always_comb begin
@@ -645,41 +571,47 @@ module qf_voter #(
   // No record leaves without two agreeing CRC-valid members
   a_two_valid_agree :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_o.valid |-> $countones(
-      agree_q & crc_ok_q & member_q
+      agree_q & crc_ok & member_q
   ) >= 2);
 
-  // Only held banks are read, and a channel holds one bank at most
+  // A conflict has a CRC-valid single and a CRC-valid combined member, and is accepted only on
+  // two agreeing CRC-valid single copies, one of which the record carries
+  a_conflict_members :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_o.valid && result_o.conflict |->
+      (result_o.member & result_o.crc_ok & result_o.combined) != '0 &&
+      (result_o.member & result_o.crc_ok & ~result_o.combined) != '0);
+
+  a_conflict_singles :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_o.valid && result_o.accepted && result_o.conflict |-> $countones(
+      result_o.agree & result_o.crc_ok & ~result_o.combined
+  ) >= 2);
+
+  a_conflict_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_o.valid && conflict_q |-> (crc_ok & ~combined & (qf_chan_mask_t'(1) << source_q)) != '0);
+
+  // Only held banks are read
   for (genvar c = 0; c < NumChannels; c++) begin : g_hold_check
     a_read_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         read_o[c].enable |-> hold_o[c][read_o[c].bank]);
-
-    a_one_bank :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !(&hold_o[c]));
   end
-
-  // Record words stay put until taken
-  a_record_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_o.valid && !rec_ready_i |=> rec_o.valid && $stable(
-      rec_o.data
-  ) && $stable(
-      rec_o.last
-  ));
 
   // The split distances equal the full 64-bit differences
   for (genvar c = 0; c < NumChannels; c++) begin : g_distance_check
     a_distance_split :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        state_q == VoteTrim && joined_q[c] |-> above_q[c] == stamp_q[c] - centre_q &&
-        below_q[c] == centre_q - stamp_q[c]);
+        state_q == VoteTrim && joined[c] |-> above_q[c] == stamp[c] - centre_q &&
+        below_q[c] == centre_q - stamp[c]);
   end
 
   // The fused stamp leaves out members that are not held locked whenever the record is trusted
   a_fuse_locked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == VoteFuse |-> fuse_q != '0 && (fuse_q & ~agree_q) == '0 &&
-      (stamp_untrusted_q || (fuse_q & ~(stamp_locked_q & stamp_held_q)) == '0));
+      (stamp_untrusted_q || (fuse_q & ~(stamp_locked & stamp_held)) == '0));
 
   // One result per decided group
   a_result_per_decision :
@@ -694,7 +626,7 @@ module qf_voter #(
   // Apart members are locked agreeing members, and a rejected group marks none
   a_apart_within_locked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      result_o.valid |-> (result_o.stamp_apart & ~(result_o.agree & stamp_locked_q)) == '0 &&
+      result_o.valid |-> (result_o.stamp_apart & ~(result_o.agree & stamp_locked)) == '0 &&
       (result_o.accepted || !result_o.stamp_untrusted));
 
   // Only a record carries the stamp marks of the decision
@@ -712,34 +644,10 @@ module qf_voter #(
       vote_cycles_q <= '0;
     end else if (state_q == VoteIdle || state_q == VoteCollect) begin
       vote_cycles_q <= '0;
-    end else if (!(out_q.valid && !rec_ready_i) && vote_cycles_q != '1) begin
+    end else if (!(rec_o.valid && !rec_ready_i) && vote_cycles_q != '1) begin
       vote_cycles_q <= vote_cycles_q + 1'b1;
     end
   end
-
-  // Track the outgoing word and the prelock mask of the header already sent
-  localparam int unsigned HeaderApartLsb = $bits(header.reserved);
-  localparam int unsigned HeaderPrelockLsb = HeaderApartLsb + $bits(header.stamp_apart);
-  localparam int unsigned HeaderFlagsLsb = RecSequenceLsb - $bits(header.flags);
-
-  logic          [RecIndexWidth-1:0] sent_index_q;
-  qf_chan_mask_t                     sent_header_prelock_q;
-  qf_chan_mask_t                     sent_prelock;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sent_index_q <= '0;
-      sent_header_prelock_q <= '0;
-    end else if (rec_o.valid && rec_ready_i) begin
-      sent_index_q <= rec_o.last ? '0 : sent_index_q + 1'b1;
-      if (sent_index_q == RecIndexWidth'(WordHeader)) begin
-        sent_header_prelock_q <= rec_o.data[HeaderPrelockLsb+:NumChannels];
-      end
-    end
-  end
-
-  // Pick the prelock bits of the outgoing W1
-  assign sent_prelock = rec_o.data[PrelockLsb+:NumChannels];
 
   // Centre of the stamps of a mask on full 64-bit arithmetic
   function automatic qf_time_t reference_centre(qf_chan_mask_t mask,
@@ -785,8 +693,8 @@ module qf_voter #(
   qf_chan_mask_t kept;
   qf_time_t      kept_centre;
 
-  assign kept = agree_q & stamp_locked_q & stamp_held_q & ~stamp_apart_q;
-  assign kept_centre = reference_centre(kept, stamp_q);
+  assign kept = agree_q & stamp_locked & stamp_held & ~stamp_apart_q;
+  assign kept_centre = reference_centre(kept, stamp);
 
   // Counters, in the order of the status struct, and their values one cycle back
   localparam int unsigned StatusCounters = 7 + NumChannels;
@@ -817,29 +725,16 @@ module qf_voter #(
   a_vote_duration :
   assert property (@(posedge clk_i) disable iff (!rst_ni) vote_cycles_q < 13'(VoteCycleLimit));
 
-  // W1 flags only joined channels, and the header flags exactly the members among them
-  a_prelock_word :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_o.valid && sent_index_q == RecIndexWidth'(WordCrc) |->
-      (sent_prelock & ~joined_q) == '0 && sent_header_prelock_q == (sent_prelock & member_q));
-
   // Untrusted exactly when no held locked member is kept
   a_untrusted_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       result_o.valid && result_o.accepted |-> result_o.stamp_untrusted == (
-      (result_o.agree & stamp_locked_q & stamp_held_q & ~result_o.stamp_apart) == '0));
+      (result_o.agree & stamp_locked & stamp_held & ~result_o.stamp_apart) == '0));
 
   // With a held locked member that is not apart, the fused stamp is the centre of those members
   a_fused_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == VoteFuse && centre_valid && kept != '0 |-> centre == kept_centre);
-
-  // The header carries the stamp marks of the decision
-  a_header_marks :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_o.valid && sent_index_q == RecIndexWidth'(WordHeader) |->
-      rec_o.data[HeaderApartLsb+:NumChannels] == stamp_apart_q &&
-      rec_o.data[HeaderFlagsLsb+FlagStampUntrusted] == stamp_untrusted_q);
 
   // Counters saturate and never step back outside reset
   for (genvar i = 0; i < StatusCounters; i++) begin : g_count_check

@@ -1,5 +1,6 @@
 // Voter agreement harness under random completions
 
+#include <array>
 #include <cstdint>
 #include <random>
 
@@ -20,8 +21,11 @@ constexpr int kSyncErrorsLsb = 82;
 constexpr int kRepeatLsb = 84;
 constexpr int kCrcOkLsb = 85;
 constexpr int kBankLsb = 86;
-constexpr int kValidLsb = 87;
-constexpr int kDoneBits = 88;
+constexpr int kBankBits = 2;
+constexpr int kValidLsb = 88;
+constexpr int kDepthLsb = 89;
+constexpr int kDepthBits = 4;
+constexpr int kDoneBits = 93;
 
 template <typename Wide>
 void set_bits(Wide& port, int lsb, int width, uint64_t value) {
@@ -47,8 +51,11 @@ int main(int argc, char** argv) {
 
   const uint64_t cycles = 400000;
   uint64_t records = 0;
+  uint64_t conflict_records = 0;
   uint64_t shared_word = rng();
   uint64_t stamp_base = rng();
+  uint64_t old_content = rng() | 1u;
+  std::array<uint64_t, kChannels> variant{};
 
   dut.clk_i = 0;
   dut.rst_ni = 0;
@@ -60,21 +67,28 @@ int main(int argc, char** argv) {
 
     // Change the settings now and then
     if (cycle % 20000 == 0) {
-      uint64_t window = 1 + rng() % 64;
+      // Short windows test the close, long ones let all three channels join
+      uint64_t window = rng() % 2 == 0 ? 1 + rng() % 64 : 100 + rng() % 300;
       uint64_t tolerance = rng() % 4 == 0 ? rng() % 8 : 2880;
       // Voter configuration: window cycles, join tolerance, stamp tolerance of 16 ticks
       dut.cfg_i = (window << 24) | (tolerance << 8) | 16u;
       dut.chan_enable_i = rng() % 4 == 0 ? rng() & 7 : 7;
       dut.chan_healthy_i = rng() % 4 == 0 ? rng() & 7 : 7;
       stamp_base = rng();
+      old_content = rng() | 1u;
     }
     dut.selftest_active_i = rng() % 2;
 
-    // Complete telegrams on random channels with mostly valid CRCs and close stamps
+    // Complete telegrams on random channels with mostly valid CRCs and close stamps. Channel 2
+    // delivers combined copies more often than the others, and half the combined copies hold the
+    // content from before a change, so that groups in conflict are common.
     for (int c = 0; c < kChannels; ++c) {
+      bool deep = (c == 2) ? rng() % 4 != 0 : rng() % 4 == 0;
       bool valid = rng() % 100 == 0;
+      if (valid) variant[c] = deep && rng() % 2 == 0 ? old_content : 0;
       set_bits(dut.done_i, c * kDoneBits + kValidLsb, 1, valid);
-      set_bits(dut.done_i, c * kDoneBits + kBankLsb, 1, rng() & 1);
+      set_bits(dut.done_i, c * kDoneBits + kBankLsb, kBankBits, rng() & 3);
+      set_bits(dut.done_i, c * kDoneBits + kDepthLsb, kDepthBits, deep ? 2 + rng() % 7 : 1);
       set_bits(dut.done_i, c * kDoneBits + kCrcOkLsb, 1, rng() % 5 != 0);
       set_bits(dut.done_i, c * kDoneBits + kRepeatLsb, 1, rng() & 1);
       set_bits(dut.done_i, c * kDoneBits + kSyncErrorsLsb, 2, rng() & 3);
@@ -87,24 +101,31 @@ int main(int argc, char** argv) {
     // Return mostly equal bank words, with a copy that differs now and then
     if (rng() % 8 == 0) shared_word = rng();
     for (int c = 0; c < kChannels; ++c) {
-      uint64_t word = rng() % 40 == 0 ? rng() : shared_word;
+      uint64_t word = (rng() % 200 == 0 ? rng() : shared_word) ^ variant[c];
       set_bits(dut.read_data_i, c * 64, 64, word);
     }
     dut.rec_ready_i = rng() % 3 != 0;
     dut.eval();
 
     if (!reset && dut.rec_o[2] & 2u && dut.rec_ready_i && (dut.rec_o[2] & 1u)) ++records;
+    if (!reset && dut.conflict_record_o) ++conflict_records;
 
     dut.clk_i = 1;
     dut.eval();
     dut.clk_i = 0;
     dut.eval();
-    if (cycle % 100000 == 0) checker.progress("cycle %llu, %llu records", (unsigned long long)cycle,
-                                              (unsigned long long)records);
+    if (cycle % 100000 == 0) {
+      checker.progress("cycle %llu, %llu records, %llu decided on single copies in a conflict",
+                       (unsigned long long)cycle, (unsigned long long)records, (unsigned long long)conflict_records);
+    }
   }
+
+  checker.progress("%llu records, %llu decided on single copies in a conflict", (unsigned long long)records,
+                   (unsigned long long)conflict_records);
 
   // The harness assertions stop the run on a violation, so reaching here checks traffic volume
   checker.check(records > 50, "only %llu records left the voter", (unsigned long long)records);
+  checker.check(conflict_records > 20, "only %llu records decided in a conflict", (unsigned long long)conflict_records);
   dut.final();
   return checker.finish();
 }

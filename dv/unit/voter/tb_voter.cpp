@@ -44,14 +44,35 @@ Words corrupt(std::mt19937_64& rng, Words w, int flips) {
   return w;
 }
 
+constexpr int kBanks = 4;
+constexpr int kDepthLsb = 16;
+constexpr int kDepthWidth = 4;
+constexpr int kHeaderCombinedLsb = 8;
+constexpr int kHeaderCrcOkLsb = 26;
+
+// A completion with the number of repeats in its copy, 1 for a single copy
+struct Arrival : qf::VoteArrival {
+  int depth = 1;
+};
+
+Arrival combined(Arrival a, int depth) {
+  a.depth = depth;
+  return a;
+}
+
+unsigned header_combined(uint64_t header) { return static_cast<unsigned>(header >> kHeaderCombinedLsb) & 7u; }
+unsigned word1_depth(uint64_t word, int channel) {
+  return static_cast<unsigned>(word >> (kDepthLsb + kDepthWidth * channel)) & 0xFu;
+}
+
 // Clear the hold too, because a framer never holds a stamp formed before lock
-qf::VoteArrival prelock(qf::VoteArrival a) {
+Arrival prelock(Arrival a) {
   a.completion.stamp_locked = false;
   a.completion.stamp_held = false;
   return a;
 }
 
-qf::VoteArrival unheld(qf::VoteArrival a) {
+Arrival unheld(Arrival a) {
   a.completion.stamp_held = false;
   return a;
 }
@@ -69,7 +90,7 @@ bool header_untrusted(uint64_t header) { return (header >> kHeaderUntrustedBit) 
 bool header_outside(uint64_t header) { return (header >> kHeaderOutsideBit) & 1u; }
 
 struct Plan {
-  std::vector<qf::VoteArrival> arrivals;  // cycles relative to the group start
+  std::vector<Arrival> arrivals;  // cycles relative to the group start
   unsigned enable = 7;
   unsigned healthy = 7;
   bool selftest_active = false;
@@ -107,6 +128,8 @@ class Bench {
     unsigned expect_match = 0;
     unsigned stamp_apart = 0;
     bool stamp_untrusted = false;
+    unsigned combined = 0;
+    bool conflict = false;
     bool with_reject = false;
   };
 
@@ -125,8 +148,8 @@ class Bench {
   }
 
   // Completion fields for one channel, with the bank the stand-in framer writes next
-  qf::VoteArrival arrival(int channel, uint64_t offset, const Words& words, bool crc_ok, uint64_t stamp) {
-    qf::VoteArrival a;
+  Arrival arrival(int channel, uint64_t offset, const Words& words, bool crc_ok, uint64_t stamp) {
+    Arrival a;
     a.cycle = offset;
     a.channel = channel;
     a.completion.bank = next_bank_[channel];
@@ -136,7 +159,14 @@ class Bench {
     a.completion.quality = static_cast<uint16_t>(rng_());
     a.completion.stamp = stamp;
     a.completion.words = words;
-    next_bank_[channel] ^= 1;
+    next_bank_[channel] = (next_bank_[channel] + 1 + static_cast<int>(bank_rng_() % (kBanks - 1))) % kBanks;
+    return a;
+  }
+
+  // The same on a bank of the caller's choice, for a channel with one completion in the group
+  Arrival arrival_on_bank(int channel, int bank, uint64_t offset, const Words& words, bool crc_ok, uint64_t stamp) {
+    Arrival a = arrival(channel, offset, words, crc_ok, stamp);
+    a.completion.bank = bank;
     return a;
   }
 
@@ -161,14 +191,15 @@ class Bench {
     unsigned eligible = plan.enable & (plan.healthy_change == ~0ull ? plan.healthy : plan.healthy_later);
     for (auto& a : plan.arrivals) {
       a.cycle += start;
-      checker_.check(!((dut_->hold_o >> (2 * a.channel + a.completion.bank)) & 1u),
+      checker_.check(!((dut_->hold_o >> (kBanks * a.channel + a.completion.bank)) & 1u),
                      "channel %d writes bank %d while the voter holds it", a.channel, a.completion.bank);
       banks_[a.channel][a.completion.bank] = a.completion.words;
     }
     std::stable_sort(plan.arrivals.begin(), plan.arrivals.end(),
-                     [](const qf::VoteArrival& x, const qf::VoteArrival& y) { return x.cycle < y.cycle; });
+                     [](const Arrival& x, const Arrival& y) { return x.cycle < y.cycle; });
 
-    qf::VoteGroup group = qf::VoterModel::form_group(plan.arrivals, eligible, plan.window);
+    const std::vector<qf::VoteArrival> completions(plan.arrivals.begin(), plan.arrivals.end());
+    qf::VoteGroup group = qf::VoterModel::form_group(completions, eligible, plan.window);
     ended_ = false;
     results_.clear();
     expect_reads_ = 0;
@@ -188,26 +219,30 @@ class Bench {
       return qf::VoteOutcome{};
     }
     uint64_t vote_start = group.close_cycle + 1;
-    qf::VoteOutcome expected = model_.vote(group, plan.tolerance, plan.selftest_active, odo_count(vote_start),
-                                           odo_stamp(vote_start), &plan.expected, plan.stamp_tolerance);
+    std::array<int, qf::kChannels> depth{};
+    for (const Arrival& a : plan.arrivals) {
+      if (((group.joined >> a.channel) & 1u) && a.cycle == group.join_cycle[a.channel]) depth[a.channel] = a.depth;
+    }
+    qf::VoteOutcome expected = vote(group, depth, plan, vote_start);
 
     received_.clear();
     ended_ = false;
     rejected_ = false;
     stalls_ = 0;
     unsigned expected_hold = 0;
+    holds_seen_ = 0;
     std::vector<qf::VoteArrival> driven;
     size_t next = 0;
     uint64_t limit = vote_start + kVoteLimit + 200000;
     while (!ended_ && cycle_ < limit) {
       dut_->done_valid_i = 0;
       while (next < plan.arrivals.size() && plan.arrivals[next].cycle == cycle_) {
-        const qf::VoteArrival& a = plan.arrivals[next];
+        const Arrival& a = plan.arrivals[next];
         drive_done(a);
         driven.push_back(a);
         if (((group.joined >> a.channel) & 1u) && group.completion[a.channel].stamp == a.completion.stamp &&
             group.completion[a.channel].bank == a.completion.bank && a.cycle <= group.close_cycle) {
-          expected_hold |= 1u << (2 * a.channel + a.completion.bank);
+          expected_hold |= 1u << (kBanks * a.channel + a.completion.bank);
         }
         ++next;
       }
@@ -218,9 +253,10 @@ class Bench {
       }
       bool before_end = !ended_;
       tick();
+      holds_seen_ |= dut_->hold_o;
       if (before_end && !ended_) {
         checker_.check((dut_->hold_o & expected_hold) == expected_hold && (dut_->hold_o & ~expected_hold) == 0,
-                       "cycle %llu hold %02x expected %02x", ull(cycle_), dut_->hold_o, expected_hold);
+                       "cycle %llu hold %03x expected %03x", ull(cycle_), dut_->hold_o, expected_hold);
       }
     }
     dut_->done_valid_i = 0;
@@ -250,9 +286,12 @@ class Bench {
 
   uint64_t cycle() const { return cycle_; }
   uint64_t results_checked() const { return results_checked_; }
+  uint64_t conflicts() const { return conflicts_; }
   unsigned expect_matches() const { return expect_matches_; }
   uint64_t longest_vote() const { return longest_vote_; }
   uint16_t lost_count() const { return dut_->lost_count_o; }
+  uint16_t disagree_count(int c) const { return static_cast<uint16_t>(dut_->disagree_count_o >> (16 * c)); }
+  unsigned holds_seen() const { return holds_seen_; }
   uint16_t stamp_apart_count() const { return dut_->stamp_apart_count_o; }
   uint16_t stamp_untrusted_count() const { return dut_->stamp_untrusted_count_o; }
   const std::vector<uint64_t>& record() const { return received_; }
@@ -262,11 +301,76 @@ class Bench {
   static uint32_t odo_count(uint64_t cycle) { return static_cast<uint32_t>(cycle * 7 + 3); }
   static uint64_t odo_stamp(uint64_t cycle) { return cycle * 13 + 5; }
 
-  void drive_done(const qf::VoteArrival& a) {
+  // Apply the rule of single and combined copies around the model's vote. A CRC-valid single
+  // member and a CRC-valid combined member with different copies put the group in conflict, and
+  // the combined copies then take no part in the vote. Everything else is the model's.
+  qf::VoteOutcome vote(const qf::VoteGroup& group, const std::array<int, qf::kChannels>& depth, const Plan& plan,
+                       uint64_t vote_start) {
+    unsigned deep = 0;
+    for (int c = 0; c < qf::kChannels; ++c) {
+      if (((group.joined >> c) & 1u) && depth[c] >= 2) deep |= 1u << c;
+    }
+
+    // Take the members from a trial vote on a copy of the model, which leaves the counts alone
+    qf::VoterModel trial_model = model_;
+    const unsigned member = trial_model.vote(group, plan.tolerance, plan.selftest_active, 0, 0, &plan.expected,
+                                             plan.stamp_tolerance).member;
+    auto valid = [&](int c) { return ((member >> c) & 1u) && group.completion[c].crc_ok; };
+    bool conflict = false;
+    for (int a = 0; a < qf::kChannels; ++a) {
+      for (int b = 0; b < qf::kChannels; ++b) {
+        if (valid(a) && valid(b) && !((deep >> a) & 1u) && ((deep >> b) & 1u) &&
+            group.completion[a].words != group.completion[b].words) {
+          conflict = true;
+        }
+      }
+    }
+
+    // Vote a conflict on the single copies, by clearing the CRC flag of every combined copy
+    qf::VoteGroup voting = group;
+    if (conflict) {
+      for (int c = 0; c < qf::kChannels; ++c) {
+        if ((deep >> c) & 1u) voting.completion[c].crc_ok = false;
+      }
+    }
+    qf::VoteOutcome out = model_.vote(voting, plan.tolerance, plan.selftest_active, odo_count(vote_start),
+                                      odo_stamp(vote_start), &plan.expected, plan.stamp_tolerance);
+
+    // Restore the fields that report the copies' own CRC flags
+    unsigned crc_ok = 0;
+    unsigned expect_match = 0;
+    for (int c = 0; c < qf::kChannels; ++c) {
+      if (!((group.joined >> c) & 1u) || !group.completion[c].crc_ok) continue;
+      crc_ok |= 1u << c;
+      if (((member >> c) & 1u) && group.completion[c].words == plan.expected) expect_match |= 1u << c;
+    }
+    out.crc_ok = crc_ok;
+    out.expect_match = expect_match;
+
+    // Add the combined mask to the header and the depths to W1
+    if (out.accepted) {
+      uint64_t& header = out.record[0];
+      header &= ~(7ull << kHeaderCrcOkLsb);
+      header |= static_cast<uint64_t>(crc_ok & member) << kHeaderCrcOkLsb;
+      header |= static_cast<uint64_t>(deep & member) << kHeaderCombinedLsb;
+      for (int c = 0; c < qf::kChannels; ++c) {
+        if (!((group.joined >> c) & 1u)) continue;
+        out.record[1] |= static_cast<uint64_t>(depth[c]) << (kDepthLsb + kDepthWidth * c);
+      }
+    }
+    expected_combined_ = deep;
+    expected_conflict_ = conflict;
+    if (conflict) ++conflicts_;
+    return out;
+  }
+
+  void drive_done(const Arrival& a) {
     int c = a.channel;
     const qf::VoteCompletion& d = a.completion;
     dut_->done_valid_i |= 1u << c;
-    set_bit(dut_->done_bank_i, c, d.bank);
+    dut_->done_bank_i = (dut_->done_bank_i & ~(3u << (2 * c))) | (static_cast<unsigned>(d.bank) << (2 * c));
+    dut_->done_depth_i = (dut_->done_depth_i & ~(0xFu << (kDepthWidth * c))) |
+                         (static_cast<unsigned>(a.depth) << (kDepthWidth * c));
     set_bit(dut_->done_crc_ok_i, c, d.crc_ok);
     set_bit(dut_->done_repeat_match_i, c, d.repeat_match);
     set_bit(dut_->done_stamp_locked_i, c, d.stamp_locked);
@@ -301,6 +405,9 @@ class Bench {
                    e.joined, r.member, e.member, r.crc_ok, e.crc_ok, r.agree, e.accepted ? e.agree : 0u,
                    r.expect_match, e.expect_match, r.stamp_apart, e.accepted ? e.stamp_apart : 0u, r.stamp_untrusted,
                    e.accepted && e.stamp_untrusted);
+    checker_.check(r.combined == expected_combined_ && r.conflict == expected_conflict_,
+                   "result combined %x/%x conflict %d/%d", r.combined, expected_combined_, r.conflict,
+                   expected_conflict_);
     checker_.check(e.accepted || r.with_reject, "rejected group's result outside the ev_reject cycle");
     ++results_checked_;
     expect_matches_ += __builtin_popcount(r.expect_match);
@@ -320,11 +427,12 @@ class Bench {
     unsigned enables = dut_->read_enable_o;
     std::array<uint64_t, qf::kChannels> responses{};
     for (int c = 0; c < qf::kChannels; ++c) {
-      int bank = (dut_->read_bank_o >> c) & 1;
+      int bank = (dut_->read_bank_o >> (2 * c)) & 3;
       int word = (dut_->read_word_o >> (4 * c)) & 0xF;
       responses[c] = banks_[c][bank][word];
-      if ((enables >> c) & 1u) {
-        checker_.check((dut_->hold_o >> (2 * c + bank)) & 1u, "cycle %llu read of an unheld bank", ull(cycle_));
+      // The flops hold their random start values until the first edge in reset
+      if (dut_->rst_ni && ((enables >> c) & 1u)) {
+        checker_.check((dut_->hold_o >> (kBanks * c + bank)) & 1u, "cycle %llu read of an unheld bank", ull(cycle_));
       }
     }
     // The expected word is read in lockstep with every member read
@@ -396,6 +504,8 @@ class Bench {
       r.expect_match = dut_->result_expect_match_o;
       r.stamp_apart = dut_->result_stamp_apart_o;
       r.stamp_untrusted = dut_->result_stamp_untrusted_o;
+      r.combined = dut_->result_combined_o;
+      r.conflict = dut_->result_conflict_o;
       r.with_reject = dut_->ev_reject_o;
       results_.push_back(r);
     }
@@ -432,8 +542,13 @@ class Bench {
   std::mt19937_64 rng_;
   qf::VoterModel model_;
   uint64_t cycle_ = 0;
-  std::array<std::array<Words, 2>, qf::kChannels> banks_{};
+  std::array<std::array<Words, kBanks>, qf::kChannels> banks_{};
   std::array<int, qf::kChannels> next_bank_{};
+  std::mt19937_64 bank_rng_{0xBA4C};
+  unsigned expected_combined_ = 0;
+  bool expected_conflict_ = false;
+  uint64_t conflicts_ = 0;
+  unsigned holds_seen_ = 0;
   int ready_percent_ = 100;
   uint64_t stall_until_ = 0;
   std::vector<uint64_t> received_;
@@ -1141,7 +1256,7 @@ int main(int argc, char** argv) {
     p.stall_cycles = 23000;
     p.arrivals = {bench.arrival(0, 0, t, true, base), bench.arrival(1, 1, t, true, base + 1),
                   bench.arrival(2, 2, t, true, base + 2)};
-    std::array<qf::VoteArrival, qf::kChannels> flood = {bench.arrival(0, 100, u, true, base + 100),
+    std::array<Arrival, qf::kChannels> flood = {bench.arrival(0, 100, u, true, base + 100),
                                                         bench.arrival(1, 100, u, true, base + 100),
                                                         bench.arrival(2, 100, u, true, base + 100)};
     for (uint64_t cycle = 100; cycle < 22100; ++cycle) {
@@ -1153,6 +1268,205 @@ int main(int argc, char** argv) {
     qf::VoteOutcome o = bench.run(p);
     checker.check(o.accepted && bench.lost_count() == 0xFFFF, "lost count %u after 66,000 lost completions",
                   bench.lost_count());
+  }
+
+  // Single copies against copies combined from several repeats
+  checker.progress("single and combined copies");
+  {
+    Words a = make_telegram(rng, false);  // content before a change
+    Words b = make_telegram(rng, false);  // content after it
+    const std::vector<uint64_t>& w = bench.record();
+    auto carries = [&](const Words& t) {
+      bool same = w.size() == qf::kRecordWords && (w[1] >> 32) == (t[qf::kVoteBankWords - 1] >> 32);
+      for (int j = 0; same && j < qf::kVoteBankWords - 1; ++j) same = w[qf::kRecordMetaWords + j] == t[j];
+      return same;
+    };
+    auto depths = [&]() {
+      return w.size() < 2 ? ~0u : word1_depth(w[1], 0) | word1_depth(w[1], 1) << 4 | word1_depth(w[1], 2) << 8;
+    };
+
+    // One single copy of the new content against two combined copies of the old
+    Plan p;
+    p.arrivals = {bench.arrival(0, 0, b, true, base), combined(bench.arrival(1, 10, a, true, base + 10), 3),
+                  combined(bench.arrival(2, 20, a, true, base + 20), 5)};
+    bench.run(p);
+    Bench::Result r = bench.result();
+    checker.check(!r.accepted && r.with_reject && r.conflict && r.combined == 6 && r.agree == 0 && w.empty(),
+                  "single B against two combined A: accepted %d, conflict %d, combined %x, %zu words", r.accepted,
+                  r.conflict, r.combined, w.size());
+
+    // Two single copies of the new content outvote a combined copy of the old
+    Plan q;
+    q.arrivals = {combined(bench.arrival(0, 0, a, true, base), 2), bench.arrival(1, 10, b, true, base + 10),
+                  bench.arrival(2, 20, b, true, base + 20)};
+    uint16_t disagree_before = bench.disagree_count(0);
+    bench.run(q);
+    r = bench.result();
+    checker.check(r.accepted && r.conflict && r.agree == 6 && r.combined == 1 && carries(b) &&
+                      header_combined(w[0]) == 1 && depths() == 0x112,
+                  "two single B against combined A: accepted %d, conflict %d, agree %x, header %x, depths %03x",
+                  r.accepted, r.conflict, r.agree, w.empty() ? 0u : header_combined(w[0]), depths());
+    checker.check(bench.disagree_count(0) == disagree_before + 1, "combined A counted as disagreeing once");
+
+    // A combined copy equal to the single ones, with three channels and with two
+    Plan u;
+    u.arrivals = {bench.arrival(0, 0, b, true, base), combined(bench.arrival(1, 10, b, true, base + 10), 4),
+                  bench.arrival(2, 20, b, true, base + 20)};
+    bench.run(u);
+    r = bench.result();
+    checker.check(r.accepted && !r.conflict && r.agree == 7 && r.combined == 2 && header_combined(w[0]) == 2 &&
+                      depths() == 0x141,
+                  "combined copy equal to two single ones: conflict %d, agree %x, depths %03x", r.conflict, r.agree,
+                  depths());
+    Plan v;
+    v.enable = 3;
+    v.arrivals = {bench.arrival(0, 0, b, true, base), combined(bench.arrival(1, 10, b, true, base + 10), 2)};
+    bench.run(v);
+    r = bench.result();
+    checker.check(r.accepted && !r.conflict && r.agree == 3 && r.combined == 2 && carries(b) && depths() == 0x021,
+                  "single and combined copy agree on two channels: accepted %d, conflict %d, depths %03x", r.accepted,
+                  r.conflict, depths());
+
+    // Three combined copies vote as before
+    Plan x;
+    x.arrivals = {combined(bench.arrival(0, 0, b, true, base), 2),
+                  combined(bench.arrival(1, 10, b, true, base + 10), 3),
+                  combined(bench.arrival(2, 20, b, true, base + 20), 8)};
+    bench.run(x);
+    r = bench.result();
+    checker.check(r.accepted && !r.conflict && r.agree == 7 && r.combined == 7 && header_combined(w[0]) == 7 &&
+                      depths() == 0x832,
+                  "three combined copies: accepted %d, conflict %d, combined %x, depths %03x", r.accepted, r.conflict,
+                  r.combined, depths());
+    Plan y;
+    y.arrivals = {combined(bench.arrival(0, 0, a, true, base), 2),
+                  combined(bench.arrival(1, 10, a, true, base + 10), 2),
+                  combined(bench.arrival(2, 20, b, true, base + 20), 6)};
+    bench.run(y);
+    r = bench.result();
+    checker.check(r.accepted && !r.conflict && r.agree == 3 && carries(a),
+                  "three combined copies, one of other content: accepted %d, conflict %d, agree %x", r.accepted,
+                  r.conflict, r.agree);
+
+    // CRC-invalid combined copies never put the group in conflict
+    Plan e;
+    e.arrivals = {bench.arrival(0, 0, b, true, base), bench.arrival(1, 10, b, true, base + 10),
+                  combined(bench.arrival(2, 20, a, false, base + 20), 4)};
+    bench.run(e);
+    r = bench.result();
+    checker.check(r.accepted && !r.conflict && r.agree == 3 && r.crc_ok == 3 && r.combined == 4,
+                  "CRC-invalid combined copy: accepted %d, conflict %d, agree %x", r.accepted, r.conflict, r.agree);
+    Plan f;
+    f.arrivals = {bench.arrival(0, 0, b, true, base), combined(bench.arrival(1, 10, a, false, base + 10), 3),
+                  combined(bench.arrival(2, 20, a, false, base + 20), 3)};
+    bench.run(f);
+    r = bench.result();
+    checker.check(!r.accepted && !r.conflict && r.combined == 6,
+                  "one valid single and two CRC-invalid combined copies: accepted %d, conflict %d", r.accepted,
+                  r.conflict);
+    Plan g;
+    g.arrivals = {bench.arrival(0, 0, corrupt(rng, b, 3), false, base),
+                  combined(bench.arrival(1, 10, a, true, base + 10), 2),
+                  combined(bench.arrival(2, 20, a, true, base + 20), 2)};
+    bench.run(g);
+    r = bench.result();
+    checker.check(r.accepted && !r.conflict && r.agree == 6 && carries(a),
+                  "CRC-invalid single against two combined copies: accepted %d, conflict %d", r.accepted, r.conflict);
+
+    // Only members take part, while W1 and result_o report every joined channel
+    Plan h;
+    h.arrivals = {bench.arrival(0, 0, b, true, base), bench.arrival(1, 2, b, true, base + 10),
+                  combined(bench.arrival(2, 30, a, true, base + 10 + kTolerance + 1), 5)};
+    bench.run(h);
+    r = bench.result();
+    checker.check(r.accepted && !r.conflict && r.member == 3 && r.combined == 4 && header_combined(w[0]) == 0 &&
+                      depths() == 0x511,
+                  "combined outlier: conflict %d, member %x, combined %x, depths %03x", r.conflict, r.member,
+                  r.combined, depths());
+    Plan n;
+    n.enable = 3;
+    n.arrivals = {combined(bench.arrival(0, 0, b, true, base), 7), bench.arrival(1, 10, b, true, base + 10)};
+    bench.run(n);
+    checker.check(depths() == 0x017 && header_combined(w[0]) == 1, "channel 2 not joined: depths %03x", depths());
+
+    // The conflict with one combined copy rejects the group, although another combined copy backs
+    // the single one, because only two single copies decide a conflict
+    Plan k;
+    k.arrivals = {bench.arrival(0, 0, b, true, base), combined(bench.arrival(1, 10, b, true, base + 10), 2),
+                  combined(bench.arrival(2, 20, a, true, base + 20), 2)};
+    bench.run(k);
+    r = bench.result();
+    checker.check(!r.accepted && r.conflict && r.with_reject,
+                  "single B, combined B and combined A: accepted %d, conflict %d", r.accepted, r.conflict);
+  }
+
+  // Holds and reads on the two upper banks
+  checker.progress("holds on banks 2 and 3");
+  {
+    Words a = make_telegram(rng, false);
+    Words b = make_telegram(rng, false);
+    Plan p;
+    p.arrivals = {bench.arrival_on_bank(0, 0, 0, a, true, base), bench.arrival_on_bank(1, 1, 10, a, true, base + 10),
+                  bench.arrival_on_bank(2, 0, 20, a, true, base + 20)};
+    bench.run(p);
+    checker.check(bench.holds_seen() == 0x121, "banks 0, 1 and 0 held: %03x", bench.holds_seen());
+    Plan q;
+    q.arrivals = {bench.arrival_on_bank(0, 2, 0, b, true, base),
+                  combined(bench.arrival_on_bank(1, 3, 10, b, true, base + 10), 2),
+                  bench.arrival_on_bank(2, 3, 20, b, true, base + 20)};
+    qf::VoteOutcome o = bench.run(q);
+    checker.check(o.accepted && bench.holds_seen() == 0x884 && bench.record().size() == qf::kRecordWords &&
+                      bench.record()[qf::kRecordMetaWords] == b[0],
+                  "banks 2, 3 and 3 held: %03x", bench.holds_seen());
+    Plan r;
+    r.arrivals = {bench.arrival_on_bank(0, 3, 0, b, true, base), bench.arrival_on_bank(1, 2, 10, a, true, base + 10),
+                  bench.arrival_on_bank(2, 2, 20, b, true, base + 20)};
+    o = bench.run(r);
+    checker.check(o.accepted && o.agree == 5 && bench.holds_seen() == 0x448, "banks 3, 2 and 2 held: %03x",
+                  bench.holds_seen());
+  }
+
+  // Random groups of single and combined copies around a change of content
+  checker.progress("random single and combined copies");
+  {
+    const char* const kinds[] = {"accepted in conflict", "rejected in conflict", "combined copy in the agree mask",
+                                 "valid combined copy outvoted without conflict", "two channels only"};
+    std::array<unsigned, 5> seen{};
+    uint64_t conflicts_before = bench.conflicts();
+    for (int round = 0; round < 800; ++round) {
+      Plan p;
+      p.ready_percent = (round % 3 == 0) ? 100 : 10 + static_cast<int>(rng() % 90);
+      p.enable = (rng() % 5 == 0) ? static_cast<unsigned>(1 + rng() % 7) : 7;
+      Words old_content = make_telegram(rng, rng() % 10 == 0);
+      Words new_content = make_telegram(rng, false);
+      uint64_t stamp = (round % 10 == 0) ? ~0ull - 1000 : rng() >> 4;
+      for (int c = 0; c < qf::kChannels; ++c) {
+        if (rng() % 10 == 0) continue;
+        int depth = (rng() % 2 == 0) ? 1 : 2 + static_cast<int>(rng() % 7);
+        // Single copies mostly hold the new content and combined ones the old as often as not
+        bool fresh = (depth == 1) ? rng() % 4 != 0 : rng() % 2 == 0;
+        Words w = fresh ? new_content : old_content;
+        bool ok = rng() % 6 != 0;
+        if (!ok) w = corrupt(rng, w, 1 + static_cast<int>(rng() % 20));
+        uint64_t offset = (rng() % 15 == 0) ? kTolerance + 300 : rng() % 200;
+        p.arrivals.push_back(combined(bench.arrival(c, rng() % 300, w, ok, stamp + offset), depth));
+        p.arrivals.back().completion.stamp_locked = rng() % 4 != 0;
+      }
+      if (p.arrivals.empty()) continue;
+      bench.run(p);
+      Bench::Result r = bench.result();
+      if (r.conflict && r.accepted) ++seen[0];
+      if (r.conflict && !r.accepted) ++seen[1];
+      if (r.accepted && (r.agree & r.combined) != 0) ++seen[2];
+      if (r.accepted && !r.conflict && (r.member & r.crc_ok & r.combined & ~r.agree) != 0) ++seen[3];
+      if (r.accepted && __builtin_popcount(r.member) == 2 && (r.agree & r.combined) != 0) ++seen[4];
+      if (round % 200 == 0) checker.progress("round %d, cycle %llu", round, ull(bench.cycle()));
+    }
+    for (size_t i = 0; i < seen.size(); ++i) checker.progress("%s: %u groups", kinds[i], seen[i]);
+    for (size_t i = 0; i < seen.size(); ++i) {
+      checker.check(seen[i] >= 10, "random copies reached \"%s\" only %u times", kinds[i], seen[i]);
+    }
+    checker.progress("%llu groups in conflict", ull(bench.conflicts() - conflicts_before));
   }
 
   checker.progress("longest vote %llu cycles, stalls left out", ull(bench.longest_vote()));

@@ -14,7 +14,8 @@ module tb_voter_top
     input  logic          [                             31:0] odo_count_i,
     input  qf_time_t                                          odo_stamp_i,
     input  logic          [                  NumChannels-1:0] done_valid_i,
-    input  logic          [                  NumChannels-1:0] done_bank_i,
+    input  logic          [        BankWidth*NumChannels-1:0] done_bank_i,
+    input  logic          [   CombDepthWidth*NumChannels-1:0] done_depth_i,
     input  logic          [                  NumChannels-1:0] done_crc_ok_i,
     input  logic          [                  NumChannels-1:0] done_repeat_match_i,
     input  logic          [                2*NumChannels-1:0] done_sync_errors_i,
@@ -24,9 +25,9 @@ module tb_voter_top
     input  qf_time_t                                          done_stamp2_i,
     input  logic          [                  NumChannels-1:0] done_stamp_locked_i,
     input  logic          [                  NumChannels-1:0] done_stamp_held_i,
-    output logic          [                2*NumChannels-1:0] hold_o,
+    output logic          [         NumBanks*NumChannels-1:0] hold_o,
     output logic          [                  NumChannels-1:0] read_enable_o,
-    output logic          [                  NumChannels-1:0] read_bank_o,
+    output logic          [        BankWidth*NumChannels-1:0] read_bank_o,
     output logic          [BankWordAddrWidth*NumChannels-1:0] read_word_o,
     input  logic          [                    WordWidth-1:0] read_data0_i,
     input  logic          [                    WordWidth-1:0] read_data1_i,
@@ -49,6 +50,8 @@ module tb_voter_top
     output qf_chan_mask_t                                     result_expect_match_o,
     output qf_chan_mask_t                                     result_stamp_apart_o,
     output logic                                              result_stamp_untrusted_o,
+    output qf_chan_mask_t                                     result_combined_o,
+    output logic                                              result_conflict_o,
     output logic          [                             15:0] accepted_count_o,
     output logic          [                             15:0] rejected_count_o,
     output logic          [                             15:0] selftest_count_o,
@@ -83,7 +86,8 @@ module tb_voter_top
 
   for (genvar c = 0; c < NumChannels; c++) begin : g_chan
     assign done[c].valid = done_valid_i[c];
-    assign done[c].bank = done_bank_i[c];
+    assign done[c].bank = done_bank_i[BankWidth*c+:BankWidth];
+    assign done[c].depth = done_depth_i[CombDepthWidth*c+:CombDepthWidth];
     assign done[c].crc_ok = done_crc_ok_i[c];
     assign done[c].repeat_match = done_repeat_match_i[c];
     assign done[c].sync_errors = done_sync_errors_i[2*c+:2];
@@ -91,9 +95,9 @@ module tb_voter_top
     assign done[c].stamp = stamps[c];
     assign done[c].stamp_locked = done_stamp_locked_i[c];
     assign done[c].stamp_held = done_stamp_held_i[c];
-    assign hold_o[2*c+:2] = hold[c];
+    assign hold_o[NumBanks*c+:NumBanks] = hold[c];
     assign read_enable_o[c] = read[c].enable;
-    assign read_bank_o[c] = read[c].bank;
+    assign read_bank_o[BankWidth*c+:BankWidth] = read[c].bank;
     assign read_word_o[BankWordAddrWidth*c+:BankWordAddrWidth] = read[c].word;
     assign disagree_count_o[16*c+:16] = status.disagree_count[c];
   end
@@ -131,6 +135,8 @@ module tb_voter_top
   assign result_expect_match_o = result.expect_match;
   assign result_stamp_apart_o = result.stamp_apart;
   assign result_stamp_untrusted_o = result.stamp_untrusted;
+  assign result_combined_o = result.combined;
+  assign result_conflict_o = result.conflict;
   assign rec_valid_o = rec.valid;
   assign rec_last_o = rec.last;
   assign rec_data_o = rec.data;
