@@ -1,14 +1,15 @@
 # Elaboration checks and synthesis through the team's tools
 
 GATESYN ?= gatesyn
-MACRO_MODEL := rtl/common/sim/fakeregfile_128x64.sv
+MACRO_MODELS := rtl/common/sim/fakeregfile_128x64.sv rtl/common/sim/fakeram7_256x32.sv
 ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS_SLOW := $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(ASAP7_LIB)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
   $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
-  $(ASAP7_LIB)/fakeregfile_128x64.lib
+  $(ASAP7_LIB)/fakeregfile_128x64.lib \
+  $(ASAP7_LIB)/fakeram7_256x32.lib
 
 # Keep to the cells that the layout platform allows
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
@@ -23,8 +24,8 @@ include syn/units.mk
 # Refuse latches, loops and undriven or multiply driven nets
 elab:
 	@echo "== elab: whole design, chip rules"
-	$(GATESYN) lint --top qf_top --rules chip --no-latches --ours $(MACRO_MODEL) \
-	  --blackbox fakeregfile_128x64 -f $(RTL_FLIST)
+	$(GATESYN) lint --top qf_top --rules chip --no-latches $(addprefix --ours ,$(MACRO_MODELS)) \
+	  --blackbox fakeregfile_128x64 --blackbox fakeram7_256x32 -f $(RTL_FLIST)
 	@echo "elab: 1 passed, 0 failed"
 
 # Run one synthesis and judge its summary
