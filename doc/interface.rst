@@ -1627,8 +1627,9 @@ channel's envelope was below its exit threshold at the last envelope sample befo
 
 ``t(p) = floor(u(p) · w / 2^10)``,
 
-a signed value of at most 21 bits (``CombTermWidth``). The accumulator of each position is 24
-bits (``CombAccWidth``), which holds eight terms at full scale (8 · 2^20 = 2^23) without
+a signed value. The symbol timing saturates l to ±32,767, so w is at most 32,767 and every term
+lies within ±1,048,513, which fits 21 bits (``CombTermWidth``). The accumulator of each position is
+24 bits (``CombAccWidth``), which holds eight terms at full scale (8 · 1,048,513 < 2^23) without
 overflow.
 
 Accumulation and combined bits
@@ -1706,8 +1707,9 @@ single copy is not CRC-valid and every condition below holds:
 * the accumulation holds at least two repeats (n >= 2),
 * the repeat's own sync word was found at the expected position (a coasted repeat delivers no
   combined copy),
-* no restart cause arose from the first bit of its sync word to its last CRC bit (carrier lock,
-  timing lock and the channel's open passage held on every bit, with a weight above zero),
+* no restart cause was seen while it was in progress (see Restarts), so carrier lock, timing
+  lock and the channel's open passage held on every bit, with a weight above zero (a lost lock or
+  passage in its sync word makes the repeat a written one, which gives no combined copy),
 * the repeat's own decoded bits differ from the combined bits in at most ``distance`` positions.
 
 Either copy reaches the voter in the same cycle, with the repeat's own sync stamp, locked mark and
@@ -1719,8 +1721,10 @@ Restarts
 ~~~~~~~~
 
 A restart ends the accumulation, and the next repeat is written. Each cause below is seen in a
-cycle. A cause seen while a repeat is in progress (from its start to its end) voids that repeat's
-combined copy, and ``comb_o.voided`` reads 1 until the next start.
+cycle. A repeat is in progress from the cycle after its start to its finish or drop, both
+included. A cause seen while a repeat is in progress voids that repeat's combined copy, and
+``comb_o.voided`` reads 1 until the next start. A cause seen in the cycle of a start belongs to
+that start (it makes the repeat a written one) and does not void it.
 
 .. list-table::
    :header-rows: 1
@@ -1756,8 +1760,8 @@ combined copy, and ``comb_o.voided`` reads 1 until the next start.
      - Depth
      - A start with n equal to the effective depth and no other cause seen
 
-A start takes a restart when any cause was seen since the previous start, or when n has reached
-the effective depth. The repeat that starts is then written and n becomes 1, the stored
+A start takes a restart when any cause was seen since the previous start or in its own cycle,
+when n has reached the effective depth, or when n is 0 (the first start after reset). The repeat that starts is then written and n becomes 1, the stored
 correction and step records are cleared, and the restart is counted in ``restart_count`` of its
 cause. The cause is the first one seen since the previous start, the lowest index among several
 seen in one cycle, or Depth when none was seen. A restart is counted only when the effective
@@ -1850,8 +1854,11 @@ Ports
 ``comb_o.valid`` is a one-cycle pulse exactly ``CombLatency`` cycles after every ``bit_i.valid``,
 and ``comb_o.bit_value`` is b(p) for a bit at position p of a repeat (its value outside a repeat is
 not specified). ``comb_o.depth`` is n and ``comb_o.voided`` the void state of the repeat in
-progress, both valid in every cycle. A ``bit_i.valid`` comes at least 10 cycles after the previous
-one, and a start or finish never meets a ``bit_i.valid`` or ``comb_o.valid``.
+progress, both valid in every cycle. ``comb_o.depth`` is final from the cycle after a start, and
+``comb_o.voided`` shows a cause from the cycle after it is seen. A ``bit_i.valid`` comes at least
+10 cycles after the previous one, and a start, drop or finish never meets a ``bit_i.valid`` or
+``comb_o.valid``. An envelope sample (``level_i.valid``) in the cycle of a ``bit_i.valid`` counts
+for the next bit.
 
 Status (``status.comb[c]``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

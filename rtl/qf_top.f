@@ -2,6 +2,7 @@
 -f rtl/frontend/frontend.f
 -f rtl/carrier/carrier.f
 -f rtl/timing/timing.f
+-f rtl/combiner/combiner.f
 -f rtl/framer/framer.f
 -f rtl/voter/voter.f
 -f rtl/passage/passage.f

@@ -10,6 +10,7 @@ UNIT_TOP_timebase := qf_timebase
 UNIT_TOP_host := qf_host_if
 UNIT_TOP_selftest := qf_selftest_injector
 UNIT_TOP_monitor := qf_safety_monitor
+UNIT_TOP_combiner := qf_combiner
 
 # Take UNIT as a folder under rtl/ or as a module name
 UNIT ?=
