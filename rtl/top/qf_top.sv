@@ -70,6 +70,10 @@ module qf_top
   qf_chan_mask_t chan_healthy;
   logic framer_restart;
   logic loop_restart;
+  logic cfg_load;
+
+  qf_comb_ctl_t [NumChannels-1:0] comb_ctl;
+  qf_comb_bit_t [NumChannels-1:0] comb_bit;
 
   qf_rec_word_t vote_rec;
   logic vote_rec_ready;
@@ -133,12 +137,31 @@ module qf_top
         .status_o      (status.st[c])
     );
 
+    qf_combiner u_combiner (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_n),
+        .cfg_i         (cfg.comb),
+        .restart_i     (loop_restart),
+        .apply_i       (cfg_load),
+        .carrier_lock_i(status.cr[c].lock),
+        .timing_lock_i (status.st[c].lock),
+        .open_i        (chan_open[c]),
+        .level_i       (env_level[c]),
+        .bit_i         (st_bit[c]),
+        .ctl_i         (comb_ctl[c]),
+        .comb_o        (comb_bit[c]),
+        .status_o      (status.comb[c])
+    );
+
     qf_framer u_framer (
         .clk_i       (clk_i),
         .rst_ni      (rst_n),
         .restart_i   (framer_restart),
         .watch_log2_i(cfg.st.watch_log2),
+        .comb_cfg_i  (cfg.comb),
         .bit_i       (st_bit[c]),
+        .comb_i      (comb_bit[c]),
+        .comb_ctl_o  (comb_ctl[c]),
         .hold_i      (bank_hold[c]),
         .read_i      (bank_read[c]),
         .read_data_o (bank_read_data[c]),
@@ -267,6 +290,7 @@ module qf_top
       .irq_o            (irq_o),
       .cfg_o            (cfg),
       .ctrl_o           (host_ctrl),
+      .cfg_load_o       (cfg_load),
       .ev_drop_o        (record_drop)
   );
 
@@ -406,6 +430,49 @@ module qf_top
       end
     end
   end
+
+  // Combining checks
+
+  localparam int unsigned SyncErrorsWidth = 2;
+  localparam int unsigned RecordDepthLsb = 16;
+  localparam int unsigned RecordInfoWord = 1;
+  localparam logic [SyncErrorsWidth-1:0] CoastedErrors = 2'd3;
+
+  logic comb_used_q;
+  logic [NumChannels-1:0] coasted_combined;
+  logic comb_counts_zero;
+
+  // Note a depth above 1 since reset
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      comb_used_q <= 1'b0;
+    end else if (cfg.comb.depth > CombDepthWidth'(1)) begin
+      comb_used_q <= 1'b1;
+    end
+  end
+
+  // Gather the combining counts and the coasted members of a record on the stream
+  always_comb begin
+    comb_counts_zero = 1'b1;
+    for (int c = 0; c < NumChannels; c++) begin
+      if (status.comb[c].combined_count != '0 || status.comb[c].step_count != '0
+          || status.comb[c].correct_count != '0 || status.comb[c].restart_count != '0) begin
+        comb_counts_zero = 1'b0;
+      end
+      coasted_combined[c] = tdata_o[RecordDepthLsb+c*CombDepthWidth+:CombDepthWidth]
+          >= CombDepthWidth'(2) && tdata_o[c*SyncErrorsWidth+:SyncErrorsWidth] == CoastedErrors;
+    end
+  end
+
+  // A record never holds a combined copy of a repeat whose sync word was not found
+  a_combined_has_sync :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+      stream_beat && telegram_record && stream_word_q == WordIndexWidth'(RecordInfoWord)
+      |-> coasted_combined == '0);
+
+  // Depth 1 since reset leaves every combining count at zero
+  a_depth_one_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_n) !comb_used_q |-> comb_counts_zero);
 
   // Every telegram record that starts on the stream or is dropped answers its own accepted vote
   a_telegram_vouched :
