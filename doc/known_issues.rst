@@ -15,8 +15,8 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``unit-monitor_overdue_raise``
-     - The overdue and watchdog timers compare against the limit registered one cycle early, so a raise of ``overdue_time`` in the exact cycle of an expiry still expires on the old limit (FaultOverdue from cycle 641 instead of 1,281 in the test), while the specification takes ``cfg_i`` as it arrives. Found by the random stream of the monitor test after the combining cases were added. It is neither data corruption nor a hang: the fault is raised at most one limit early, in one cycle of a configuration change that the apply rule already confines to the time outside a passage.
+   * - None
+     - Every test of the suite passes.
 
 Targets
 -------

@@ -126,9 +126,9 @@ same outcome under the specification (no content fault and no good telegram). Th
 for combined copies checks the fault word and the levels against values worked out from the
 specification, and the random streams add combined copies and conflicts from a generator of their
 own, so the other inputs follow the same stream as before. ``make unit-monitor_overdue_raise``
-raises ``overdue_time`` in the cycle in which the timer would expire. The specification uses the
-configuration as it arrives, so the expiry moves to the new time, while the timer's registered
-limit compare still expires on the old one. This test fails on the current RTL.
+raises and lowers ``overdue_time`` in the cycle in which the timer would expire, and
+``make unit-monitor_watchdog_raise`` changes ``watchdog_time`` in the cycle of an expiry and in
+the cycle of its firing, zero included.
 
 Synthesis
 ---------
@@ -137,5 +137,8 @@ Synthesis of the monitor alone (``make synth-unit UNIT=monitor``) gives 6,092 ce
 1,261 registers and a setup slack of +341.7 ps at the slow corner with ideal clocks (+482 ps with
 the layout estimate) on the current RTL. ``make pnr-unit UNIT=monitor`` routes the unit with
 positive setup and hold slack at both corners and proves the routed netlist equal to the RTL.
-Both runs are listed in Synthesis and layout. Each timer registers its limit compare on the next count, so the configured
-limit no longer sits in front of the count's increment.
+Both runs are listed in Synthesis and layout. These figures are from before the timer change
+below. The watchdog timer registers its limit compare on the next count, because the
+specification times its expiry one cycle before its firing. The overdue timer compares its count
+with the limit as it arrives, in the cycle of the firing, as the specification states, and that
+compare starts from a register, so the configured limit does not sit behind the count's increment.

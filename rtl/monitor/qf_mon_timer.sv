@@ -1,7 +1,8 @@
 // Timeout in bit periods
 
 module qf_mon_timer #(
-    parameter int unsigned Width = 32
+    parameter int unsigned Width = 32,
+    parameter bit CompareAhead = 1'b0
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -19,17 +20,33 @@ module qf_mon_timer #(
 
   logic [PhaseWidth-1:0] phase_q;
   logic [     Width-1:0] bits_q;
-  logic                  reached_q;
   logic [PhaseWidth-1:0] phase_d;
   logic [     Width-1:0] bits_d;
+  logic                  reached;
+
+  // Compare the limit of the expiry cycle
+  // With CompareAhead the expiry is judged one cycle before expire_o, so the next count is compared
+  // and registered, and a limit changed in the firing cycle leaves that expiry alone. Otherwise the
+  // limit is compared as it arrives. The greater-or-equal test lets a limit lowered below the
+  // elapsed time expire at the next bit period instead of never.
+  if (CompareAhead) begin : g_ahead
+    logic reached_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        reached_q <= 1'b0;
+      end else begin
+        reached_q <= (limit_i != '0) && (bits_d >= limit_i);
+      end
+    end
+
+    assign reached = reached_q;
+  end else begin : g_live
+    assign reached = (limit_i != '0) && (bits_q >= limit_i);
+  end
 
   // Expire on a whole bit period once the limit is reached
-  // The limit compare is taken on the next count and registered, so that the limit does not sit
-  // in front of the count's own increment. The greater-or-equal test lets a limit lowered below
-  // the elapsed time expire at the next bit period instead of never. A zero limit clears the
-  // compare, so that a limit switched on starts from a restart and not from a stale match.
-  assign expire_o = run_i && !hold_i && (limit_i != '0) && (phase_q == '0) && reached_q &&
-      !restart_i;
+  assign expire_o = run_i && !hold_i && (phase_q == '0) && reached && !restart_i;
 
   always_comb begin
     phase_d = phase_q;
@@ -52,13 +69,11 @@ module qf_mon_timer #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q   <= '0;
-      bits_q    <= '0;
-      reached_q <= 1'b0;
+      phase_q <= '0;
+      bits_q  <= '0;
     end else begin
-      phase_q   <= phase_d;
-      bits_q    <= bits_d;
-      reached_q <= (limit_i != '0) && (bits_d >= limit_i);
+      phase_q <= phase_d;
+      bits_q  <= bits_d;
     end
   end
 

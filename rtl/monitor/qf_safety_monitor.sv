@@ -312,8 +312,11 @@ module qf_safety_monitor #(
   end
 
   // Telegram-path watchdog and overdue self-test
+  // The watchdog's expiry falls in the input cycle before it fires, so its limit is compared a
+  // cycle ahead. The overdue timer expires and fires in the same update cycle.
   qf_mon_timer #(
-      .Width(24)
+      .Width       (24),
+      .CompareAhead(1'b1)
   ) u_watchdog (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
@@ -325,7 +328,8 @@ module qf_safety_monitor #(
   );
 
   qf_mon_timer #(
-      .Width(32)
+      .Width       (32),
+      .CompareAhead(1'b0)
   ) u_overdue (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),

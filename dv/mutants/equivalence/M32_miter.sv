@@ -19,7 +19,7 @@
     top.u_passage.held_q, top.u_passage.high_q, top.u_passage.judge_q, top.u_passage.low_q, \
     top.u_passage.pair_used_q, top.u_passage.seen_q, top.u_passage.stage_q, top.u_passage.stamp_q, \
     top.u_passage.waiting_q, top.u_watchdog.bits_q, top.u_watchdog.phase_q, \
-    top.u_watchdog.reached_q, top.u_overdue.bits_q, top.u_overdue.phase_q, top.u_overdue.reached_q}
+    top.u_watchdog.g_ahead.reached_q, top.u_overdue.bits_q, top.u_overdue.phase_q}
 
 // Datapath registers of the passage check that no reset reaches
 `define PASSAGE_DATA(top) { \

@@ -989,7 +989,8 @@ void test_overdue_on(Bench& bench) {
 }
 
 // An overdue time raised in the cycle of an expiry is used as it arrives, so the expiry moves to
-// the new time: with 1 from reset and 2 from cycle 640, FaultOverdue reads 1 from cycle 1281
+// the new time: with 1 from reset and 2 from cycle 640, FaultOverdue reads 1 from cycle 1281. A time
+// lowered to the elapsed time expires in that cycle.
 void test_overdue_raise(Bench& bench) {
   qf::Checker& checker = bench.checker();
   checker.progress("overdue time raised in the cycle of an expiry");
@@ -1005,9 +1006,82 @@ void test_overdue_raise(Bench& bench) {
   }
   checker.check(first == 2 * kBit + 1, "FaultOverdue reads 1 from cycle %llu, expected %llu", ull(first),
                 ull(2 * kBit + 1));
+
+  // Lower the time from 2 to 1 in cycle 640, one bit period after reset, so the timer expires there
+  checker.progress("overdue time lowered in a bit-period boundary cycle");
+  bench.in().cfg.overdue_time = 2;
+  bench.in().fault_clear = 0xFFFFFFFFu;
+  bench.reset(2);
+  first = 0;
+  while (bench.cycle() < 3 * kBit && first == 0) {
+    if (bench.cycle() == kBit) bench.in().cfg.overdue_time = 1;
+    const uint64_t now = bench.cycle();
+    if (bench.step().fault & bit) first = now;
+  }
+  checker.check(first == kBit + 1, "FaultOverdue reads 1 from cycle %llu after the time was lowered, expected %llu",
+                ull(first), ull(kBit + 1));
   bench.in().cfg.overdue_time = 0;
   bench.in().fault_clear = 0xFFFFFFFFu;
   bench.run(3);
+}
+
+// A watchdog time changed around an expiry. The expiry in cycle x is judged on the time of cycle x,
+// and FaultWatchdog fires in x + 1 whatever the time is then.
+void test_watchdog_raise(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  const uint32_t bit = 1u << mon::kWatchdog;
+
+  // Open a passage in cycle s with a time of 1, set the new time in cycle s + change, and list the
+  // cycles from s at which FaultWatchdog starts to read 1, clearing the bit after each
+  auto fault_reads = [&](uint64_t change, uint32_t time, uint64_t cycles) {
+    checker.progress("watchdog time 1 changed to %u in cycle %llu of a passage", time, ull(change));
+    bench.in() = quiet_inputs();
+    bench.in().cfg.watchdog_time = 1;
+    bench.reset(2);
+    bench.run(100);
+    const uint64_t start = bench.cycle();
+    bench.in().passage_active = true;
+    bench.in().chan_open = 7;
+    std::vector<uint64_t> reads;
+    bool before = false;
+    while (bench.cycle() < start + cycles) {
+      if (bench.cycle() == start + change) bench.in().cfg.watchdog_time = time;
+      const uint64_t now = bench.cycle();
+      const bool set = bench.step().fault & bit;
+      if (set && !before) reads.push_back(now - start);
+      if (set) bench.in().fault_clear = bit;
+      before = set;
+    }
+    bench.in().passage_active = false;
+    bench.in().chan_open = 0;
+    bench.in().cfg.watchdog_time = 0;
+    bench.in().fault_clear = 0xFFFFFFFFu;
+    bench.run(3);
+    return reads;
+  };
+  auto text = [](const std::vector<uint64_t>& reads) {
+    std::string line;
+    for (uint64_t read : reads) line += " " + std::to_string(read);
+    return line.empty() ? std::string(" none") : line;
+  };
+
+  // Raised to 2 in the expiry cycle s + 640: the expiries move to s + 1280 and s + 2560
+  std::vector<uint64_t> reads = fault_reads(kBit, 2, 4 * kBit + 10);
+  std::vector<uint64_t> want = {2 * kBit + 2, 4 * kBit + 2};
+  checker.check(reads == want, "raised in the expiry cycle: FaultWatchdog reads 1 from%s, expected%s",
+                text(reads).c_str(), text(want).c_str());
+
+  // Raised to 2 in the firing cycle: the expiry in s + 640 stands, the next comes 2 bit periods on
+  reads = fault_reads(kBit + 1, 2, 3 * kBit + 10);
+  want = {kBit + 2, 3 * kBit + 2};
+  checker.check(reads == want, "raised in the firing cycle: FaultWatchdog reads 1 from%s, expected%s",
+                text(reads).c_str(), text(want).c_str());
+
+  // Turned off in the firing cycle: the expiry in s + 640 still fires, then the timer holds no time
+  reads = fault_reads(kBit + 1, 0, 4 * kBit);
+  want = {kBit + 2};
+  checker.check(reads == want, "turned off in the firing cycle: FaultWatchdog reads 1 from%s, expected%s",
+                text(reads).c_str(), text(want).c_str());
 }
 
 // A watchdog time set after a passage without records starts the timer from 0
@@ -1759,6 +1833,7 @@ int main(int argc, char** argv) {
       if (open_case == 5) test_selftest_masked(bench);
       if (open_case == 6) test_stamp(bench);
       if (open_case == 7) test_overdue_raise(bench);
+      if (open_case == 8) test_watchdog_raise(bench);
       return checker.finish();
     }
     test_reset(bench);
