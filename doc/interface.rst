@@ -1548,9 +1548,10 @@ fault of one channel make a second copy agree with it, and the vote's rule that 
 channels must hold identical CRC-valid copies would no longer hold. The voter is therefore
 unchanged in what it accepts, and the combiner only gives each channel a better copy of its own.
 
-At 6.2 dB a single copy of 992 bits is CRC-valid in about 2% of the repeats, while the combination
-of two repeats is valid in about 96%. A passage of a few telegrams at that level therefore still
-gives accepted records with a depth of 2 to 4.
+At 6.2 dB a coherent soft bit has the wrong sign with a probability of about 0.2%. A wrong sign
+costs two neighbouring decoded bits, so a single copy of 992 bits is CRC-valid in only about 15% of
+the repeats, while the combination of two repeats is valid in about 98%. A passage of a few
+telegrams at that level therefore still gives accepted records with a depth of 2 to 4.
 
 Combining is off at the reset value (``comb.depth`` = 1). The block then behaves exactly as
 version 1.0 did, and every combining count stays at zero.

@@ -23,11 +23,43 @@ struct ChannelBits {
   bool stopped = false;        // no bit follows the last one, so an open capture times out
   std::vector<int> magnitude;  // m(k) of each bit where known, for the fade rule
   std::vector<uint8_t> locked;  // timing-lock flag of each bit where known, for the sync stamp
+
+  // Soft levels select the framer's soft-bit mode with the channel's combiner (cfg.comb in the
+  // framer rules). Missing flags read as set, and below_exit as clear. The time-out rules then
+  // use the cycles, or the boundaries when none are given.
+  std::vector<int16_t> levels;
+  std::vector<uint64_t> cycles;
+  std::vector<uint8_t> carrier_lock;
+  std::vector<uint8_t> timing_lock;
+  std::vector<uint8_t> open;
+  std::vector<uint8_t> below_exit;
 };
+
+// Flag k of a per-bit list, or the fallback when the list is shorter
+inline bool flag_at(const std::vector<uint8_t>& flags, size_t k, bool fallback) {
+  return k < flags.size() ? flags[k] != 0 : fallback;
+}
+
+// Feed one channel's soft bits to a framer in its soft-bit mode
+inline void push_channel_soft(Framer& framer, const ChannelBits& channel) {
+  for (size_t k = 0; k < channel.levels.size(); ++k) {
+    SoftBit bit;
+    bit.level = channel.levels[k];
+    bit.stamp = channel.boundary[k];
+    bit.cycle = k < channel.cycles.size() ? channel.cycles[k] : channel.boundary[k];
+    bit.locked = flag_at(channel.locked, k, true);
+    bit.carrier_lock = flag_at(channel.carrier_lock, k, true);
+    bit.timing_lock = flag_at(channel.timing_lock, k, bit.locked);
+    bit.open = flag_at(channel.open, k, true);
+    bit.below_exit = flag_at(channel.below_exit, k, false);
+    framer.push_soft(bit);
+  }
+}
 
 struct Prediction {
   std::array<std::vector<FrameDone>, kChannels> frames;
   std::array<FramerCounters, kChannels> counters;
+  std::array<CombStatus, kChannels> combiner{};
   std::vector<VoteResult> votes;
 
   std::vector<const VoteResult*> accepted() const {
@@ -46,13 +78,15 @@ inline Prediction predict(const std::array<ChannelBits, kChannels>& channels, co
   for (int c = 0; c < kChannels; ++c) {
     Framer framer(c, framer_rules);
     const ChannelBits& channel = channels[c];
-    for (size_t k = 0; k < channel.bits.size(); ++k)
+    if (!channel.levels.empty()) push_channel_soft(framer, channel);
+    for (size_t k = 0; channel.levels.empty() && k < channel.bits.size(); ++k)
       framer.push(channel.bits[k], channel.boundary[k],
                   k < channel.magnitude.size() ? channel.magnitude[k] : kMagnitudeUnknown,
                   k < channel.locked.size() ? std::optional<bool>(channel.locked[k] != 0) : std::nullopt);
     if (channel.stopped) framer.stop();
     prediction.frames[c] = framer.done();
     prediction.counters[c] = framer.counters();
+    prediction.combiner[c] = framer.combiner().status();
     for (const FrameDone& done : framer.done()) {
       const size_t after = done.index + kTelegramBits;
       const uint64_t end = after < channel.boundary.size()

@@ -40,13 +40,15 @@ struct Header {
   uint8_t outlier = 0;
   uint8_t prelock = 0;
   uint8_t stamp_apart = 0;
+  uint8_t combined = 0;
   uint32_t reserved = 0;
 
   uint64_t pack() const {
     return uint64_t(type & 0xF) << 60 | uint64_t(length & 0x3F) << 54 | uint64_t(sequence) << 38 |
            uint64_t(flags & 0x3F) << 32 | uint64_t(member & 7) << 29 | uint64_t(crc_ok & 7) << 26 |
            uint64_t(agree & 7) << 23 | uint64_t(repeat & 7) << 20 | uint64_t(outlier & 7) << 17 |
-           uint64_t(prelock & 7) << 14 | uint64_t(stamp_apart & 7) << 11 | (reserved & 0x7FF);
+           uint64_t(prelock & 7) << 14 | uint64_t(stamp_apart & 7) << 11 | uint64_t(combined & 7) << 8 |
+           (reserved & 0xFF);
   }
 
   static Header unpack(uint64_t word) {
@@ -62,7 +64,8 @@ struct Header {
     h.outlier = word >> 17 & 7;
     h.prelock = word >> 14 & 7;
     h.stamp_apart = word >> 11 & 7;
-    h.reserved = word & 0x7FF;
+    h.combined = word >> 8 & 7;
+    h.reserved = word & 0xFF;
     return h;
   }
 };
@@ -71,6 +74,16 @@ struct Odometer {
   uint32_t count = 0;
   uint64_t stamp = 0;
 };
+
+// W1 bits 27:16, four bits of depth per joined channel
+inline uint64_t depth_field(const VoteResult& vote) {
+  uint64_t field = 0;
+  for (int c = 0; c < kChannels; ++c)
+    if (vote.joined >> c & 1u) field |= uint64_t(vote.depth[c] & 0xF) << (16 + 4 * c);
+  return field;
+}
+
+inline int record_depth(uint64_t word1, int channel) { return int(word1 >> (16 + 4 * channel) & 0xF); }
 
 // Words of a telegram record that the model fixes; W6 (quality) is left to the caller
 inline std::vector<uint64_t> telegram_record(const VoteResult& vote, uint16_t sequence, const Odometer& odo) {
@@ -87,6 +100,7 @@ inline std::vector<uint64_t> telegram_record(const VoteResult& vote, uint16_t se
   h.outlier = vote.outlier;
   h.prelock = vote.prelock;
   h.stamp_apart = vote.stamp_apart;
+  h.combined = vote.combined & vote.member;
 
   std::vector<uint64_t> words(kTelegramRecordWords, 0);
   words[0] = h.pack();
@@ -94,7 +108,7 @@ inline std::vector<uint64_t> telegram_record(const VoteResult& vote, uint16_t se
   for (int c = 0; c < kChannels; ++c)
     if (vote.joined >> c & 1u) sync_field |= uint64_t(vote.sync_errors[c] & 3) << (2 * c);
   const uint64_t prelock_field = uint64_t(vote.joined_prelock & vote.joined & 7) << 8;
-  words[1] = uint64_t(vote.copy.crc) << 32 | prelock_field | sync_field;
+  words[1] = uint64_t(vote.copy.crc) << 32 | depth_field(vote) | prelock_field | sync_field;
   words[2] = vote.fused;
   for (int c = 0; c < kChannels; ++c) words[3 + c] = vote.stamp[c];
   for (int c = 0; c < kChannels; ++c)

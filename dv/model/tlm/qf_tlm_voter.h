@@ -53,6 +53,9 @@ struct VoteResult {
   std::array<int, kChannels> sync_errors{};
   std::array<int, kChannels> disagree{};
   std::array<bool, kChannels> coasted{};
+  uint8_t combined = 0;  // joined channels whose copy is combined (depth 2 or more)
+  bool conflict = false;  // decided on the single copies alone
+  std::array<int, kChannels> depth{1, 1, 1};  // depth of each channel's copy, read for joined ones
 };
 
 // Median of three or mean of two rounded down, in the modular order of the time base
@@ -151,6 +154,8 @@ inline VoteResult vote_group(const std::vector<Arrival>& group, const VoteRules&
     const int c = done.channel;
     result.sync_errors[c] = done.sync_errors;
     result.coasted[c] = done.coasted;
+    result.depth[c] = done.depth;
+    if (done.depth >= 2) result.combined |= uint8_t(1u << c);
     if (done.stamp_locked == false || done.stamp_held == false)
       held_locked[c] = false;
     else if (done.stamp_locked == true && done.stamp_held == true)
@@ -189,11 +194,22 @@ inline VoteResult vote_group(const std::vector<Arrival>& group, const VoteRules&
     if (result.member >> c & 1u)
       result.disagree[c] = differing_bits(by_channel[c]->copy, majority);
 
+  // A valid single copy that differs from a valid combined one puts the group in conflict
+  uint8_t single_ok = 0;
+  for (int c = 0; c < kChannels; ++c)
+    if ((result.crc_ok >> c & 1u) && by_channel[c]->depth < 2) single_ok |= uint8_t(1u << c);
+  const uint8_t combined_ok = result.crc_ok & result.combined;
+  for (int a = 0; a < kChannels; ++a)
+    for (int b = 0; b < kChannels; ++b)
+      if ((single_ok >> a & 1u) && (combined_ok >> b & 1u) && !(by_channel[a]->copy == by_channel[b]->copy))
+        result.conflict = true;
+  const uint8_t voting = result.conflict ? single_ok : result.crc_ok;
+
   // Accept a copy held by two valid members
   for (int a = 0; a < kChannels && !result.accepted; ++a) {
-    if (!(result.crc_ok >> a & 1u)) continue;
+    if (!(voting >> a & 1u)) continue;
     for (int b = a + 1; b < kChannels; ++b) {
-      if ((result.crc_ok >> b & 1u) && by_channel[a]->copy == by_channel[b]->copy) {
+      if ((voting >> b & 1u) && by_channel[a]->copy == by_channel[b]->copy) {
         result.accepted = true;
         result.copy = by_channel[a]->copy;
         break;

@@ -3,6 +3,8 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstring>
+#include <deque>
+#include <functional>
 #include <optional>
 #include <random>
 #include <string>
@@ -12,6 +14,7 @@
 #include "tb_check.h"
 #include "tlm/qf_tlm.h"
 #include "tlm/qf_tlm_monitor.h"
+#include "tlm/qf_tlm_soft.h"
 #include "voter_model.h"
 
 using namespace qf::tlm;
@@ -606,16 +609,16 @@ void test_records(qf::Checker& checker) {
   checker.check((words[0] & 0xFFFFFFFF00000000ull) == 0x266af34100000000ull, "self-test header word");
   checker.check(words[10] >> 48 == 0xF123 && words[8] == 7 && words[9] == 99, "payload and odometer words");
 
-  // W1 fields: received CRC, joined pre-lock channels and sync errors
+  // W1 fields: received CRC, depths of the joined single copies, joined pre-lock channels and sync errors
   vote.copy.crc = 0x89ABCDEF;
   vote.joined = 5;
   vote.joined_prelock = 4;
   vote.sync_errors = {1, 3, 2};
   words = telegram_record(vote, 0, {});
-  checker.check(words[1] == 0x89ABCDEF00000421ull, "W1 0x%016llx", static_cast<unsigned long long>(words[1]));
+  checker.check(words[1] == 0x89ABCDEF01010421ull, "W1 0x%016llx", static_cast<unsigned long long>(words[1]));
   vote.joined_prelock = 6;
   words = telegram_record(vote, 0, {});
-  checker.check(words[1] == 0x89ABCDEF00000421ull, "W1 pre-lock bit of a channel that did not join: 0x%016llx",
+  checker.check(words[1] == 0x89ABCDEF01010421ull, "W1 pre-lock bit of a channel that did not join: 0x%016llx",
                 static_cast<unsigned long long>(words[1]));
 
   // Fill the buffer with no host
@@ -1201,6 +1204,858 @@ void test_predict(qf::Checker& checker) {
                 onset.empty() ? 0u : unsigned(onset[0]->prelock), int(!onset.empty() && onset[0]->stamp_untrusted));
 }
 
+
+// Repeat combining
+
+// A combiner driven as the framer drives it, on the soft levels of one air sequence
+class CombBench {
+ public:
+  explicit CombBench(CombConfig config) : comb(config) {}
+
+  using Edit = std::function<void(size_t, CombInput&)>;
+
+  // Bits outside a repeat, such as the preamble
+  void idle(const std::vector<int16_t>& levels, size_t first, size_t count, const Edit& edit = nullptr) {
+    for (size_t k = first; k < first + count; ++k) {
+      CombInput in{levels[k]};
+      if (edit) edit(k, in);
+      comb.bit(in);
+    }
+  }
+
+  // One repeat from its sync word's first bit at `first`; returns b(p) of its positions
+  Bits repeat(const std::vector<int16_t>& levels, size_t first, bool same_phase = true, const Edit& edit = nullptr) {
+    idle(levels, first, kSyncBits, edit);
+    comb.start(false, same_phase);
+    outputs.clear();
+    Bits decoded;
+    for (size_t k = first + kSyncBits; k < first + kTelegramBits; ++k) {
+      CombInput in{levels[k]};
+      if (edit) edit(k, in);
+      outputs.push_back(comb.bit(in));
+      decoded.push_back(outputs.back().value ? 1 : 0);
+    }
+    return decoded;
+  }
+
+  Combiner comb;
+  std::vector<CombOutput> outputs;
+};
+
+Bits positions_of(const Telegram& telegram) {
+  const Bits air = telegram.air_bits();
+  return Bits(air.begin() + kSyncBits, air.end());
+}
+
+int differing(const Bits& a, const Bits& b) {
+  int count = 0;
+  for (size_t i = 0; i < a.size() && i < b.size(); ++i) count += a[i] != b[i];
+  return count;
+}
+
+size_t repeat_start(int r) { return kPreambleBits + size_t(r) * kTelegramBits; }
+
+CombConfig comb_depth(int depth, int distance = 32, int step = 12) { return CombConfig{depth, distance, step}; }
+
+void test_comb_arithmetic(qf::Checker& checker) {
+  checker.check(kCombSyncPattern == 0x75A7CF8Au, "sync pattern 0x%08X, expected 0x75A7CF8A", kCombSyncPattern);
+
+  // Effective fields
+  checker.check(comb_depth(0).effective_depth() == 1 && comb_depth(9).effective_depth() == 8 &&
+                    comb_depth(15).effective_depth() == 8 && comb_depth(5).effective_depth() == 5,
+                "effective depth limits");
+  checker.check(comb_depth(2, 32, 0).effective_step() == 9 && comb_depth(2, 32, 17).effective_step() == 16 &&
+                    comb_depth(2, 32, 31).effective_step() == 16 && comb_depth(2, 32, 12).effective_step() == 12,
+                "effective step threshold limits");
+
+  // Floor of the term for both signs
+  checker.check(floor_shift(-1, 10) == -1 && floor_shift(-1024, 10) == -1 && floor_shift(-1025, 10) == -2 &&
+                    floor_shift(1023, 10) == 0 && floor_shift(1024, 10) == 1,
+                "floor of u*w/2^10");
+
+  // Weights from the amplitude sum, each before its own bit's update
+  Combiner comb(comb_depth(4));
+  const int16_t levels[] = {1600, -1600, 1600, 0, -32767};
+  const int want_weight[] = {0, 100, 193, 281, 264};
+  for (int i = 0; i < 5; ++i) {
+    const CombOutput out = comb.bit({levels[i]});
+    checker.check(out.weight == want_weight[i], "weight of bit %d is %d, expected %d", i, out.weight, want_weight[i]);
+  }
+  checker.check(comb.amplitude() == 36729, "amplitude sum %u, expected 36,729", comb.amplitude());
+
+  // Full scale: the sum settles at 16 times the level, so the largest term fits 21 bits
+  Combiner full(comb_depth(8));
+  for (int i = 0; i < 400; ++i) full.bit({int16_t(i % 2 ? 32767 : -32767)});
+  checker.check(full.amplitude() == 524272, "full-scale amplitude sum %u, expected 524,272", full.amplitude());
+  checker.check(floor_shift(int64_t(32767) * 32767, 10) == 1048512 && fits_signed(1048512, kCombTermWidth) &&
+                    fits_signed(8 * 1048512, kCombAccWidth) && !fits_signed(1 << 20, kCombTermWidth),
+                "largest term 1,048,512 and eight of them fit their widths");
+
+  // Polarity from the sync word: 16 sign errors keep it, 17 invert it
+  for (int errors : {0, 5, 16, 17, 32}) {
+    Combiner polar(comb_depth(4));
+    for (int i = 0; i < 8; ++i) polar.bit({2000});
+    for (int i = kSyncBits - 1; i >= 0; --i) {
+      const bool negative = (kCombSyncPattern >> i & 1u) != (i < errors ? 1u : 0u);
+      polar.bit({int16_t(negative ? -2000 : 2000)});
+    }
+    polar.start(false, true);
+    const int want = errors <= 16 ? 1 : -1;
+    checker.check(polar.sigma() == want && polar.sign_errors() == errors, "%d sync sign errors: sigma %d, expected %d",
+                  errors, polar.sigma(), want);
+  }
+}
+
+void test_change_point(qf::Checker& checker) {
+  auto split = [](std::initializer_list<int> flags) {
+    std::deque<bool> window;
+    for (int f : flags) window.push_back(f != 0);
+    return Combiner::change_point(window);
+  };
+  checker.check(split({0, 0, 0, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1}) == 4, "clean slip after four agreeing bits");
+  checker.check(split({1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1}) == 0, "all disagreeing: split 0");
+  checker.check(split({1, 0}) == 0, "tie of splits 0 and 2 takes the earliest");
+  checker.check(split({0, 0}) == 2, "all agreeing: split at the window length");
+  checker.check(split({0, 1, 0, 1, 1, 1, 0, 1, 1, 1, 1, 1, 1, 1, 1, 1}) == 1, "noisy slip: split 1");
+  checker.check(split({0, 0, 1, 0, 0, 1, 1, 1, 1, 1, 0, 1, 1, 1, 1, 1}) == 5, "noisy slip: split 5");
+}
+
+void test_comb_clean(qf::Checker& checker) {
+  std::mt19937_64 rng(41);
+  const Telegram telegram = make_telegram(0x0456, rng);
+  const Bits want = positions_of(telegram);
+  SoftSource source(43);
+  source.set_amplitude(6000);
+  const std::vector<int16_t> levels = source.levels(air_sequence(telegram, 7));
+
+  CombBench bench(comb_depth(3));
+  bench.idle(levels, 0, kPreambleBits);
+  const int want_depth[] = {1, 2, 3, 1, 2, 3, 1};
+  for (int r = 0; r < 7; ++r) {
+    const Bits decoded = bench.repeat(levels, repeat_start(r));
+    bench.comb.finish(r % 3 != 0, false);
+    checker.check(decoded == want, "clean repeat %d: %d combined bits wrong", r, differing(decoded, want));
+    checker.check(bench.outputs.back().depth == want_depth[r] && !bench.outputs.back().voided,
+                  "clean repeat %d: depth %d voided %d", r, bench.outputs.back().depth, bench.outputs.back().voided);
+  }
+  const CombStatus status = bench.comb.status();
+  checker.check(status.restart_count[kCauseDepth] == 2 && status.combined_count == 4 && status.step_count == 0 &&
+                    status.depth == 1 && !status.flip,
+                "clean run: depth restarts %u combined %u steps %u", status.restart_count[kCauseDepth],
+                status.combined_count, status.step_count);
+  int other = 0;
+  for (int c = 0; c < kCombCauses; ++c) other += c != kCauseDepth ? status.restart_count[c] : 0;
+  checker.check(other == 0, "clean run counts %d restarts of other causes", other);
+
+  // The same run at depth 1 writes every repeat and counts nothing
+  CombBench single(comb_depth(1));
+  single.idle(levels, 0, kPreambleBits);
+  for (int r = 0; r < 7; ++r) {
+    const Bits decoded = single.repeat(levels, repeat_start(r), r % 2 == 0);
+    single.comb.finish(false, r == 3);
+    checker.check(decoded == want && single.outputs.back().depth == 1, "depth 1, repeat %d", r);
+  }
+  checker.check(single.comb.status() == CombStatus{1, false, 0, 0, 0, {}}, "depth 1 changes no count");
+}
+
+void test_comb_gain(qf::Checker& checker) {
+  std::mt19937_64 rng(47);
+  const Telegram telegram = make_telegram(0x0457, rng);
+  const Bits want = positions_of(telegram);
+  SoftSource source(53);
+  source.set_amplitude(6000);
+  std::vector<int16_t> levels = source.levels(air_sequence(telegram, 3));
+
+  // Weak wrong-signed bits at different positions of the first two repeats
+  const int weak[2][3] = {{10, 400, 990}, {11, 401, 700}};
+  for (int r = 0; r < 2; ++r)
+    for (int p : weak[r]) {
+      int16_t& level = levels[repeat_start(r) + kSyncBits + size_t(p)];
+      level = int16_t(level > 0 ? -1500 : 1500);
+    }
+
+  CombBench bench(comb_depth(4));
+  bench.idle(levels, 0, kPreambleBits);
+  const Bits first = bench.repeat(levels, repeat_start(0));
+  bench.comb.finish(false, false);
+  const Bits second = bench.repeat(levels, repeat_start(1));
+  bench.comb.finish(false, false);
+  checker.check(differing(first, want) == 6, "written repeat decodes its own errors: %d bits wrong",
+                differing(first, want));
+  checker.check(second == want, "two repeats combine the weak errors away: %d bits wrong", differing(second, want));
+  int disagreements = 0;
+  for (const CombOutput& out : bench.outputs) disagreements += out.disagree;
+  checker.check(disagreements == 6 && bench.comb.status().step_count == 0,
+                "second repeat disagrees at the six weak bits of both repeats: %d", disagreements);
+}
+
+// The slip cases share one telegram and a slip position
+void test_comb_slip(qf::Checker& checker) {
+  std::mt19937_64 rng(59);
+  const Telegram telegram = make_telegram(0x0458, rng);
+  const Bits want = positions_of(telegram);
+  const int slip_at = 300;
+  const int repeats = 7;
+
+  // The slip turns the reference from one bit on, and the sync words of later repeats turn them back
+  auto levels_with_slips = [&](std::initializer_list<int> slipped_repeats) {
+    SoftSource source(61);
+    source.set_amplitude(7000);
+    const Bits air = air_sequence(telegram, repeats);
+    std::vector<int16_t> levels;
+    for (size_t k = 0; k < air.size(); ++k) {
+      for (int r : slipped_repeats)
+        if (k == repeat_start(r) + kSyncBits + size_t(slip_at)) source.slip();
+      levels.push_back(source.next(air[k]));
+    }
+    return levels;
+  };
+
+  // Slip in the first repeat
+  {
+    const std::vector<int16_t> levels = levels_with_slips({0});
+    CombBench bench(comb_depth(8));
+    bench.idle(levels, 0, kPreambleBits);
+    std::vector<Bits> decoded;
+    std::vector<int> steps;
+    for (int r = 0; r < repeats; ++r) {
+      decoded.push_back(bench.repeat(levels, repeat_start(r)));
+      bench.comb.finish(false, false);
+      int step_point = -1;
+      for (const CombOutput& out : bench.outputs)
+        if (out.step) step_point = out.change_point;
+      steps.push_back(step_point);
+    }
+    const CombStatus status = bench.comb.status();
+    checker.check(steps[0] == -1 && steps[1] == slip_at && steps[2] == slip_at && steps[3] == -1,
+                  "slip in the first repeat: steps at %d %d %d %d", steps[0], steps[1], steps[2], steps[3]);
+    checker.check(status.step_count == 2 && status.correct_count == 1 && status.flip &&
+                      bench.comb.flip_at() == slip_at && status.depth == repeats,
+                  "slip in the first repeat: steps %u corrections %u flip %d at %d", status.step_count,
+                  status.correct_count, status.flip, bench.comb.flip_at().value_or(-1));
+    for (int r = 3; r < repeats; ++r)
+      checker.check(decoded[r] == want, "slip in the first repeat: repeat %d leaves %d combined bits wrong", r,
+                    differing(decoded[r], want));
+  }
+
+  // Slip in the third repeat, which the next two do not see
+  {
+    const std::vector<int16_t> levels = levels_with_slips({2});
+    CombBench bench(comb_depth(8));
+    bench.idle(levels, 0, kPreambleBits);
+    std::vector<Bits> decoded;
+    for (int r = 0; r < repeats; ++r) {
+      decoded.push_back(bench.repeat(levels, repeat_start(r)));
+      bench.comb.finish(false, false);
+    }
+    const CombStatus status = bench.comb.status();
+    checker.check(status.step_count == 1 && status.correct_count == 0 && !status.flip,
+                  "slip in an added repeat: steps %u corrections %u flip %d", status.step_count, status.correct_count,
+                  status.flip);
+    for (int r = 3; r < repeats; ++r)
+      checker.check(decoded[r] == want, "slip in the third repeat: repeat %d leaves %d combined bits wrong", r,
+                    differing(decoded[r], want));
+  }
+
+  // A second correction at the same point restarts with cause Step. The slipped repeat keeps its
+  // polarity there, so it steps once more right after and is inverted from then on.
+  {
+    const std::vector<int16_t> levels = levels_with_slips({0, 3});
+    CombBench bench(comb_depth(8));
+    bench.idle(levels, 0, kPreambleBits);
+    for (int r = 0; r < 5; ++r) {
+      bench.repeat(levels, repeat_start(r));
+      if (r == 3)
+        checker.check(bench.outputs.back().voided && bench.comb.pending_cause() == kCauseStep,
+                      "second correction voids the repeat with cause Step");
+      bench.comb.finish(false, false);
+    }
+    const CombStatus status = bench.comb.status();
+    checker.check(status.restart_count[kCauseStep] == 1 && status.step_count == 4 && status.correct_count == 1 &&
+                      status.depth == 1 && !status.flip,
+                  "second correction: step restarts %u steps %u corrections %u depth %d",
+                  status.restart_count[kCauseStep], status.step_count, status.correct_count, status.depth);
+  }
+}
+
+void test_comb_causes(qf::Checker& checker) {
+  std::mt19937_64 rng(67);
+  const Telegram telegram = make_telegram(0x0459, rng);
+  SoftSource source(71);
+  source.set_amplitude(5000);
+  const int repeats = 4;
+  const std::vector<int16_t> levels = source.levels(air_sequence(telegram, repeats));
+
+  // Each cause in the third repeat, then a fourth repeat that restarts
+  struct Case {
+    const char* name;
+    int cause;
+    bool voids;
+    std::function<void(CombBench&)> before_third;
+    CombBench::Edit edit;
+    bool same_phase;
+    bool content;
+  };
+  const size_t third = repeat_start(2) + kSyncBits + 500;
+  const size_t sync_bit = repeat_start(3) + 10;
+  const std::vector<Case> cases = {
+      {"drop", kCauseFrame, true, [](CombBench& b) { b.comb.drop(); }, nullptr, true, false},
+      {"start at a new phase", kCauseFrame, false, nullptr, nullptr, false, false},
+      {"loop restart", kCauseLoop, true, [](CombBench& b) { b.comb.restart(); }, nullptr, true, false},
+      {"config load", kCauseConfig, true, [](CombBench& b) { b.comb.apply(comb_depth(4)); }, nullptr, true, false},
+      {"carrier lock", kCauseLock, true, nullptr, [&](size_t k, CombInput& in) { in.carrier_lock = k != third; }, true,
+       false},
+      {"timing lock", kCauseLock, true, nullptr, [&](size_t k, CombInput& in) { in.timing_lock = k != third; }, true,
+       false},
+      {"timing lock in the sync word", kCauseLock, false, nullptr,
+       [&](size_t k, CombInput& in) { in.timing_lock = k != sync_bit; }, true, false},
+      {"passage closed", kCausePassage, true, nullptr, [&](size_t k, CombInput& in) { in.open = k != third; }, true,
+       false},
+      {"below exit", kCausePassage, true, nullptr, [&](size_t k, CombInput& in) { in.below_exit = k == third; }, true,
+       false},
+      {"content", kCauseContent, false, nullptr, nullptr, true, true},
+      {"lock and passage at one bit", kCauseLock, true, nullptr,
+       [&](size_t k, CombInput& in) { in.open = in.carrier_lock = k != third; }, true, false},
+      {"passage before lock", kCausePassage, true, nullptr,
+       [&](size_t k, CombInput& in) {
+         in.open = k != third;
+         in.carrier_lock = k != third + 1;
+       },
+       true, false},
+  };
+  for (const Case& c : cases) {
+    CombBench bench(comb_depth(4));
+    bench.idle(levels, 0, kPreambleBits);
+    for (int r = 0; r < repeats; ++r) {
+      if (r == 2 && c.before_third) {
+        bench.idle(levels, repeat_start(r), kSyncBits, c.edit);
+        bench.comb.start(false, true);
+        for (size_t k = repeat_start(r) + kSyncBits; k < repeat_start(r) + kSyncBits + 100; ++k)
+          bench.comb.bit({levels[k]});
+        c.before_third(bench);
+        for (size_t k = repeat_start(r) + kSyncBits + 100; k < repeat_start(r + 1); ++k) bench.comb.bit({levels[k]});
+      } else {
+        bench.repeat(levels, repeat_start(r), r != 3 || c.same_phase, c.edit);
+      }
+      const bool voided = bench.comb.voided();
+      if (r == 2) checker.check(voided == c.voids, "%s: third repeat voided %d, expected %d", c.name, voided, c.voids);
+      bench.comb.finish(false, r == 2 && c.content);
+      if (r == 3)
+        checker.check(bench.comb.depth() == 1, "%s: fourth repeat written, depth %d", c.name, bench.comb.depth());
+    }
+    const CombStatus status = bench.comb.status();
+    for (int k = 0; k < kCombCauses; ++k)
+      checker.check(status.restart_count[k] == (k == c.cause ? 1 : 0), "%s: %u restarts of cause %s", c.name,
+                    status.restart_count[k], cause_name(k));
+  }
+
+  // Lowest index among the causes of one cycle, the first one otherwise
+  {
+    Combiner comb(comb_depth(4));
+    for (int i = 0; i < 40; ++i) comb.bit({2000});
+    comb.start(false, true);
+    comb.finish(false, false);
+    comb.apply(comb_depth(4), 100);
+    comb.restart(100);
+    comb.start(false, true, 200);
+    comb.finish(false, false);
+    comb.restart(300);
+    comb.apply(comb_depth(4), 301);
+    comb.start(false, false, 400);
+    checker.check(comb.status().restart_count[kCauseLoop] == 2 && comb.status().restart_count[kCauseConfig] == 0,
+                  "loop and config in one cycle count as loop, and loop first then config as loop");
+  }
+
+  // A restart is counted only with depth 2 or more and a repeat in the accumulation
+  {
+    Combiner comb(comb_depth(4));
+    comb.restart();
+    for (int i = 0; i < 40; ++i) comb.bit({2000});
+    comb.start(false, false);
+    checker.check(comb.status().restart_count == std::array<uint16_t, kCombCauses>{}, "first start after reset");
+  }
+}
+
+void test_comb_zero_weight(qf::Checker& checker) {
+  // A weight of zero after reset is a passage cause, and so is one below the exit threshold
+  Combiner comb(comb_depth(4));
+  const CombOutput first = comb.bit({3000});
+  checker.check(first.weight == 0 && comb.pending_cause() == kCausePassage, "first bit after reset has weight 0");
+
+  // Terms of zero weight decide nothing: d(p) = 0 throughout a written repeat
+  std::mt19937_64 rng(73);
+  const Telegram telegram = make_telegram(0x045A, rng);
+  SoftSource source(79);
+  source.set_amplitude(5000);
+  const std::vector<int16_t> levels = source.levels(air_sequence(telegram, 1));
+  CombBench bench(comb_depth(4));
+  const Bits decoded = bench.repeat(levels, kPreambleBits, true, [](size_t, CombInput& in) { in.below_exit = true; });
+  int ones = 0;
+  for (uint8_t b : decoded) ones += b;
+  checker.check(ones == 0 && bench.comb.voided() && bench.comb.pending_cause() == kCausePassage,
+                "repeat at zero weight decodes all zeros (%d ones) and is voided", ones);
+}
+
+// Soft streams of one channel for the framer's soft-bit mode
+struct SoftStream {
+  std::vector<int16_t> levels;
+  std::vector<uint64_t> cycles;
+  std::vector<uint8_t> locked;
+
+  // Bits 640 cycles apart, the first of them `gap` cycles after the last bit so far
+  void add(const std::vector<int16_t>& more, uint64_t gap = 640) {
+    for (int16_t level : more) {
+      cycles.push_back(cycles.empty() ? 1000 : cycles.back() + gap);
+      levels.push_back(level);
+      locked.push_back(1);
+      gap = 640;
+    }
+  }
+  size_t size() const { return levels.size(); }
+
+  std::vector<FrameDone> run(const CombConfig& config, Framer* keep = nullptr) const {
+    FramerRules rules;
+    rules.comb = config;
+    Framer framer(0, rules);
+    for (size_t k = 0; k < levels.size(); ++k) {
+      SoftBit bit;
+      bit.level = levels[k];
+      bit.cycle = cycles[k];
+      bit.stamp = cycles[k];
+      bit.locked = locked[k] != 0;
+      framer.push_soft(bit);
+    }
+    if (keep) *keep = framer;
+    return framer.done();
+  }
+};
+
+// The hard-bit mode with the rival rule, given what the soft-bit mode decodes
+std::vector<FrameDone> run_hard(const SoftStream& stream, FramerCounters* counters) {
+  FramerRules rules;
+  rules.ignore_needs_rival = true;
+  Framer framer(0, rules);
+  int32_t previous = 0;
+  std::optional<uint64_t> last;
+  for (size_t k = 0; k < stream.size(); ++k) {
+    if (last && stream.cycles[k] - *last > rules.bit_timeout) previous = 0;
+    last = stream.cycles[k];
+    const int32_t level = stream.levels[k];
+    const int magnitude = int((uint32_t(std::abs(level)) * uint32_t(std::abs(previous))) >> 15);
+    const uint8_t hard = int64_t(level) * previous < 0;
+    previous = level;
+    framer.push(hard, stream.cycles[k], magnitude, stream.locked[k] != 0);
+    // A fade time-out at this bit takes the previous level with it
+    if (framer.detection_count() == 0) previous = 0;
+  }
+  *counters = framer.counters();
+  return framer.done();
+}
+
+void test_soft_release(qf::Checker& checker) {
+  // At depth 1 the soft-bit mode decides as the release framer: same completions and counts
+  int compared = 0;
+  int failed_copies = 0;
+  for (int trial = 0; trial < 12; ++trial) {
+    std::mt19937_64 rng(83 + trial);
+    const Telegram telegram = make_telegram(uint16_t(0x0500 + trial), rng);
+    SoftSource source(89 + trial);
+    source.set_amplitude(6000);
+    source.set_ebn0(trial < 6 ? 6.2 : 9.0);
+    SoftStream stream;
+    std::vector<int16_t> noise(200 + rng() % 300);
+    for (auto& level : noise) level = source.noise();
+    stream.add(noise);
+    stream.add(source.levels(air_sequence(telegram, 6)));
+    if (trial % 3 == 1) stream.add(source.levels(air_sequence(telegram, 3)), 5000);
+    if (trial % 3 == 2) {
+      // A fade in the fourth repeat
+      for (size_t k = 0; k < 200; ++k) stream.levels[repeat_start(3) + noise.size() + 100 + k] /= 64;
+    }
+    stream.locked[stream.size() / 2] = 0;
+
+    Framer soft;
+    const std::vector<FrameDone> got = stream.run(comb_depth(1), &soft);
+    FramerCounters counters;
+    const std::vector<FrameDone> want = run_hard(stream, &counters);
+    bool same = got.size() == want.size();
+    for (size_t i = 0; same && i < got.size(); ++i) {
+      same = got[i].index == want[i].index && got[i].crc_ok == want[i].crc_ok && got[i].copy == want[i].copy &&
+             got[i].sync_errors == want[i].sync_errors && got[i].coasted == want[i].coasted &&
+             got[i].repeat == want[i].repeat && got[i].phase == want[i].phase &&
+             got[i].stamp_held == want[i].stamp_held && got[i].depth == 1 && !got[i].combined;
+      failed_copies += !got[i].crc_ok;
+    }
+    const FramerCounters& c = soft.counters();
+    same = same && c.sync == counters.sync && c.crc_ok == counters.crc_ok && c.crc_fail == counters.crc_fail &&
+           c.repeat == counters.repeat && c.timeout == counters.timeout;
+    checker.check(same, "trial %d: depth 1 soft mode %zu completions, release mode %zu", trial, got.size(),
+                  want.size());
+    checker.check(soft.combiner().status() == CombStatus{soft.combiner().depth(), false, 0, 0, 0, {}},
+                  "trial %d: depth 1 changes no combining count", trial);
+    compared += int(got.size());
+  }
+  checker.progress("depth 1 against the release rules: %d completions, %d failed copies", compared, failed_copies);
+  checker.check(compared > 60 && failed_copies > 10, "release comparison reaches failed copies");
+}
+
+void test_soft_combining(qf::Checker& checker) {
+  // At 6.2 dB the single copies fail and the combined ones carry the passage
+  int valid_single = 0;
+  int combined = 0;
+  int wrong = 0;
+  int completions = 0;
+  for (int trial = 0; trial < 10; ++trial) {
+    std::mt19937_64 rng(97 + trial);
+    const Telegram telegram = make_telegram(uint16_t(0x0600 + trial), rng);
+    SoftSource source(101 + trial);
+    source.set_amplitude(6000);
+    source.set_ebn0(6.2);
+    SoftStream stream;
+    stream.add(source.levels(air_sequence(telegram, 24)));
+    Framer framer;
+    const std::vector<FrameDone> done = stream.run(comb_depth(4), &framer);
+    for (const FrameDone& d : done) {
+      ++completions;
+      valid_single += d.single_ok;
+      combined += d.combined;
+      if (d.crc_ok && !(d.copy == telegram)) ++wrong;
+      checker.check(d.combined == (d.depth >= 2) && (!d.combined || d.merged_ok) && d.depth <= 4,
+                    "trial %d completion at %llu: combined %d depth %d", trial,
+                    static_cast<unsigned long long>(d.index), d.combined, d.depth);
+    }
+  }
+  checker.progress("6.2 dB at depth 4: %d completions, %d valid single copies, %d combined copies delivered",
+                   completions, valid_single, combined);
+  checker.check(wrong == 0, "%d delivered copies differ from the telegram", wrong);
+  // A wrong-signed soft bit gives two adjacent decoded errors, so about 14.5 % of the single copies
+  // are valid at 6.2 dB. Three repeats in four can deliver a combined copy.
+  checker.check(completions >= 200 && valid_single * 4 < completions && combined * 2 > completions,
+                "combining carries the 6.2 dB passage: %d of %d combined", combined, completions);
+}
+
+// Clean repeats with chosen weak errors, so each copy's outcome is known
+SoftStream weak_errors_stream(const Telegram& telegram, int repeats, const std::vector<std::vector<int>>& weak,
+                              uint64_t seed) {
+  SoftSource source(seed);
+  source.set_amplitude(6000);
+  SoftStream stream;
+  std::vector<int16_t> levels = source.levels(air_sequence(telegram, repeats));
+  for (size_t r = 0; r < weak.size(); ++r)
+    for (int p : weak[r]) {
+      int16_t& level = levels[repeat_start(int(r)) + kSyncBits + size_t(p)];
+      level = int16_t(level > 0 ? -1200 : 1200);
+    }
+  stream.add(levels);
+  return stream;
+}
+
+void test_soft_phase(qf::Checker& checker) {
+  std::mt19937_64 rng(103);
+  const Telegram telegram = make_telegram(0x0700, rng);
+
+  // The unconfirmed phase is held until the combined copy confirms it
+  const SoftStream held = weak_errors_stream(telegram, 4, {{100}, {700}, {}, {}}, 107);
+  Framer framer;
+  const std::vector<FrameDone> done = held.run(comb_depth(4), &framer);
+  checker.check(done.size() == 4, "held phase: %zu completions, expected 4", done.size());
+  if (done.size() == 4) {
+    checker.check(!done[0].crc_ok && done[0].phase == FrameState::Unconfirmed, "first repeat fails unconfirmed");
+    checker.check(done[1].phase == FrameState::Unconfirmed && done[1].combined && done[1].depth == 2 &&
+                      done[1].crc_ok && done[1].copy == telegram && !done[1].repeat && done[1].same_phase,
+                  "second repeat confirms the held phase with a combined copy of depth %d", done[1].depth);
+    checker.check(done[2].phase == FrameState::Confirmed && done[2].crc_ok && !done[2].combined &&
+                      done[2].repeat && !done[2].content,
+                  "third repeat's single copy repeats the combined one");
+  }
+
+  // At depth 1 the failed phase returns to hunt and the next sync is found there
+  const std::vector<FrameDone> release = held.run(comb_depth(1));
+  checker.check(release.size() == 4 && release[1].phase == FrameState::Unconfirmed && !release[1].crc_ok &&
+                    release[2].phase == FrameState::Unconfirmed && release[2].crc_ok,
+                "depth 1: every failed copy returns to hunt");
+
+  // Two repeats in a row with neither copy valid return a confirmed phase to hunt; with the combined
+  // copy valid it stays
+  const SoftStream failing = weak_errors_stream(telegram, 5, {{}, {}, {10, 20}, {30}, {}}, 109);
+  const std::vector<FrameDone> kept = failing.run(comb_depth(4));
+  checker.check(kept.size() == 5 && kept[2].combined && kept[3].combined && kept[4].phase == FrameState::Confirmed,
+                "combined copies keep the confirmed phase");
+  const std::vector<FrameDone> lost = failing.run(comb_depth(1));
+  checker.check(lost.size() == 5 && lost[4].phase == FrameState::Unconfirmed, "depth 1: two failures return to hunt");
+
+  // A sync-like pattern in the data is escaped within D + 1 telegram periods of its first capture
+  for (int depth : {1, 2, 3, 5}) {
+    Telegram planted = make_telegram(uint16_t(0x0710 + depth), rng);
+    plant_bits(planted, 500, kSyncWord ^ 0x00010000u, kSyncBits);
+    SoftSource source(113);
+    source.set_amplitude(6000);
+    const Bits repeated = air_sequence(planted, depth + 4, 0);
+    SoftStream stream;
+    stream.add(source.levels(Bits(repeated.begin() + 300, repeated.end())));
+    const std::vector<FrameDone> escaped = stream.run(comb_depth(depth));
+    int false_captures = 0;
+    std::optional<uint64_t> true_index;
+    for (const FrameDone& d : escaped) {
+      if (d.index == 200 + uint64_t(false_captures) * kTelegramBits && !true_index) ++false_captures;
+      if (d.crc_ok && d.copy == planted && !true_index) true_index = d.index;
+    }
+    checker.check(false_captures == depth, "depth %d: %d captures on the false phase", depth, false_captures);
+    const uint64_t limit = 200 + kSyncBits - 1 + uint64_t(kTelegramBits) * uint64_t(depth + 1);
+    checker.check(true_index && *true_index + kSyncBits - 1 <= limit,
+                  "depth %d: true sync at %lld, within %d telegram periods", depth,
+                  true_index ? static_cast<long long>(*true_index) : -1LL, depth + 1);
+  }
+}
+
+void test_soft_delivery(qf::Checker& checker) {
+  std::mt19937_64 rng(127);
+  const Telegram telegram = make_telegram(0x0800, rng);
+
+  // A content change of one bit and of many restarts the accumulation; the valid single copy goes
+  // to the voter
+  Telegram one_bit = telegram;
+  one_bit.payload[3] ^= uint64_t(1) << 20;
+  one_bit.seal();
+  const Telegram other = make_telegram(0x0801, rng);
+  for (const auto& [changed, name] : {std::pair<const Telegram*, const char*>{&one_bit, "one bit"},
+                                      std::pair<const Telegram*, const char*>{&other, "many bits"}}) {
+    SoftSource source(131);
+    source.set_amplitude(6000);
+    SoftStream stream;
+    stream.add(source.levels(air_sequence(telegram, 3)));
+    const Bits next = changed->air_bits();
+    for (int r = 0; r < 3; ++r) stream.add(source.levels(next));
+    Framer framer;
+    stream.run(comb_depth(4), &framer);
+    const std::vector<FrameDone>& list = framer.done();
+    checker.check(list.size() == 6, "content change of %s: %zu completions", name, list.size());
+    if (list.size() == 6) {
+      checker.check(list[3].crc_ok && !list[3].combined && list[3].content && list[3].copy == *changed &&
+                        list[3].distance > 0 && list[3].accumulated == 4,
+                    "content change of %s: new single copy delivered, content rule trips at distance %d", name,
+                    list[3].distance);
+      checker.check(!list[4].content && list[4].accumulated == 1 && !list[5].content && list[5].accumulated == 2,
+                    "content change of %s: the next repeat is written", name);
+    }
+    checker.check(framer.combiner().status().restart_count[kCauseContent] == 1, "content change of %s: one restart",
+                  name);
+  }
+
+  // A changed repeat whose single copy fails is not delivered combined beyond the distance
+  {
+    SoftSource source(137);
+    source.set_amplitude(6000);
+    SoftStream stream;
+    stream.add(source.levels(air_sequence(telegram, 3)));
+    std::vector<int16_t> changed = source.levels(other.air_bits());
+    changed[kSyncBits + 50] = int16_t(-changed[kSyncBits + 50]);
+    stream.add(changed);
+    Framer framer;
+    stream.run(comb_depth(4), &framer);
+    const std::vector<FrameDone>& list = framer.done();
+    checker.check(list.size() == 4 && !list[3].crc_ok && !list[3].combined && list[3].content &&
+                      list[3].distance > 32,
+                  "changed content with a failed single copy: nothing valid delivered");
+  }
+
+  // A coasted repeat delivers no combined copy
+  {
+    SoftSource source(139);
+    source.set_amplitude(6000);
+    std::vector<int16_t> levels = source.levels(air_sequence(telegram, 5));
+    for (int b = 0; b < kSyncBits; b += 4) {
+      int16_t& level = levels[repeat_start(3) + size_t(b)];
+      level = int16_t(-level);
+    }
+    int16_t& weak = levels[repeat_start(3) + kSyncBits + 600];
+    weak = int16_t(weak > 0 ? -1200 : 1200);
+    SoftStream stream;
+    stream.add(levels);
+    const std::vector<FrameDone> done = stream.run(comb_depth(4));
+    checker.check(done.size() == 5 && done[3].coasted && !done[3].crc_ok && done[3].merged_ok && !done[3].combined,
+                  "coasted repeat with a failed single copy: combined copy valid but not delivered");
+  }
+
+  // A lock loss in the repeat voids its combined copy, and in the next sync word restarts the accumulation
+  {
+    const SoftStream base = weak_errors_stream(telegram, 5, {{}, {}, {40}, {}, {41}}, 149);
+    SoftStream stream = base;
+    stream.locked[repeat_start(2) + kSyncBits + 300] = 0;
+    std::vector<uint8_t> timing(stream.size(), 1);
+    timing[repeat_start(2) + kSyncBits + 300] = 0;
+    timing[repeat_start(4) + 5] = 0;
+    FramerRules rules;
+    rules.comb = comb_depth(4);
+    Framer framer(0, rules);
+    for (size_t k = 0; k < stream.size(); ++k) {
+      SoftBit bit;
+      bit.level = stream.levels[k];
+      bit.cycle = bit.stamp = stream.cycles[k];
+      bit.timing_lock = timing[k] != 0;
+      framer.push_soft(bit);
+    }
+    const std::vector<FrameDone>& done = framer.done();
+    checker.check(done.size() == 5 && done[2].voided && !done[2].crc_ok && !done[2].combined,
+                  "lock loss in the repeat voids its combined copy");
+    checker.check(done.size() == 5 && done[4].accumulated == 1 && !done[4].crc_ok,
+                  "lock loss in the sync word writes the repeat");
+    checker.check(framer.combiner().status().restart_count[kCauseLock] == 2, "two lock restarts");
+  }
+}
+
+void test_soft_banks(qf::Checker& checker) {
+  std::mt19937_64 rng(151);
+  const Telegram telegram = make_telegram(0x0900, rng);
+  SoftSource source(157);
+  source.set_amplitude(6000);
+  std::vector<int16_t> levels = source.levels(air_sequence(telegram, 5));
+  int16_t& weak = levels[repeat_start(2) + kSyncBits + 200];
+  weak = int16_t(weak > 0 ? -1000 : 1000);
+
+  // Hold the delivered bank of every other completion until the second capture after it has started,
+  // so that the hold and the reference differ
+  FramerRules rules;
+  rules.comb = comb_depth(4);
+  Framer framer(0, rules);
+  uint8_t hold = 0;
+  size_t seen = 0;
+  size_t release = 0;
+  for (size_t k = 0; k < levels.size(); ++k) {
+    if (k == release) hold = 0;
+    SoftBit bit;
+    bit.level = levels[k];
+    bit.cycle = bit.stamp = 1000 + 640 * k;
+    bit.hold = hold;
+    framer.push_soft(bit);
+    if (framer.done().size() > seen) {
+      seen = framer.done().size();
+      if (seen % 2 == 1) {
+        hold = uint8_t(1u << framer.done().back().bank);
+        release = repeat_start(int(seen) + 1) + kSyncBits + 8;
+      }
+    }
+  }
+  const std::vector<FrameDone>& done = framer.done();
+  const int want_single[] = {0, 1, 2, 0, 1};
+  const int want_merged[] = {1, 2, 3, 1, 2};
+  const int want_bank[] = {0, 1, 3, 0, 1};
+  checker.check(done.size() == 5, "banks: %zu completions", done.size());
+  for (size_t i = 0; i < done.size() && i < 5; ++i)
+    checker.check(done[i].single_bank == want_single[i] && done[i].merged_bank == want_merged[i] &&
+                      done[i].bank == want_bank[i],
+                  "completion %zu: banks %d/%d delivered %d, expected %d/%d %d", i, done[i].single_bank,
+                  done[i].merged_bank, done[i].bank, want_single[i], want_merged[i], want_bank[i]);
+  if (done.size() == 5) {
+    checker.check(done[2].combined && done[2].repeat && done[3].repeat && !done[0].repeat,
+                  "combined copy equal to the reference repeats it");
+    checker.check(framer.bank(3) == bank_words(telegram) && framer.reference_bank() == 1,
+                  "combined bank holds the telegram, reference in bank 1");
+  }
+}
+
+// A completion of a given depth for the voter
+FrameDone depth_done(int channel, const Telegram& copy, uint64_t stamp, int depth, bool valid = true) {
+  FrameDone done;
+  done.channel = channel;
+  done.copy = copy;
+  done.stamp = stamp;
+  done.crc_ok = valid;
+  done.depth = depth;
+  return done;
+}
+
+void test_voter_conflict(qf::Checker& checker) {
+  std::mt19937_64 rng(163);
+  const Telegram old_content = make_telegram(0x0A00, rng);
+  const Telegram new_content = make_telegram(0x0A01, rng);
+  const uint64_t base = 1000000;
+  struct Row {
+    const char* what;
+    int depth[3];
+    const Telegram* copy[3];
+    bool valid[3];
+    bool accepted;
+    bool conflict;
+    uint8_t agree;
+  };
+  const Telegram* o = &old_content;
+  const Telegram* n = &new_content;
+  const Row rows[] = {
+      {"two new singles and an old combined copy", {1, 1, 3}, {n, n, o}, {true, true, true}, true, true, 3},
+      {"one new single against two old combined copies", {1, 2, 4}, {n, o, o}, {true, true, true}, false, true, 0},
+      {"a single and a combined copy alike", {1, 2, 1}, {n, n, o}, {true, true, false}, true, false, 3},
+      {"two combined copies and a failed single", {3, 3, 1}, {o, o, n}, {true, true, false}, true, false, 3},
+      {"single and combined agree against another single", {1, 4, 1}, {n, n, o}, {true, true, true}, false, true, 0},
+      {"old combined copy with a single alike", {2, 1, 2}, {o, o, n}, {true, true, true}, false, true, 0},
+      {"combined copies disagree among themselves", {2, 2, 3}, {o, o, n}, {true, true, true}, true, false, 3},
+  };
+  for (const Row& row : rows) {
+    std::vector<Arrival> group;
+    for (int c = 0; c < kChannels; ++c)
+      group.push_back({depth_done(c, *row.copy[c], base + c, row.depth[c], row.valid[c]), 0});
+    const VoteResult vote = vote_group(group, VoteRules{});
+    uint8_t want_combined = 0;
+    for (int c = 0; c < kChannels; ++c) want_combined |= uint8_t((row.depth[c] >= 2) << c);
+    checker.check(vote.accepted == row.accepted && vote.conflict == row.conflict && vote.agree == row.agree &&
+                      vote.combined == want_combined,
+                  "%s: accepted %d conflict %d agree %u combined %u, expected %d %d %u %u", row.what, vote.accepted,
+                  vote.conflict, vote.agree, vote.combined, row.accepted, row.conflict, row.agree, want_combined);
+  }
+
+  // An outlier's combined copy is in the result but not in the record's mask
+  std::vector<Arrival> group = {{depth_done(0, old_content, base, 2), 0},
+                                {depth_done(1, old_content, base + 3, 3), 0},
+                                {depth_done(2, old_content, base + 100000, 5), 0}};
+  const VoteResult vote = vote_group(group, VoteRules{});
+  const std::vector<uint64_t> words = telegram_record(vote, 7, Odometer{});
+  const Header header = Header::unpack(words[0]);
+  checker.check(vote.accepted && vote.outlier == 4 && vote.combined == 7 && header.combined == 3 &&
+                    header.reserved == 0 && Header::unpack(header.pack()).combined == 3,
+                "outlier: result combined %u, header combined %u", vote.combined, header.combined);
+  checker.check(record_depth(words[1], 0) == 2 && record_depth(words[1], 1) == 3 && record_depth(words[1], 2) == 5 &&
+                    (words[1] >> 28 & 0xF) == 0 && (words[1] >> 11 & 0x1F) == 0,
+                "W1 depths 0x%016llx", static_cast<unsigned long long>(words[1]));
+  checker.check((header.pack() >> 8 & 7) == 3, "header bits 10:8 carry the combined members");
+
+  // A channel that did not join has depth 0 in W1, and a single copy depth 1
+  const VoteResult pair =
+      vote_group({{depth_done(0, new_content, base, 1), 0}, {depth_done(2, new_content, base, 1), 0}}, VoteRules{});
+  const std::vector<uint64_t> pair_words = telegram_record(pair, 8, Odometer{});
+  checker.check(pair.accepted && record_depth(pair_words[1], 0) == 1 && record_depth(pair_words[1], 1) == 0 &&
+                    record_depth(pair_words[1], 2) == 1 && Header::unpack(pair_words[0]).combined == 0,
+                "single copies: W1 0x%016llx", static_cast<unsigned long long>(pair_words[1]));
+}
+
+void test_soft_predict(qf::Checker& checker) {
+  // Three channels at 6.2 dB with combining give accepted records with combined members
+  std::mt19937_64 rng(167);
+  const Telegram telegram = make_telegram(0x0B00, rng);
+  std::array<ChannelBits, kChannels> channels;
+  for (int c = 0; c < kChannels; ++c) {
+    SoftSource source(173 + c);
+    source.set_amplitude(6000);
+    source.set_ebn0(6.2);
+    const Bits air = air_sequence(telegram, 8);
+    channels[c].levels = source.levels(air);
+    for (size_t k = 0; k < air.size(); ++k) channels[c].boundary.push_back(50000 + c + k * kBitTicks);
+  }
+  FramerRules rules;
+  rules.comb = comb_depth(4);
+  const Prediction prediction = predict(channels, VoteRules{}, rules);
+  int combined_members = 0;
+  for (const VoteResult* vote : prediction.accepted()) {
+    checker.check(vote->copy == telegram, "accepted copy is the telegram");
+    combined_members += __builtin_popcount(vote->combined & vote->agree);
+  }
+  checker.progress("three channels at 6.2 dB: %zu of %zu groups accepted, %d combined members agree",
+                   prediction.accepted().size(), prediction.votes.size(), combined_members);
+  checker.check(prediction.accepted().size() >= 5 && combined_members >= 8, "combining gives accepted telegrams");
+  uint64_t combined_count = 0;
+  for (int c = 0; c < kChannels; ++c) combined_count += prediction.combiner[c].combined_count;
+  checker.check(combined_count >= 8, "combined_count %llu", static_cast<unsigned long long>(combined_count));
+}
+
 }  // namespace
 
 int main() {
@@ -1232,5 +2087,29 @@ int main() {
   test_predict(checker);
   checker.progress("1PPS supervision");
   test_pps(checker);
+  checker.progress("combiner arithmetic and polarity");
+  test_comb_arithmetic(checker);
+  test_change_point(checker);
+  checker.progress("combiner on clean repeats and at depth 1");
+  test_comb_clean(checker);
+  test_comb_gain(checker);
+  checker.progress("combiner polarity slips");
+  test_comb_slip(checker);
+  checker.progress("combiner restart causes");
+  test_comb_causes(checker);
+  test_comb_zero_weight(checker);
+  checker.progress("framer soft bits at depth 1 against the release rules");
+  test_soft_release(checker);
+  checker.progress("framer with combining at 6.2 dB");
+  test_soft_combining(checker);
+  checker.progress("framer phase rules with combining");
+  test_soft_phase(checker);
+  checker.progress("framer delivery and content rules");
+  test_soft_delivery(checker);
+  test_soft_banks(checker);
+  checker.progress("voter conflict rule and record depth");
+  test_voter_conflict(checker);
+  checker.progress("three channels with combining");
+  test_soft_predict(checker);
   return checker.finish();
 }
