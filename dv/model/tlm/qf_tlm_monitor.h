@@ -76,6 +76,7 @@ struct MonitorResult {
   uint8_t agree = 0;
   uint8_t expect_match = 0;
   uint8_t stamp_apart = 0;
+  uint8_t combined = 0;  // members whose copy is combined, never a content fault
 };
 
 struct MonitorPassEvent {
@@ -237,7 +238,7 @@ class MonitorModel {
       if (held && in.cfg.adc_limit != 0) renew |= mon::chan_bit(c, mon::kAdc);
 
       // Content at once
-      if (r.valid && r.accepted && (r.member & bit) && (r.crc_ok & bit) && !(r.agree & bit))
+      if (r.valid && r.accepted && (r.member & bit) && (r.crc_ok & bit) && !(r.agree & bit) && !(r.combined & bit))
         fire |= mon::chan_bit(c, mon::kContent);
 
       // Self-test run, judged before a clear of its bit

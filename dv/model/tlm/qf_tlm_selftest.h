@@ -155,6 +155,7 @@ struct SelfTestVote {
   Telegram copy;                       // accepted copy
   std::array<Telegram, 3> channel{};   // each member's own copy
   std::array<bool, 3> has_copy{};
+  uint8_t combined = 0;                // members whose copy is combined, which never pass
 };
 
 enum class SelfTestEnd { Completed, Aborted };
@@ -176,7 +177,8 @@ inline SelfTestOutcome selftest_outcome(const Telegram& injected, const std::vec
   uint8_t matched = 0;
   for (const SelfTestVote& vote : votes)
     for (int c = 0; c < 3; ++c)
-      if ((vote.member >> c & 1u) && (vote.crc_ok >> c & 1u) && vote.has_copy[c] && vote.channel[c] == injected)
+      if ((vote.member >> c & 1u) && (vote.crc_ok >> c & 1u) && !(vote.combined >> c & 1u) && vote.has_copy[c] &&
+          vote.channel[c] == injected)
         matched |= static_cast<uint8_t>(1u << c);
   outcome.pass = matched & enabled;
   outcome.fail = static_cast<uint8_t>(enabled & ~matched & 7u);
