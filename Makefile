@@ -29,6 +29,7 @@ RELEASE_UNIT_TESTS :=
 RELEASE_TOP_TESTS :=
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/top/top.mk)
+include dv/model/combine.mk
 include $(wildcard formal/formal.mk)
 
 # Gate-level checks of the synthesized netlist, which need the top-level sources above
