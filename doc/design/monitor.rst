@@ -52,6 +52,9 @@ that you have cleared return to the vote with an empty count. A clear reaches a 
 its fault bit is set, so clearing the whole word does not empty counts that are still below their
 limits. The leak runs from a free-running
 bit-period divider, so the leak steps fall at fixed cycles after reset whatever the events do.
+The leak counter numbers the bit period in progress from 1 and is compared with ``leak_period``
+in the tick cycle itself, so a period that you change in that cycle already decides its leak.
+``make unit-monitor_leak_raise`` changes the period in the tick cycle and in the cycle before it.
 
 A window result that stays set and a saturated strobe count give no new event, so a clear alone
 would leave such a cause unreported for as long as it lasts. The monitor therefore fires FaultAdc

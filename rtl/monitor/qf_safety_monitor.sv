@@ -49,6 +49,7 @@ module qf_safety_monitor #(
   localparam logic [FaultWidth-1:0] UsedBits = used_bits();
   localparam int unsigned RecTypeWidth = $bits(qf_rec_type_e);
   localparam int unsigned GoodCountBits = $bits(cfg_i.leak_telegrams);
+  localparam int unsigned LeakBits = $bits(cfg_i.leak_period);
 
   qf_chan_mask_t                                      adc_q;
   qf_chan_mask_t                                      lock_q;
@@ -80,8 +81,7 @@ module qf_safety_monitor #(
   logic                                               telegram_q;
   logic                                               record_end_q;
   logic          [ PhaseWidth-1:0]                    phase_q;
-  logic          [           15:0]                    leak_count_q;
-  logic                                               leak_due_q;
+  logic          [   LeakBits-1:0]                    leak_count_q;
   logic          [ FaultWidth-1:0]                    fault_q;
   logic                                               ev_fault_q;
   logic                                               safe_q;
@@ -212,23 +212,20 @@ module qf_safety_monitor #(
   end
 
   // Step the leak every leak_period bit periods
-  // The period compare is registered ahead of the bit tick, because the leak feeds the counts and
-  // the fault word in the same cycle. The count moves only at ticks, so with a steady leak_period
-  // the early compare gives the same result.
+  // The count numbers the bit period in progress from 1, so the tick compares a register with the
+  // period of its own cycle and no adder sits in front of the compare. It steps only while below
+  // the period, so it never wraps.
   assign bit_tick = (phase_q == LastPhase);
-  assign leak = bit_tick && leak_due_q;
+  assign leak = bit_tick && (cfg_i.leak_period != '0) && (leak_count_q >= cfg_i.leak_period);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= '0;
-      leak_count_q <= '0;
-      leak_due_q <= 1'b0;
+      leak_count_q <= LeakBits'(1);
     end else begin
       phase_q <= bit_tick ? '0 : phase_q + 1'b1;
-      leak_due_q <= (cfg_i.leak_period != '0) &&
-          ({1'b0, leak_count_q} + 17'd1 >= {1'b0, cfg_i.leak_period});
       if (cfg_i.leak_period == '0 || leak) begin
-        leak_count_q <= '0;
+        leak_count_q <= LeakBits'(1);
       end else if (bit_tick) begin
         leak_count_q <= leak_count_q + 1'b1;
       end
@@ -511,6 +508,10 @@ module qf_safety_monitor #(
   )) == $past(
       renew & fault_q & fault_clear_i
   ));
+
+  // The leak count never wraps to 0
+  a_leak_count_nonzero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) leak_count_q != '0);
 
   // Bits outside the named faults never set
   a_unused_bits :

@@ -3,7 +3,7 @@
 `define MONITOR_STATE(top) { \
     top.active_q, top.adc_q, top.clip_before_q, top.content_q, top.crc_q, top.drop_q, \
     top.early_before_q, top.ev_fault_q, top.fault_q, top.frozen_before_q, top.good_count_q, \
-    top.good_q, top.in_record_q, top.leak_count_q, top.leak_due_q, top.live_q, top.lock_q, \
+    top.good_q, top.in_record_q, top.leak_count_q, top.live_q, top.lock_q, \
     top.missing_q, top.outside_q, top.owed_q, top.phase_q, top.record_end_q, top.safe_q, \
     top.selftest_fail_q, top.selftest_pass_q, top.selftest_passed_q, top.strobe_q, \
     top.stuck_before_q, top.telegram_q, top.g_chan[0].u_health.run_q, \

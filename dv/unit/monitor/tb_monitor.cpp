@@ -1084,6 +1084,78 @@ void test_watchdog_raise(Bench& bench) {
                 text(reads).c_str(), text(want).c_str());
 }
 
+// A leak period changed around a bit tick. The tick of cycle n steps the leak counter on the
+// period of cycle n, so a change in the tick cycle already counts there.
+void test_leak_raise(Bench& bench) {
+  qf::Checker& checker = bench.checker();
+  struct Change {
+    uint64_t cycle;
+    uint16_t period;
+  };
+  const uint64_t tick = 2 * kBit - 1;
+  const uint64_t span = 7 * kBit + 10;
+
+  // Fill the ADC level of channel 0 with its rule off, apply the changes, and list the cycles in
+  // which the level leaks
+  auto leak_cycles = [&](uint16_t period, const std::vector<Change>& changes) {
+    bench.in() = quiet_inputs();
+    bench.in().cfg.adc_limit = 0;
+    bench.in().cfg.leak_period = period;
+    bench.reset(2);
+    bench.run(5);
+    for (int i = 0; i < 10; ++i) {
+      bench.adc_event(1);
+      bench.step();
+    }
+    std::vector<uint64_t> leaks;
+    int last = -1;
+    while (bench.cycle() < span) {
+      for (const Change& change : changes)
+        if (bench.cycle() == change.cycle) bench.in().cfg.leak_period = change.period;
+      const uint64_t now = bench.cycle();
+      const int level = bench.step().level[0][mon::kCountAdc];
+      if (last >= 0 && level < last) leaks.push_back(now - 1);
+      last = level;
+    }
+    return leaks;
+  };
+  auto text = [](const std::vector<uint64_t>& cycles) {
+    std::string line;
+    for (uint64_t cycle : cycles) line += " " + std::to_string(cycle);
+    return line.empty() ? std::string(" none") : line;
+  };
+
+  // Compare the leak cycles of one case with those of the tick rule
+  auto check_case = [&](const char* name, uint16_t period, const std::vector<Change>& changes,
+                        const std::vector<uint64_t>& want) {
+    const std::vector<uint64_t> leaks = leak_cycles(period, changes);
+    checker.progress("leak period %s: leaks in cycles%s", name, text(leaks).c_str());
+    checker.check(leaks == want, "leak period %s: leaks in cycles%s, expected%s", name, text(leaks).c_str(),
+                  text(want).c_str());
+  };
+
+  // Raise from 1 to 2. Tick 639 leaks on 1 and restarts the count, so 1279 is only its first step.
+  check_case("raised from 1 to 2 in tick cycle 1279", 1, {{tick, 2}}, {639, 1919, 3199, 4479});
+  check_case("raised from 1 to 2 in cycle 1278", 1, {{tick - 1, 2}}, {639, 1919, 3199, 4479});
+
+  // Lower from 3 to 2, which the count reaches at tick 1279, and lower from 2 to 1 at the first tick
+  check_case("lowered from 3 to 2 in tick cycle 1279", 3, {{tick, 2}}, {1279, 2559, 3839});
+  check_case("lowered from 3 to 2 in cycle 1278", 3, {{tick - 1, 2}}, {1279, 2559, 3839});
+  check_case("lowered from 2 to 1 in tick cycle 639", 2, {{kBit - 1, 1}}, {639, 1279, 1919, 2559, 3199, 3839, 4479});
+
+  // Turn the leak off. A single cycle at 0 empties the count, which then needs two more ticks.
+  check_case("turned off in tick cycle 1279 alone", 2, {{tick, 0}, {tick + 1, 2}}, {2559, 3839});
+  check_case("turned off in cycle 1278 alone", 2, {{tick - 1, 0}, {tick, 2}}, {1919, 3199, 4479});
+  check_case("turned off from tick cycle 1279", 1, {{tick, 0}}, {639});
+
+  // Turn it on at 1, which leaks at the first tick with the new period
+  check_case("turned on at 1 in tick cycle 1279", 0, {{tick, 1}}, {1279, 1919, 2559, 3199, 3839, 4479});
+  check_case("turned on at 1 in cycle 1278", 0, {{tick - 1, 1}}, {1279, 1919, 2559, 3199, 3839, 4479});
+
+  bench.in().cfg.leak_period = 0;
+  bench.run(3);
+}
+
 // A watchdog time set after a passage without records starts the timer from 0
 void test_watchdog_on(Bench& bench) {
   qf::Checker& checker = bench.checker();
@@ -1834,6 +1906,7 @@ int main(int argc, char** argv) {
       if (open_case == 6) test_stamp(bench);
       if (open_case == 7) test_overdue_raise(bench);
       if (open_case == 8) test_watchdog_raise(bench);
+      if (open_case == 9) test_leak_raise(bench);
       return checker.finish();
     }
     test_reset(bench);

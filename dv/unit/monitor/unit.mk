@@ -7,7 +7,7 @@ monitor_DEPS := dv/model/tlm/qf_tlm_monitor.h dv/unit/monitor/tb_monitor_top.sv
 
 # Directed cases that the random streams leave out
 UNIT_TESTS += monitor_restart monitor_overdue_on monitor_watchdog_on monitor_leak_passages monitor_selftest_masked monitor_stamp \
-  monitor_overdue_raise monitor_watchdog_raise
+  monitor_overdue_raise monitor_watchdog_raise monitor_leak_raise
 monitor_restart_BIN := monitor
 monitor_restart_ARGS := +open=1
 monitor_overdue_on_BIN := monitor
@@ -24,3 +24,5 @@ monitor_overdue_raise_BIN := monitor
 monitor_overdue_raise_ARGS := +open=7
 monitor_watchdog_raise_BIN := monitor
 monitor_watchdog_raise_ARGS := +open=8
+monitor_leak_raise_BIN := monitor
+monitor_leak_raise_ARGS := +open=9
