@@ -359,3 +359,45 @@ Where that test does not yet pass, the known-issues list says so.
      - medium
      - The hold spans 4·2^``watch_log2`` reversals, 128 at reset.
      - ``unit-framer``, ``make tlm-check``
+
+Repeat combining
+----------------
+
+Repeat combining changed the architecture after version 1.0, so its plan was reviewed in the same
+way before its RTL was written, by a reviewer who had no part in it and had the requirements and
+the whole plan. DR-14 to DR-18 are its findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-14
+     - At 6.2 dB and depth 4 the first telegram at an unconfirmed phase fails its single CRC, as over 97% do. The framer hunts again, ignores the phase for a period and restarts the accumulation, and the same happens at every later sync, so no combined copy ever forms and reception stays near 16% against 95%. A confirmed phase also drops to hunt after two single failures.
+     - high
+     - A valid combined copy confirms a phase. An unconfirmed phase whose next sync is found is held for up to depth failed repeats, a repeat counts as a failure only when neither copy is valid, and a capture that finds the same phase again restarts nothing. The false-sync escape of DR-3 takes at most depth + 1 telegram periods.
+     - ``top-combine_weak.plus``, ``.minus``, ``top-combine_false_sync``, ``unit-framer_combining``, ``unit-comb_chain_noise``
+   * - DR-15
+     - At 12 dB and depth 4 the field ends, the framer coasts a period on noise, and the accumulator still holds one to three copies, so every channel delivers a valid old copy and a record leaves stamped 2 ms after the field ended. The same happens after a self-test (a self-test telegram outside a self-test and a latched fault) and with a channel that turns to noise (a record vouched by one receiving channel).
+     - high
+     - A combined copy is delivered only for a repeat whose own sync word was found, with carrier lock, timing lock and the channel's open passage held through it, no restart cause in it, and its own decoded bits within the content distance of the combined ones. The weight is zero while the channel's own passage is closed (its envelope held below the exit threshold). A rule on single envelope samples was tried in the double-precision model and voided nearly every repeat at 6.2 dB, so it was not used.
+     - ``top-combine_exit``, ``top-combine_selftest``, ``top-combine_lone``, ``unit-comb_chain_coast``, ``unit-comb_chain_drops``, ``unit-combiner_causes``, assertion ``a_combined_has_sync``
+   * - DR-16
+     - A switchable transponder changes its telegram from A to B at 6.2 dB and depth 4. Accumulators holding 2A + B or 3A + B give a valid A with the stamp of a B repeat on every channel. Where one channel is at 12 dB, its valid single B disagrees with the accepted A, which is the monitor's most serious fault. The first plan compared coherent signs, which a single changed bit inverts from there on.
+     - high
+     - The content rule counts decoded bits, and the repeat that trips it delivers no combined copy. A valid single copy that differs from the combined bits also restarts the accumulation. In the voter a valid single copy outranks combined copies, a group in conflict is decided on single copies, and a combined copy is never a content fault. A combined copy vouches for content sent within its repeats, and the record carries each member's depth.
+     - ``top-combine_switch.many``, ``.one``, ``.many_strong``, ``.one_strong``, ``unit-voter``, ``unit-monitor``, ``unit-combiner_content``, ``unit-comb_chain_content``
+   * - DR-17
+     - At depth 8 a 180° slip at position j of the first repeat after a restart is written into the accumulation. Every later repeat is realigned to the stored step, so the combined bit at j is wrong in every copy for up to seven repeats (14 ms).
+     - medium
+     - When two repeats in a row step against the accumulation at the same change point, the accumulation, not the new repeat, is corrected from that position on. A slip costs at most the 16 bits of the step window of its repeat's contribution, and from the third repeat after a stored slip no combined bit is left wrong.
+     - ``top-combine_step.weak``, ``.strong``, ``unit-combiner_slip``, ``unit-comb_chain_carrier``
+   * - DR-18
+     - Rerunning every release target at depth 4 and the two new targets adds about 1.9·10⁹ cycles. The loss target over 100,000 bits holds about 14 error pairs at its limit, so a design 0.2 dB inside it fails its fixed seed one time in eight.
+     - medium
+     - At depth 4 only the runs that combining touches are repeated, the single-copy rate comes from the same reception runs, the loss target is pooled over three channels (300,000 bits), and the double-precision model must show it 0.3 dB inside the limit.
+     - ``make combine-model`` (the model's margin). The combining targets themselves are measured by the release runs, which the known-issues list says have not run yet.

@@ -1622,9 +1622,12 @@ reset, every bit of the channel (inside a repeat or not) updates
 
 ``A <- A - floor(A / 16) + |l|``
 
-and the weight w of a bit is floor(A / 16) as it was before that bit's update, or 0 when the
-channel's envelope was below its exit threshold at the last envelope sample before the bit
-(``level_i.below_exit``). The term of the bit is
+and the weight w of a bit is floor(A / 16) as it was before that bit's update, or 0 while the
+channel's own passage is closed (``open_i`` low with the bit). The passage closes when the
+channel's envelope has stayed below its exit threshold for the exit hold. A single envelope
+sample below the threshold does not zero the weight, because at 6.2 dB the noise alone takes one
+sample in a few hundred below it at a usual level (see Model figures), and a rule on single
+samples would void nearly every repeat. The term of the bit is
 
 ``t(p) = floor(u(p) · w / 2^10)``,
 
@@ -1750,7 +1753,7 @@ that start (it makes the repeat a written one) and does not void it.
      - A bit with ``carrier_lock_i`` or ``timing_lock_i`` low
    * - 4
      - Passage
-     - A bit with ``open_i`` low or with a weight of zero (envelope below the exit threshold)
+     - A bit with ``open_i`` low or with a weight of zero
    * - 5
      - Content
      - ``ctl_i.finish`` with ``content`` set
@@ -1807,10 +1810,6 @@ Ports
      - in
      - 1
      - The channel's own passage is open, sampled with each ``bit_i.valid``
-   * - ``level_i``
-     - in
-     - ``qf_env_level_t``
-     - Envelope level; ``below_exit`` of the last envelope sample sets the weight to zero
    * - ``bit_i``
      - in
      - ``qf_bit_t``
@@ -1858,8 +1857,7 @@ not specified). ``comb_o.depth`` is n and ``comb_o.voided`` the void state of th
 progress, both valid in every cycle. ``comb_o.depth`` is final from the cycle after a start, and
 ``comb_o.voided`` shows a cause from the cycle after it is seen. A ``bit_i.valid`` comes at least
 10 cycles after the previous one, and a start, drop or finish never meets a ``bit_i.valid`` or
-``comb_o.valid``. An envelope sample (``level_i.valid``) in the cycle of a ``bit_i.valid`` counts
-for the next bit.
+``comb_o.valid``.
 
 Status (``status.comb[c]``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

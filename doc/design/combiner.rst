@@ -41,8 +41,8 @@ registers rather than carried along the stages.
    * - Cycle
      - Work
    * - 0
-     - ``bit_i.valid``. The level and the weight (``floor(A / 16)``, or zero after an envelope
-       sample below exit) are registered. The sign enters the 32-bit sync register, the Lock and
+     - ``bit_i.valid``. The level and the weight (``floor(A / 16)``, or zero while ``open_i`` is
+       low) are registered. The sign enters the 32-bit sync register, the Lock and
        Passage causes are seen, and the position is counted.
    * - 1
      - The level is turned to the repeat's polarity (u, 17 bits) and its magnitude is formed.
@@ -233,5 +233,81 @@ keeps 365 ps and the split tree 863 ps.
 Model figures
 -------------
 
-The figures of the double-precision combining model, which set the reset values of
-``distance`` and ``step_thresh``, are stated by that model.
+The double-precision model of combining (``dv/model/combine_model.cpp``) follows the rules of the
+interface specification, section Repeat combining, with the framer's detection, phase rules and
+delivery, in floating point and without the 21-bit term or the 24-bit accumulator. It bounds what
+the RTL should reach and does not predict its rounding. ``make combine-model`` feeds it from the
+front-end, carrier-loop and symbol-timing models on the testbench's stimulus, and
+``make combine-model-check`` checks its rules on constructed soft bits (105 checks). At its
+default size the study takes about four minutes on two threads.
+
+Each passage has three channels at one Eb/N0 with carrier amplitudes of 1.0, 0.9 and 0.8 times
+209 codes, ±5 kHz, 10 Hz of phase noise, the default low-pass path, gain 1.0 and the reset
+passage thresholds. Every passage is decoded twice from the same soft bits, once with the weight
+rule of the specification (zero while the channel's passage is closed) and once with a rule that
+zeroes the weight after a single envelope sample below the exit threshold, which was the first
+plan and is not used.
+
+.. list-table:: Two-repeat copies at 6.2 dB per repeat (``make combine-model``)
+   :header-rows: 1
+
+   * - Offset
+     - Single copy Pb
+     - Two-repeat Pb
+     - Copies (bits)
+     - Single copies valid
+     - Two-repeat copies valid
+   * - +5 kHz
+     - 5.26·10⁻³
+     - 9.0·10⁻⁵ ± 2.4·10⁻⁵
+     - 358 (355,136)
+     - 5.6%
+     - 95.5%
+   * - -5 kHz
+     - 4.96·10⁻³
+     - 6.8·10⁻⁵ ± 2.1·10⁻⁵
+     - 357 (354,144)
+     - 6.7%
+     - 96.9%
+
+Over both offsets the two-repeat rate of 7.9·10⁻⁵ is the theory of differentially encoded coherent
+BPSK at 8.92 dB, 0.29 dB short of ideal combining and inside the target of 2.8·10⁻⁴ (the theory at
+8.2 dB). The rate reaches 2.8·10⁻⁴ at 5.52 dB per repeat (5.40 to 5.66 dB within one standard
+error), 0.38 dB inside the limit of 5.9 dB that the model must show. The single copies here are
+valid less often than the independent-error figure of the specification's introduction, because
+the loops lose part of the first telegram to acquisition.
+
+.. list-table:: Reception at 6.2 dB, depth 4, six telegrams after onset, 100 passages (``make combine-model``)
+   :header-rows: 1
+
+   * - Decoding
+     - Passages accepted
+   * - Weight rule as specified
+     - 100
+   * - Weight zeroed after single samples below the exit threshold (not used)
+     - 12
+   * - Single copies alone (depth 1)
+     - 8
+
+No passage accepted a wrong telegram. At 6.2 dB and gain 1.0 the three channels' envelopes sit
+3.6, 2.9 and 2.3 times above the exit threshold, and 0.12%, 0.48% and 1.97% of their samples fall
+below it, so a rule on single samples voids nearly every repeat (cause Passage). The channel's
+own close, which needs the exit hold, is the rule that the specification states.
+
+The content distance of an unchanged telegram has a mean of about 5 bits at 6.2 dB with a
+dispersion of about 2 (errors come in pairs). The probability of a distance above 32 is
+2.9·10⁻⁸ per repeat at depth 2 and below 2·10⁻⁷ at depths 3 and 4, and no unchanged telegram
+exceeded 20. A changed telegram of random content gave 307 or more. False trips pass 10⁻⁶ per
+repeat only below 5.7 dB per repeat, so the reset value 32 suits the targets. A larger distance
+reaches weaker repeats (64 moves that point to 4.2 dB) but lets a partial content change of up to
+about 48 bits pass when the single copy fails.
+
+No polarity step was declared over 709,280 added bits at 6.2 dB against an accumulation of one
+repeat, for any ``step_thresh`` from 9 to 16, and the binomial rate at 12 is below 10⁻²⁴ per bit.
+A 180° carrier step in an added repeat was declared in 45 of 45 trials, a median of 11 and at most
+12 bits after the step, with the change point on the step's bit or the next. A step in the first
+repeat after a restart left the second and third repeats without a valid combined copy, and from
+the fourth repeat the copies were valid in 43 of 45 trials at 6.2 dB (45 from the fifth) and 45 of
+45 at 12 dB. At 12 dB the second repeat's valid single copy restarts the accumulation through the
+content rule instead of a correction. At 6.2 dB the carrier loop slips a few times shortly after
+lock, and every step declared in the reception runs lay at such a slip.

@@ -95,12 +95,13 @@ class Scene {
     return bits;
   }
 
-  // Magnitude of each bit's term, with the weight formed from the running amplitude
+  // Magnitude of each bit's term, with the weight formed from the running amplitude and none while
+  // the passage is closed
   std::vector<double> terms() const {
     std::vector<double> magnitudes;
     double amplitude = 0.0;
     for (const SoftBit& soft : soft_bits()) {
-      double weight = soft.below_exit ? 0.0 : amplitude / 16.0;
+      double weight = soft.open ? amplitude / 16.0 : 0.0;
       amplitude += std::fabs(soft.level) - amplitude / 16.0;
       magnitudes.push_back(std::fabs(soft.level) * weight / 1024.0);
     }
@@ -445,15 +446,56 @@ void check_lock(Checker& checker, const std::vector<uint8_t>& telegram) {
                 "lock: repeat after a lock loss in its sync word written %d cause %s voided %d", done[3].written,
                 cause_name(done[3].restart_cause), done[3].voided);
 
-  // A bit below the exit threshold has no weight
-  Scene faded;
-  for (int r = 0; r < 3; ++r) faded.repeat(telegram, 1000.0);
-  faded.flags(Scene::at(1, 50)).below_exit = true;
-  Receiver second(depth_config(8));
-  done = faded.run(second);
+}
+
+// A closed passage voids its repeat and gives its bits no weight, while the amplitude sum runs on
+void check_passage(Checker& checker, const std::vector<uint8_t>& telegram) {
+  Scene closed;
+  for (int r = 0; r < 3; ++r) closed.repeat(telegram, 1000.0);
+  closed.flags(Scene::at(1, 50)).open = false;
+  Receiver receiver(depth_config(8));
+  std::vector<Completion> done = closed.run(receiver);
   if (!enough(checker, done, 3, "passage")) return;
-  checker.check(done[1].voided && done[2].restart_cause == kCausePassage, "passage: voided %d, next cause %s",
-                done[1].voided, cause_name(done[2].restart_cause));
+  checker.check(done[1].voided && done[2].written && done[2].restart_cause == kCausePassage,
+                "passage: voided %d, next written %d cause %s", done[1].voided, done[2].written,
+                cause_name(done[2].restart_cause));
+
+  // Terms of a written repeat are zero while closed, so its decisions there are 0 and its bits too
+  const int from = 200;
+  const int to = 260;
+  Scene stretch;
+  stretch.repeat(telegram, 1000.0);
+  stretch.repeat(telegram, 1000.0);
+  for (int p = from; p < to; ++p) stretch.flags(Scene::at(0, p)).open = false;
+  Receiver second(depth_config(8));
+  done = stretch.run(second);
+  if (!enough(checker, done, 2, "closed stretch")) return;
+  Bits truth = repeat_bits(telegram);
+  int ones = 0;
+  for (int p = from + 1; p < to; ++p) ones += done[0].combined[p];
+  std::set<int> outside;
+  for (int p : differences(done[0].combined, truth))
+    if (p < from || p > to) outside.insert(p);
+  checker.check(ones == 0 && outside.empty() && done[0].voided,
+                "closed stretch: %d ones inside, combined copy differs outside at %s, voided %d", ones,
+                text(outside).c_str(), done[0].voided);
+  std::vector<double> terms = stretch.terms();
+  int weighted = 0;
+  for (int p = from; p < to; ++p) weighted += terms[Scene::at(0, p)] != 0.0;
+  checker.check(weighted == 0 && terms[Scene::at(0, to)] > 0.0, "closed stretch: %d terms not zero", weighted);
+
+  // The next repeat is written with the weight of a sum that never stopped
+  Scene open;
+  open.repeat(telegram, 1000.0);
+  open.repeat(telegram, 1000.0);
+  Receiver reference(depth_config(8));
+  open.run(reference);
+  checker.check(done[1].written && done[1].restart_cause == kCausePassage &&
+                    std::fabs(second.combiner().weight() - reference.combiner().weight()) < 1e-9,
+                "closed stretch: next repeat written %d cause %s, weight %.3f against %.3f", done[1].written,
+                cause_name(done[1].restart_cause), second.combiner().weight(), reference.combiner().weight());
+  checker.progress("passage: a closed bit voids its repeat, a closed stretch adds terms of zero and the amplitude "
+                   "sum runs on");
 }
 
 // A phase whose repeats are never valid is held for D repeats, and for one at depth 1
@@ -511,6 +553,7 @@ int main(int argc, char** argv) {
   check_tie(checker, telegram);
   check_content(checker, telegram, rng);
   check_lock(checker, telegram);
+  check_passage(checker, telegram);
   check_depth_one(checker, telegram);
   check_held_phase(checker, telegram);
   return checker.finish();

@@ -118,8 +118,8 @@ void Combiner::start(bool coasted, bool same_phase) {
 }
 
 bool Combiner::bit(const SoftBit& soft, int* combined) {
-  // Take the weight from the running amplitude before this bit
-  double weight = soft.below_exit ? 0.0 : amplitude_ / 16.0;
+  // Take the weight from the running amplitude before this bit, none while the passage is closed
+  double weight = soft.open ? amplitude_ / 16.0 : 0.0;
   amplitude_ += std::fabs(soft.level) - amplitude_ / 16.0;
   for (int i = kSyncBits - 1; i > 0; --i) signs_[i] = signs_[i - 1];
   signs_[0] = soft.level < 0.0;

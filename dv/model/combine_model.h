@@ -51,7 +51,6 @@ struct SoftBit {
   bool carrier_lock = true;
   bool timing_lock = true;
   bool open = true;
-  bool below_exit = false;
 };
 
 enum StepAction { kStepInvert, kStepCorrect, kStepRestart };

@@ -52,13 +52,27 @@ constexpr double kFalseTripLimit = 1e-6;
 constexpr int kThresholds[] = {9, 10, 11, 12, 13, 14, 15, 16};
 constexpr int kCostRepeats = 5;
 
-// Passage term of the weight: as specified, the last envelope sample below the exit threshold
-// zeroes the weight, and in the variant only the channel's open state counts
+// Weight rules. As specified, the weight is zero while the channel's passage is closed. The
+// variant also zeroes it after every single envelope sample below the exit threshold, which the
+// design does not use. It is kept for the comparison.
 constexpr int kRules = 2;
-const char* const kRuleNames[kRules] = {"weight rule as specified", "open state only"};
+constexpr int kSpecified = 0;
+constexpr int kSingleSamples = 1;
+const char* const kRuleNames[kRules] = {"as specified", "single samples below the exit threshold (not used)"};
+constexpr int kRuleWidth = 50;
 
-cb::SoftBit under_rule(cb::SoftBit soft, int rule) {
-  if (rule == 1) soft.below_exit = false;
+struct BitRecord {
+  cb::SoftBit soft;
+  bool below_exit = false;  // at the last envelope sample before the bit
+  int64_t tag = 0;          // bit on air
+  double time = 0.0;        // boundary in ticks
+};
+
+// Close the passage for a bit after a sample below the exit threshold in the variant. That zeroes
+// its weight and voids its repeat with cause Passage, as the rule on single samples did.
+cb::SoftBit under_rule(const BitRecord& record, int rule) {
+  cb::SoftBit soft = record.soft;
+  if (rule == kSingleSamples && record.below_exit) soft.open = false;
   return soft;
 }
 
@@ -97,7 +111,7 @@ struct Options {
   int step_passages = 5;      // per Eb/N0
   int step_telegrams = 21;
   int content_passages = 1;
-  int judge = 0;              // rule on which the targets are judged
+  int judge = kSpecified;     // weight rule on which the targets are judged
   unsigned gain = 0x100;      // front-end gain, Q8.8
   cb::Config config;
   std::string part = "all";
@@ -137,12 +151,6 @@ std::string parse(Options& options, int argc, char** argv) {
 
 // One channel from ADC codes to soft bits with the flags the combiner takes
 
-struct BitRecord {
-  cb::SoftBit soft;
-  int64_t tag = 0;     // bit on air
-  double time = 0.0;   // boundary in ticks
-};
-
 class Chain {
  public:
   Chain(const TimingModelConfig& config, double delay_ticks, unsigned gain)
@@ -171,7 +179,7 @@ class Chain {
     out->soft.carrier_lock = ref.lock;
     out->soft.timing_lock = timing_.lock();
     out->soft.open = open_;
-    out->soft.below_exit = below_exit_;
+    out->below_exit = below_exit_;
     return true;
   }
 
@@ -504,7 +512,7 @@ std::vector<ReplayCopy> replay(const ChannelRun& run, const std::vector<const cb
       combiner.drop();
       ++drop;
     }
-    bool inside = combiner.bit(under_rule(run.bits[static_cast<size_t>(i)].soft, rule), &bit);
+    bool inside = combiner.bit(under_rule(run.bits[static_cast<size_t>(i)], rule), &bit);
     if (drop != run.drops.end() && *drop == 2 * i + 1) {
       combiner.drop();
       ++drop;
@@ -935,14 +943,14 @@ JobResult run_job(const Job& job, const cb::Config& base, unsigned gain) {
       bool locked = record.soft.carrier_lock && record.soft.timing_lock;
       if (locked && run.first_locked < 0) run.first_locked = record.tag;
       if (!locked && run.first_locked >= 0) ++run.unlocked_after;
-      run.below_exit += record.soft.below_exit;
+      run.below_exit += record.below_exit;
       run.closed += !record.soft.open;
       run.bits.push_back(record);
       cb::Completion done;
-      uint64_t fades = receivers[0][c].fades();
+      uint64_t fades = receivers[kSpecified][c].fades();
       for (int rule = 0; rule < kRules; ++rule)
-        if (receivers[rule][c].bit(under_rule(record.soft, rule), record.tag, &done)) run.done[rule].push_back(done);
-      if (receivers[0][c].fades() != fades) run.drops.push_back(2 * index + 1);
+        if (receivers[rule][c].bit(under_rule(record, rule), record.tag, &done)) run.done[rule].push_back(done);
+      if (receivers[kSpecified][c].fades() != fades) run.drops.push_back(2 * index + 1);
       if (job.kind == Kind::Reception && singles[c].bit(record.soft, record.tag, &done)) run.single_done.push_back(done);
     }
   }
@@ -963,33 +971,34 @@ JobResult run_job(const Job& job, const cb::Config& base, unsigned gain) {
   }
   switch (job.kind) {
     case Kind::Pb: {
-      const PbTally& a = result.pb[0];
-      const PbTally& b = result.pb[1];
+      const PbTally& a = result.pb[kSpecified];
+      const PbTally& b = result.pb[kSingleSamples];
       std::snprintf(text, sizeof text, "%.1f dB %+.0f Hz: single Pb %.2e; combined copies %lld (%lld errors), "
-                    "open state only %lld (%lld errors)", job.ebn0_db, job.offset_hz,
+                    "on single samples %lld (%lld errors)", job.ebn0_db, job.offset_hz,
                     a.single_bits ? static_cast<double>(a.single_errors) / a.single_bits : 0.0,
                     static_cast<long long>(a.formed), static_cast<long long>(a.combined_errors),
                     static_cast<long long>(b.formed), static_cast<long long>(b.combined_errors));
       break;
     }
     case Kind::Steps: {
-      const Detection& d = result.steps[1].detection[base.effective_step()];
-      std::snprintf(text, sizeof text, "%.1f dB %+.0f Hz, open state only: %lld steps in added repeats, %lld declared; "
-                    "%lld in written repeats", job.ebn0_db, job.offset_hz, static_cast<long long>(d.trials),
-                    static_cast<long long>(d.detected), static_cast<long long>(result.steps[1].cost.trials));
+      const Detection& d = result.steps[kSpecified].detection[base.effective_step()];
+      std::snprintf(text, sizeof text, "%.1f dB %+.0f Hz: %lld steps in added repeats, %lld declared; %lld in written "
+                    "repeats", job.ebn0_db, job.offset_hz, static_cast<long long>(d.trials),
+                    static_cast<long long>(d.detected), static_cast<long long>(result.steps[kSpecified].cost.trials));
       break;
     }
     case Kind::Reception: {
-      std::snprintf(text, sizeof text, "%.1f dB %+.0f Hz: first accepted telegram %d, open state only %d, single "
+      std::snprintf(text, sizeof text, "%.1f dB %+.0f Hz: first accepted telegram %d, on single samples %d, single "
                     "copies alone %d (-1 none)", job.ebn0_db, job.offset_hz,
-                    result.reception[0].first_accepted.begin()->first,
-                    result.reception[1].first_accepted.begin()->first, result.reception[0].first_single.begin()->first);
+                    result.reception[kSpecified].first_accepted.begin()->first,
+                    result.reception[kSingleSamples].first_accepted.begin()->first,
+                    result.reception[kSpecified].first_single.begin()->first);
       break;
     }
     case Kind::Content: {
       std::snprintf(text, sizeof text, "%.1f dB %+.0f Hz, content changing every repeat: %lld added repeats, %lld "
-                    "tripped", job.ebn0_db, job.offset_hz, static_cast<long long>(result.content[1].added),
-                    static_cast<long long>(result.content[1].tripped));
+                    "tripped", job.ebn0_db, job.offset_hz, static_cast<long long>(result.content[kSpecified].added),
+                    static_cast<long long>(result.content[kSpecified].tripped));
       break;
     }
   }
@@ -1221,23 +1230,23 @@ int main(int argc, char** argv) {
   }
   const int design = static_cast<int>(std::lround(kDesignEbn0 * 100.0));
   const int judged = options.judge;
-  checker.progress("targets judged on the %s", kRuleNames[judged]);
+  checker.progress("targets judged on the weight rule %s", kRuleNames[judged]);
 
   // Bit error rates at the design point
   if (wanted("pb")) {
     std::printf("\nBit error rate at %.1f dB per repeat, positions 0 to 991 of the second repeat of each pair, the "
                 "single copy of the same repeat beside it, pooled over 3 channels (± one standard error between "
                 "channel runs)\n", kDesignEbn0);
-    std::printf("%-26s %-9s %-22s %-22s %-8s %-8s %-8s %s\n", "rule", "offset", "single Pb", "two-repeat Pb",
-                "copies", "single", "combined", "lost");
-    std::printf("%-26s %-9s %-22s %-22s %-8s %-8s %-8s\n", "", "", "", "", "", "valid %", "valid %");
+    std::printf("%-*s %-9s %-22s %-22s %-8s %-8s %-8s %s\n", kRuleWidth, "weight rule", "offset", "single Pb",
+                "two-repeat Pb", "copies", "single", "combined", "lost");
+    std::printf("%-*s %-9s %-22s %-22s %-8s %-8s %-8s\n", kRuleWidth, "", "", "", "", "", "valid %", "valid %");
     for (int rule = 0; rule < kRules; ++rule) {
       for (int offset : {5000, -5000}) {
         const PbTally& t = pb[rule][{design, offset}];
         Rate single = batch_rate(t.single_batches);
         Rate combined = batch_rate(t.combined_batches);
-        std::printf("%-26s %+6d Hz %.3e ± %-10.1e %.3e ± %-10.1e %-8lld %-8.1f %-8.1f %lld\n", kRuleNames[rule],
-                    offset, single.value, single.sigma, combined.value, combined.sigma,
+        std::printf("%-*s %+6d Hz %.3e ± %-10.1e %.3e ± %-10.1e %-8lld %-8.1f %-8.1f %lld\n", kRuleWidth,
+                    kRuleNames[rule], offset, single.value, single.sigma, combined.value, combined.sigma,
                     static_cast<long long>(t.formed), 100.0 * t.single_valid / std::max<int64_t>(t.single_copies, 1),
                     100.0 * t.combined_valid / std::max<int64_t>(t.formed, 1),
                     static_cast<long long>(t.expected - t.formed));
@@ -1325,7 +1334,7 @@ int main(int argc, char** argv) {
   // Content distance
   if (wanted("pb") || wanted("reception")) {
     std::printf("\nContent distance of an unchanged telegram at %.1f dB, %s, against distance = %d\n", kDesignEbn0,
-                kRuleNames[1], base.distance);
+                kRuleNames[judged], base.distance);
     std::printf("%-28s %-8s %-8s %-10s %-6s %-6s %-12s %s\n", "copies", "count", "mean", "dispersion", "99%", "max",
                 "P(trip)", "trips");
     auto row = [&](const std::string& label, const std::vector<int>& list, bool judge) {
@@ -1341,19 +1350,19 @@ int main(int argc, char** argv) {
       if (judge) checker.check(p < kFalseTripLimit, "%s: false content trip probability %.2e per repeat", label.c_str(), p);
     };
     if (wanted("pb")) {
-      std::vector<int> list = pb[1][{design, 5000}].distances;
-      const std::vector<int>& other = pb[1][{design, -5000}].distances;
+      std::vector<int> list = pb[judged][{design, 5000}].distances;
+      const std::vector<int>& other = pb[judged][{design, -5000}].distances;
       list.insert(list.end(), other.begin(), other.end());
       row("two repeats, Pb runs", list, true);
     }
-    for (const auto& [n, list] : reception[1].distances) row("depth " + std::to_string(n) + ", reception runs", list, false);
+    for (const auto& [n, list] : reception[judged].distances) row("depth " + std::to_string(n) + ", reception runs", list, false);
     // Trip probability against candidate limits, measured at each point and extrapolated below it
     const int limits[] = {24, 32, 48, 64, 96, 128};
     std::printf("False content trips per repeat against the limit, two repeats (Poisson in units of the measured "
                 "dispersion)\n%-8s %-8s %-8s %-10s", "Eb/N0", "copies", "mean", "dispersion");
     for (int limit : limits) std::printf(" %-10d", limit);
     std::printf("\n");
-    for (const auto& [centi, t] : sweep[1]) {
+    for (const auto& [centi, t] : sweep[judged]) {
       if (t.distances.empty()) continue;
       double mean = 0.0;
       double dispersion = 1.0;
@@ -1362,7 +1371,7 @@ int main(int argc, char** argv) {
       for (int limit : limits) std::printf(" %-10s", sci(trip_probability(t.distances, limit, &mean, &dispersion)).c_str());
       std::printf("\n");
     }
-    PbTally both = sweep[1][design];
+    PbTally both = sweep[judged][design];
     if (both.single_bits > 0) {
       double single_pb = static_cast<double>(both.single_errors) / both.single_bits;
       double loss = kDesignEbn0 - debpsk_ebn0_db(single_pb);
@@ -1390,15 +1399,15 @@ int main(int argc, char** argv) {
       checker.check(t.tripped == t.added, "content change, %s: %lld of %lld added repeats tripped", kRuleNames[rule],
                     static_cast<long long>(t.tripped), static_cast<long long>(t.added));
     }
-    checker.check(content[1].added > 0, "content change: no added repeat");
+    checker.check(content[judged].added > 0, "content change: no added repeat");
   }
 
   // Step threshold: false steps with no step on air, then steps on air
   if (wanted("pb")) {
-    PbTally both = pb[1][{design, 5000}];
-    both.merge(pb[1][{design, -5000}]);
+    PbTally both = pb[judged][{design, 5000}];
+    both.merge(pb[judged][{design, -5000}]);
     std::printf("\nPolarity steps against an accumulation of one repeat at %.1f dB with no step on air, %s\n",
-                kDesignEbn0, kRuleNames[1]);
+                kDesignEbn0, kRuleNames[judged]);
     std::printf("%-12s %-12s %-14s %-10s %-10s %-14s %s\n", "step_thresh", "added bits", "disagreement", "declared",
                 "at a slip", "false per bit", "binomial per bit");
     for (int threshold : kThresholds) {
@@ -1429,7 +1438,7 @@ int main(int argc, char** argv) {
       return 2.0 * p * (1.0 - p);
     };
     std::printf("Disagreement per added bit, measured and modelled (loss %.2f dB):", loss);
-    for (const auto& [centi, t] : sweep[1]) {
+    for (const auto& [centi, t] : sweep[judged]) {
       auto found = t.steps.find(base.effective_step());
       if (found == t.steps.end() || found->second.compared == 0) continue;
       std::printf(" %.1f dB %.2e and %.2e;", centi / 100.0,
@@ -1446,9 +1455,9 @@ int main(int argc, char** argv) {
     std::printf("\n");
   }
   if (wanted("steps")) {
-    for (const auto& [centi, t] : steps[1]) {
+    for (const auto& [centi, t] : steps[judged]) {
       std::printf("\n180-degree carrier steps at %.1f dB in the second repeat (added, depth 2), %s\n", centi / 100.0,
-                  kRuleNames[1]);
+                  kRuleNames[judged]);
       std::printf("%-12s %-8s %-10s %-9s %-10s %-10s %-11s %s\n", "step_thresh", "steps", "declared", "exact j",
                   "delay med", "delay max", "copy valid", "change point less step bit: count");
       for (const auto& [threshold, d] : t.detection) {
@@ -1487,7 +1496,7 @@ int main(int argc, char** argv) {
   // Reception
   if (wanted("reception")) {
     std::printf("\nReception at %.1f dB, ±5 kHz, %d telegrams of constant field after onset, depth %d, %d passages\n",
-                kDesignEbn0, kReceptionTelegrams, kReceptionDepth, reception[0].passages);
+                kDesignEbn0, kReceptionTelegrams, kReceptionDepth, reception[kSpecified].passages);
     for (int rule = 0; rule < kRules; ++rule) {
       const ReceptionTally& t = reception[rule];
       double share = static_cast<double>(t.accepted) / std::max(t.passages, 1);
@@ -1523,7 +1532,7 @@ int main(int argc, char** argv) {
       checker.check(share >= kReceptionShare, "reception %.1f%% below %.0f%%", 100.0 * share, 100.0 * kReceptionShare);
       checker.check(t.wrong == 0, "%d wrong telegrams accepted", t.wrong);
     }
-    const ReceptionTally& t = reception[0];
+    const ReceptionTally& t = reception[kSpecified];
     std::printf("First bit with carrier and timing lock: median %.0f, 95%% %.0f, worst %.0f (bits on air from onset), "
                 "and %lld bits without lock after it; bits after an envelope sample below the exit threshold %lld "
                 "(%.2f%%), with the channel closed %lld, of %lld\n", percentile(t.first_locked, 0.5),
@@ -1533,7 +1542,8 @@ int main(int argc, char** argv) {
                 static_cast<long long>(t.bits));
     for (int c = 0; c < kChannels; ++c)
       std::printf("Channel %d (carrier %.1f of the first's amplitude): envelope while open %.2f times the exit "
-                  "threshold, %.2f%% of its samples below it, %.2f%% of bits with the weight zeroed as specified\n", c,
+                  "threshold, %.2f%% of its samples below it, %.2f%% of bits after such a sample (weight zeroed on single "
+                  "samples)\n", c,
                   1.0 - 0.1 * c, t.envelope_total[c] / std::max<int64_t>(t.envelope_samples[c], 1) / kExitThresh,
                   100.0 * t.envelope_below[c] / std::max<int64_t>(t.envelope_samples[c], 1),
                   100.0 * t.channel_below[c] / std::max<int64_t>(t.channel_bits[c], 1));

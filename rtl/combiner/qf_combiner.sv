@@ -3,7 +3,6 @@
 module qf_combiner #(
     parameter type cfg_t = qf_pkg::qf_comb_cfg_t,
     parameter type bit_t = qf_pkg::qf_bit_t,
-    parameter type level_t = qf_pkg::qf_env_level_t,
     parameter type ctl_t = qf_pkg::qf_comb_ctl_t,
     parameter type comb_t = qf_pkg::qf_comb_bit_t,
     parameter type status_t = qf_pkg::qf_comb_status_t
@@ -16,7 +15,6 @@ module qf_combiner #(
     input  logic    carrier_lock_i,
     input  logic    timing_lock_i,
     input  logic    open_i,
-    input  level_t  level_i,
     input  bit_t    bit_i,
     input  ctl_t    ctl_i,
     output comb_t   comb_o,
@@ -72,7 +70,6 @@ module qf_combiner #(
   logic                                               in_progress_q;
   logic        [ PositionWidth-1:0]                   next_position_q;
   logic        [      SyncBits-1:0]                   signs_q;
-  logic                                               below_exit_q;
   logic        [AmplitudeWidth-1:0]                   amplitude_q;
   logic                                               sigma_negative_q;
   logic                                               written_q;
@@ -150,8 +147,7 @@ module qf_combiner #(
 
   // The framer's delivery threshold and the qualifiers that carry no combining rule
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i.distance, ctl_i.coasted, bit_i.locked, bit_i.stamp,
-                           level_i.above_entry};
+  assign unused_inputs = ^{cfg_i.distance, ctl_i.coasted, bit_i.locked, bit_i.stamp};
 
   // Stage valids
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -198,25 +194,19 @@ module qf_combiner #(
     end
   end
 
-  // Shift in the sign of every soft bit and latch the envelope flag
+  // Shift in the sign of every soft bit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       signs_q <= '0;
-      below_exit_q <= 1'b0;
-    end else begin
-      if (bit_i.valid) begin
-        signs_q <= {signs_q[SyncBits-2:0], bit_i.level[SoftWidth-1]};
-      end
-      if (level_i.valid) begin
-        below_exit_q <= level_i.below_exit;
-      end
+    end else if (bit_i.valid) begin
+      signs_q <= {signs_q[SyncBits-2:0], bit_i.level[SoftWidth-1]};
     end
   end
 
   assign sync_mismatch = MismatchWidth'($countones(signs_q ^ CombSyncPattern));
 
-  // Take the level and the weight before this bit's amplitude update
-  assign weight = below_exit_q ? '0 : amplitude_q[AmplitudeWidth-1-:WeightWidth];
+  // Take the weight before this bit's amplitude update, zero while the channel is closed
+  assign weight = open_i ? amplitude_q[AmplitudeWidth-1-:WeightWidth] : '0;
 
   always_ff @(posedge clk_i) begin
     if (bit_i.valid) begin

@@ -146,7 +146,6 @@ module qf_top
         .carrier_lock_i(status.cr[c].lock),
         .timing_lock_i (status.st[c].lock),
         .open_i        (chan_open[c]),
-        .level_i       (env_level[c]),
         .bit_i         (st_bit[c]),
         .ctl_i         (comb_ctl[c]),
         .comb_o        (comb_bit[c]),

@@ -25,14 +25,13 @@ struct ChannelBits {
   std::vector<uint8_t> locked;  // timing-lock flag of each bit where known, for the sync stamp
 
   // Soft levels select the framer's soft-bit mode with the channel's combiner (cfg.comb in the
-  // framer rules). Missing flags read as set, and below_exit as clear. The time-out rules then
-  // use the cycles, or the boundaries when none are given.
+  // framer rules). Missing flags read as set. The time-out rules then use the cycles, or the
+  // boundaries when none are given.
   std::vector<int16_t> levels;
   std::vector<uint64_t> cycles;
   std::vector<uint8_t> carrier_lock;
   std::vector<uint8_t> timing_lock;
   std::vector<uint8_t> open;
-  std::vector<uint8_t> below_exit;
 };
 
 // Flag k of a per-bit list, or the fallback when the list is shorter
@@ -51,7 +50,6 @@ inline void push_channel_soft(Framer& framer, const ChannelBits& channel) {
     bit.carrier_lock = flag_at(channel.carrier_lock, k, true);
     bit.timing_lock = flag_at(channel.timing_lock, k, bit.locked);
     bit.open = flag_at(channel.open, k, true);
-    bit.below_exit = flag_at(channel.below_exit, k, false);
     framer.push_soft(bit);
   }
 }

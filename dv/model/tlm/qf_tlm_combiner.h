@@ -69,7 +69,6 @@ struct CombInput {
   bool carrier_lock = true;
   bool timing_lock = true;
   bool open = true;
-  bool below_exit = false;  // of the last envelope sample before the bit
 };
 
 // What the combiner gives for one bit, with the state after it
@@ -197,7 +196,7 @@ class Combiner {
     CombOutput out;
 
     // Weight before this bit's update of the amplitude sum
-    const int weight = in.below_exit ? 0 : int(amplitude_ >> kCombAmplitudeShift);
+    const int weight = in.open ? int(amplitude_ >> kCombAmplitudeShift) : 0;
     const int32_t magnitude = std::abs(int32_t(in.level));
     amplitude_ = amplitude_ - (amplitude_ >> kCombAmplitudeShift) + uint32_t(magnitude);
     out.weight = weight;

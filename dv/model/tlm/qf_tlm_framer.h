@@ -140,7 +140,6 @@ struct SoftBit {
   bool carrier_lock = true;
   bool timing_lock = true;
   bool open = true;
-  bool below_exit = false;
   uint8_t hold = 0;  // hold_i at the bit
 };
 
@@ -193,7 +192,7 @@ class Framer {
     const bool hard = int64_t(level) * previous_level_ < 0;
     const int magnitude = int((uint32_t(std::abs(level)) * uint32_t(std::abs(previous_level_))) >> 15);
     previous_level_ = level;
-    comb_out_ = combiner_.bit({in.level, in.carrier_lock, in.timing_lock, in.open, in.below_exit}, in.cycle);
+    comb_out_ = combiner_.bit({in.level, in.carrier_lock, in.timing_lock, in.open}, in.cycle);
     take(hard ? 1 : 0, in.stamp, magnitude, in.locked);
   }
 

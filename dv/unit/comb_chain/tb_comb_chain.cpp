@@ -100,7 +100,6 @@ class Chain {
     rules.watch_log2 = kWatchLog2;
     rules.comb = config;
     model_ = tlm::Framer(0, rules);
-    below_exit_ = false;
     last_bit_.reset();
     last_event_ = cycle_;
     hold_ = 0;
@@ -127,7 +126,7 @@ class Chain {
   void bit(int16_t level, Flags flags = {}) {
     const uint64_t spacing = 630 + rng_() % 21;
     uint64_t at = last_bit_ ? *last_bit_ + spacing : cycle_;
-    at = std::max({at, cycle_, last_event_ + 1, last_envelope_ + 3});
+    at = std::max({at, cycle_, last_event_ + 1});
     while (cycle_ < at) {
       if (cycle_ + 1 == at && cycle_ >= last_event_ + kQuietCycles) check_status("before a bit");
       if (hold_ && bits_ >= release_bit_ && last_bit_ && cycle_ == *last_bit_ + 300) {
@@ -154,7 +153,6 @@ class Chain {
     in.carrier_lock = flags.carrier_lock;
     in.timing_lock = flags.timing_lock;
     in.open = flags.open;
-    in.below_exit = below_exit_;
     in.hold = hold_;
     const size_t completions = model_.done().size();
     model_.push_soft(in);
@@ -205,17 +203,6 @@ class Chain {
     dut_->apply_i = 1;
     model_.apply(config, cycle_);
     step_pulse();
-  }
-
-  void envelope(bool below_exit) {
-    pulse_slot();
-    dut_->level_valid_i = 1;
-    dut_->level_above_entry_i = !below_exit;
-    dut_->level_below_exit_i = below_exit;
-    below_exit_ = below_exit;
-    last_envelope_ = cycle_;
-    tick();
-    dut_->level_valid_i = 0;
   }
 
   // Let everything in flight come out, then compare the status and the control pulses
@@ -327,9 +314,6 @@ class Chain {
     dut_->carrier_lock_i = 1;
     dut_->timing_lock_i = 1;
     dut_->open_i = 1;
-    dut_->level_valid_i = 0;
-    dut_->level_above_entry_i = 1;
-    dut_->level_below_exit_i = 0;
     dut_->bit_valid_i = 0;
     dut_->bit_level_i = 0;
     dut_->bit_stamp_i = 0;
@@ -491,9 +475,7 @@ class Chain {
   uint64_t stamp_ = 5000;
   std::optional<uint64_t> last_bit_;
   uint64_t last_event_ = 0;
-  uint64_t last_envelope_ = 0;
   uint64_t last_ctl_ = 0;
-  bool below_exit_ = false;
   uint8_t hold_ = 0;
   uint64_t release_bit_ = 0;
   int hold_percent_ = 0;
@@ -731,7 +713,7 @@ void test_coast(Chain& chain) {
   }
 }
 
-// Carrier and timing lock drops, passage closes and envelope below exit
+// Carrier and timing lock drops and passage closes
 void test_drops(Chain& chain) {
   qf::Checker& checker = chain.checker();
   std::mt19937_64 rng(271);
@@ -746,8 +728,7 @@ void test_drops(Chain& chain) {
   stream.flags[repeat_start(6, first) + 800].timing_lock = false;
   stream.flags[repeat_start(8, first) + 100].open = false;
   for (size_t k = repeat_start(9, first) + 20; k < repeat_start(9, first) + 25; ++k) stream.flags[k].open = false;
-  stream.at(repeat_start(11, first) + 300, [&chain] { chain.envelope(true); });
-  stream.at(repeat_start(11, first) + 340, [&chain] { chain.envelope(false); });
+  for (size_t k = repeat_start(11, first) + 300; k < repeat_start(11, first) + 340; ++k) stream.flags[k].open = false;
 
   checker.progress("lock and passage drops at 6.2 dB, depth 4");
   chain.set_holds(50, 1500);

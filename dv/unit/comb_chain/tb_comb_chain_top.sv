@@ -15,9 +15,6 @@ module tb_comb_chain_top
     input  logic                             carrier_lock_i,
     input  logic                             timing_lock_i,
     input  logic                             open_i,
-    input  logic                             level_valid_i,
-    input  logic                             level_above_entry_i,
-    input  logic                             level_below_exit_i,
     input  logic                             bit_valid_i,
     input  logic     [        SoftWidth-1:0] bit_level_i,
     input  qf_time_t                         bit_stamp_i,
@@ -64,7 +61,6 @@ module tb_comb_chain_top
 );
 
   qf_comb_cfg_t cfg;
-  qf_env_level_t level;
   qf_bit_t bit_in;
   qf_bank_read_t read;
   qf_frame_done_t done;
@@ -76,9 +72,6 @@ module tb_comb_chain_top
   assign cfg.depth = cfg_depth_i;
   assign cfg.distance = cfg_distance_i;
   assign cfg.step_thresh = cfg_step_thresh_i;
-  assign level.valid = level_valid_i;
-  assign level.above_entry = level_above_entry_i;
-  assign level.below_exit = level_below_exit_i;
   assign bit_in.valid = bit_valid_i;
   assign bit_in.level = bit_level_i;
   assign bit_in.stamp = bit_stamp_i;
@@ -112,7 +105,6 @@ module tb_comb_chain_top
       .carrier_lock_i(carrier_lock_i),
       .timing_lock_i (timing_lock_i),
       .open_i        (open_i),
-      .level_i       (level),
       .bit_i         (bit_in),
       .ctl_i         (ctl),
       .comb_o        (comb),

@@ -24,8 +24,7 @@ namespace {
 
 constexpr int kFinishDelay = tlm::kDoneLatency;
 constexpr int kMinSpacing = 10;
-constexpr int kPulseGap = 8;      // a pulse comes this many cycles after a bit and before the next one
-constexpr int kEnvelopeGap = 3;   // an envelope sample comes at least this many cycles before a bit
+constexpr int kPulseGap = 8;  // a pulse comes this many cycles after a bit and before the next one
 constexpr uint64_t kCycleLimit = 400000000;
 
 unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
@@ -94,7 +93,6 @@ class Bench {
     tick();
     model_.set_config(config);
     model_.reset();
-    below_exit_ = false;
     last_bit_.reset();
     last_event_ = cycle_;
     check_status("after reset");
@@ -141,22 +139,10 @@ class Bench {
     step_pulse();
   }
 
-  // An envelope sample; its below_exit sets the weight of the bits after it
-  void envelope(bool below_exit) {
-    wait_until(std::max(cycle_, last_bit_ ? *last_bit_ + 1 : 0));
-    dut_->level_valid_i = 1;
-    dut_->level_above_entry_i = !below_exit;
-    dut_->level_below_exit_i = below_exit;
-    below_exit_ = below_exit;
-    last_envelope_ = cycle_;
-    tick();
-    dut_->level_valid_i = 0;
-  }
-
   tlm::CombOutput bit(int16_t level, Flags flags = {}) {
     const int spacing = spacing_low_ + int(rng_() % uint64_t(spacing_high_ - spacing_low_ + 1));
     uint64_t at = last_bit_ ? *last_bit_ + uint64_t(spacing) : cycle_;
-    at = std::max({at, cycle_, last_event_ + 1, last_pulse_ + kPulseGap, last_envelope_ + kEnvelopeGap});
+    at = std::max({at, cycle_, last_event_ + 1, last_pulse_ + kPulseGap});
     while (cycle_ < at) {
       if (cycle_ + 1 == at && cycle_ >= last_event_ + 9) check_status("before a bit");
       idle_tick();
@@ -174,7 +160,6 @@ class Bench {
     in.carrier_lock = flags.carrier_lock;
     in.timing_lock = flags.timing_lock;
     in.open = flags.open;
-    in.below_exit = below_exit_;
     const tlm::CombOutput out = model_.bit(in, cycle_);
     expected_.push_back({cycle_ + tlm::kCombLatency, bits_, level, out});
     last_bit_ = cycle_;
@@ -264,7 +249,6 @@ class Bench {
     dut_->rst_ni = 1;
     tick();
     model_.reset();
-    below_exit_ = false;
     last_event_ = cycle_;
     check_status("after a reset");
   }
@@ -317,9 +301,6 @@ class Bench {
     dut_->carrier_lock_i = 1;
     dut_->timing_lock_i = 1;
     dut_->open_i = 1;
-    dut_->level_valid_i = 0;
-    dut_->level_above_entry_i = 1;
-    dut_->level_below_exit_i = 0;
     dut_->bit_valid_i = 0;
     dut_->bit_locked_i = 1;
     dut_->bit_level_i = 0;
@@ -406,8 +387,6 @@ class Bench {
   std::optional<uint64_t> last_bit_;
   uint64_t last_event_ = 0;
   uint64_t last_pulse_ = 0;
-  uint64_t last_envelope_ = 0;
-  bool below_exit_ = false;
   int spacing_low_ = 630;
   int spacing_high_ = 650;
   std::deque<Expected> expected_;
@@ -504,12 +483,18 @@ void test_causes(Bench& bench) {
   const std::vector<int16_t> levels = stream_levels(telegram, 5, 113, 5000, 12.0);
   const int mid = tlm::kSyncBits + 500;
 
+  // Zero the 200 levels up to the third repeat's middle bit. The amplitude sum of this stream then
+  // falls below 16 in about 140 bits, so the weight reaches 0 with the passage open.
+  std::vector<int16_t> faded = levels;
+  for (size_t k = repeat_start(2) + mid - 199; k <= repeat_start(2) + mid; ++k) faded[k] = 0;
+
   struct Case {
     const char* name;
     int cause;
     bool voids;
     std::function<void(Bench&, RepeatPlan&)> third;
     bool fourth_same_phase = true;
+    bool faded = false;
   };
   auto at_mid = [mid](std::function<Flags()> flags) {
     return [mid, flags](Bench&, RepeatPlan& plan) {
@@ -543,12 +528,7 @@ void test_causes(Bench& bench) {
          f.open = false;
          return f;
        })},
-      {"envelope below exit", tlm::kCausePassage, true, [](Bench& b, RepeatPlan& plan) {
-         plan.after_position = [&b](int p) {
-           if (p == 500) b.envelope(true);
-           if (p == 503) b.envelope(false);
-         };
-       }},
+      {"weight of zero with the passage open", tlm::kCausePassage, true, nullptr, true, true},
       {"content", tlm::kCauseContent, false, [](Bench&, RepeatPlan& plan) { plan.content = true; }},
       {"lock and passage at one bit", tlm::kCauseLock, true, at_mid([] {
          Flags f;
@@ -580,7 +560,7 @@ void test_causes(Bench& bench) {
         // The new phase lies 100 noise bits further on
         for (int i = 0; i < 100; ++i) bench.bit(int16_t((i * 7919) % 4001 - 2000));
       }
-      const RepeatResult result = bench.repeat(levels, repeat_start(r), plan);
+      const RepeatResult result = bench.repeat(c.faded ? faded : levels, repeat_start(r), plan);
       if (r == 2)
         checker.check(result.voided == c.voids, "%s: third repeat voided %d, expected %d", c.name, result.voided,
                       c.voids);
@@ -834,37 +814,60 @@ void test_content(Bench& bench) {
                 bench.model().status().restart_count[tlm::kCauseContent]);
 }
 
-// Weights of zero: after reset, below the exit threshold and in a faded stretch
+// Weights of zero: after reset, with the passage closed in a written and an added repeat, and in a
+// faded stretch
 void test_weight(Bench& bench) {
   qf::Checker& checker = bench.checker();
   std::mt19937_64 rng(157);
   const tlm::Telegram telegram = tlm::make_telegram(0x0129, rng);
-  std::vector<int16_t> levels = stream_levels(telegram, 5, 163, 3000, 12.0);
+  const tlm::Bits want = positions_of(telegram);
+  std::vector<int16_t> levels = stream_levels(telegram, 6, 163, 3000, 12.0);
 
-  // A faded stretch of zero levels inside the fourth repeat, long enough for the amplitude sum to fall
+  // Zero the levels of a stretch inside the fifth repeat, long enough for the amplitude sum to fall
   // below 16
-  for (size_t k = repeat_start(3) + 200; k < repeat_start(3) + 400; ++k) levels[k] = 0;
+  for (size_t k = repeat_start(4) + 200; k < repeat_start(4) + 400; ++k) levels[k] = 0;
+
+  // Close the passage for positions 100 to 179
+  RepeatPlan closed;
+  closed.flags = [](int offset) {
+    Flags f;
+    f.open = offset < tlm::kSyncBits + 100 || offset >= tlm::kSyncBits + 180;
+    return f;
+  };
 
   checker.progress("weights of zero");
   bench.set_spacing(25, 40);
   bench.reset(depth_config(8));
   bench.bits(levels, 0, tlm::kPreambleBits);
-  bench.repeat(levels, repeat_start(0));
 
-  // Below the exit threshold for a stretch of the second repeat
-  RepeatPlan below;
-  below.after_position = [&bench](int p) {
-    if (p == 100) bench.envelope(true);
-    if (p == 180) bench.envelope(false);
-  };
-  const RepeatResult second = bench.repeat(levels, repeat_start(1), below);
-  checker.check(second.voided, "repeat with an envelope below exit is voided");
-  bench.repeat(levels, repeat_start(2));
-  const RepeatResult faded = bench.repeat(levels, repeat_start(3));
+  // A written repeat adds terms of 0 while closed, so its decisions there are 0 and so are its bits
+  const RepeatResult written = bench.repeat(levels, repeat_start(0), closed);
+  int model_ones = 0;
+  int design_ones = 0;
+  for (int p = 101; p < 180; ++p) {
+    model_ones += written.decoded[size_t(p)];
+    design_ones += bench.seen()[size_t(p)];
+  }
+  checker.check(written.depth == 1 && written.voided && model_ones == 0 && design_ones == 0,
+                "written repeat with the passage closed: depth %d voided %d, %d model and %d design ones at "
+                "positions 101 to 179",
+                written.depth, written.voided, model_ones, design_ones);
+  checker.check(differing(tlm::Bits(bench.seen().begin(), bench.seen().begin() + 99),
+                          tlm::Bits(want.begin(), want.begin() + 99)) == 0,
+                "written repeat decodes the telegram before the passage closes");
+
+  // An added repeat with the same closed stretch
+  bench.repeat(levels, repeat_start(1));
+  const RepeatResult added = bench.repeat(levels, repeat_start(2), closed);
+  checker.check(added.depth == 2 && added.voided, "added repeat with the passage closed: depth %d voided %d",
+                added.depth, added.voided);
+  bench.repeat(levels, repeat_start(3));
+  const RepeatResult faded = bench.repeat(levels, repeat_start(4));
   checker.check(faded.voided && bench.model().amplitude() > 0, "repeat with a faded stretch is voided");
-  bench.repeat(levels, repeat_start(4));
+  bench.repeat(levels, repeat_start(5));
   bench.drain();
-  checker.check(bench.model().status().restart_count[tlm::kCausePassage] == 2, "two passage restarts");
+  checker.check(bench.model().status().restart_count[tlm::kCausePassage] == 3, "passage restarts %u, expected 3",
+                bench.model().status().restart_count[tlm::kCausePassage]);
 
   // Levels of one LSB keep a weight of one, and a zero level decides by the sum alone
   checker.progress("weights of one");
@@ -994,31 +997,35 @@ void test_random(Bench& bench, int seeds) {
         levels.push_back(source.next(air[i]));
       }
 
+      // A faded stretch of zero levels now and then, mostly long enough to bring the weight to 0
+      if (rng() % 12 == 0) {
+        const size_t from = size_t(rng() % tlm::kTelegramBits);
+        const size_t length = 100 + size_t(rng() % 200);
+        for (size_t k = from; k < std::min(from + length, levels.size()); ++k) levels[k] = 0;
+      }
+
       // Causes and control of this repeat
       RepeatPlan plan;
       plan.same_phase = rng() % 10 != 0;
       plan.coasted = rng() % 10 == 0;
       const int lock_at = rng() % 14 == 0 ? int(rng() % tlm::kTelegramBits) : -1;
-      const int open_at = rng() % 14 == 0 ? int(rng() % tlm::kTelegramBits) : -1;
+      const int closed_at = rng() % 10 == 0 ? int(rng() % tlm::kTelegramBits) : -1;
+      const int closed_length = 1 + int(rng() % 64);
       const bool carrier = rng() & 1;
-      plan.flags = [lock_at, open_at, carrier](int offset) {
+      plan.flags = [lock_at, closed_at, closed_length, carrier](int offset) {
         Flags f;
         if (offset == lock_at) (carrier ? f.carrier_lock : f.timing_lock) = false;
-        f.open = offset != open_at;
+        f.open = closed_at < 0 || offset < closed_at || offset >= closed_at + closed_length;
         return f;
       };
       const int event_at = rng() % 5 == 0 ? int(rng() % tlm::kCombPositions) : -1;
-      const int event = int(rng() % 4);
+      const int event = int(rng() % 3);
       const tlm::CombConfig next_config = random_config(rng);
       plan.after_position = [&bench, event_at, event, next_config](int p) {
         if (p != event_at) return;
         if (event == 0) bench.restart();
         if (event == 1) bench.apply(next_config);
-        if (event == 2) {
-          bench.envelope(true);
-          bench.envelope(false);
-        }
-        if (event == 3) bench.restart_and_apply(next_config);
+        if (event == 2) bench.restart_and_apply(next_config);
       };
       if (rng() % 15 == 0) plan.drop_after = int(rng() % tlm::kCombPositions);
       if (rng() % 10 == 0) plan.content = true;

@@ -13,9 +13,6 @@ module tb_combiner_top
     input  logic                                   carrier_lock_i,
     input  logic                                   timing_lock_i,
     input  logic                                   open_i,
-    input  logic                                   level_valid_i,
-    input  logic                                   level_above_entry_i,
-    input  logic                                   level_below_exit_i,
     input  logic                                   bit_valid_i,
     input  logic                                   bit_locked_i,
     input  logic     [              SoftWidth-1:0] bit_level_i,
@@ -40,7 +37,6 @@ module tb_combiner_top
 );
 
   qf_comb_cfg_t cfg;
-  qf_env_level_t level;
   qf_bit_t bit_in;
   qf_comb_ctl_t ctl;
   qf_comb_bit_t comb;
@@ -49,9 +45,6 @@ module tb_combiner_top
   assign cfg.depth = cfg_depth_i;
   assign cfg.distance = cfg_distance_i;
   assign cfg.step_thresh = cfg_step_thresh_i;
-  assign level.valid = level_valid_i;
-  assign level.above_entry = level_above_entry_i;
-  assign level.below_exit = level_below_exit_i;
   assign bit_in.valid = bit_valid_i;
   assign bit_in.locked = bit_locked_i;
   assign bit_in.level = bit_level_i;
@@ -73,7 +66,6 @@ module tb_combiner_top
       .carrier_lock_i(carrier_lock_i),
       .timing_lock_i (timing_lock_i),
       .open_i        (open_i),
-      .level_i       (level),
       .bit_i         (bit_in),
       .ctl_i         (ctl),
       .comb_o        (comb),

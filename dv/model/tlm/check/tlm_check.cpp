@@ -1498,6 +1498,10 @@ void test_comb_causes(qf::Checker& checker) {
   };
   const size_t third = repeat_start(2) + kSyncBits + 500;
   const size_t sync_bit = repeat_start(3) + 10;
+
+  // Soft bits of level 0 let the amplitude sum decay below 16 with the passage open. From the
+  // settled sum of this stream that takes about 140 bits, so the weight reaches 0 in the third repeat.
+  const size_t fade_length = 200;
   const std::vector<Case> cases = {
       {"drop", kCauseFrame, true, [](CombBench& b) { b.comb.drop(); }, nullptr, true, false},
       {"start at a new phase", kCauseFrame, false, nullptr, nullptr, false, false},
@@ -1511,8 +1515,11 @@ void test_comb_causes(qf::Checker& checker) {
        [&](size_t k, CombInput& in) { in.timing_lock = k != sync_bit; }, true, false},
       {"passage closed", kCausePassage, true, nullptr, [&](size_t k, CombInput& in) { in.open = k != third; }, true,
        false},
-      {"below exit", kCausePassage, true, nullptr, [&](size_t k, CombInput& in) { in.below_exit = k == third; }, true,
-       false},
+      {"weight of zero while open", kCausePassage, true, nullptr,
+       [&](size_t k, CombInput& in) {
+         if (k + fade_length > third && k <= third) in.level = 0;
+       },
+       true, false},
       {"content", kCauseContent, false, nullptr, nullptr, true, true},
       {"lock and passage at one bit", kCauseLock, true, nullptr,
        [&](size_t k, CombInput& in) { in.open = in.carrier_lock = k != third; }, true, false},
@@ -1577,23 +1584,36 @@ void test_comb_causes(qf::Checker& checker) {
 }
 
 void test_comb_zero_weight(qf::Checker& checker) {
-  // A weight of zero after reset is a passage cause, and so is one below the exit threshold
+  // A weight of zero after reset is a passage cause
   Combiner comb(comb_depth(4));
   const CombOutput first = comb.bit({3000});
   checker.check(first.weight == 0 && comb.pending_cause() == kCausePassage, "first bit after reset has weight 0");
 
-  // Terms of zero weight decide nothing: d(p) = 0 throughout a written repeat
+  // Terms of zero weight decide nothing: d(p) = 0 throughout a written repeat of a closed passage
   std::mt19937_64 rng(73);
   const Telegram telegram = make_telegram(0x045A, rng);
   SoftSource source(79);
   source.set_amplitude(5000);
-  const std::vector<int16_t> levels = source.levels(air_sequence(telegram, 1));
+  const std::vector<int16_t> levels = source.levels(air_sequence(telegram, 2));
   CombBench bench(comb_depth(4));
-  const Bits decoded = bench.repeat(levels, kPreambleBits, true, [](size_t, CombInput& in) { in.below_exit = true; });
+  bench.idle(levels, 0, kPreambleBits);
+  const Bits decoded = bench.repeat(levels, kPreambleBits, true, [](size_t, CombInput& in) { in.open = false; });
   int ones = 0;
+  int weighted = 0;
   for (uint8_t b : decoded) ones += b;
-  checker.check(ones == 0 && bench.comb.voided() && bench.comb.pending_cause() == kCausePassage,
-                "repeat at zero weight decodes all zeros (%d ones) and is voided", ones);
+  for (const CombOutput& out : bench.outputs) weighted += out.weight != 0 || out.term != 0;
+  checker.check(ones == 0 && weighted == 0 && bench.comb.voided() && bench.comb.pending_cause() == kCausePassage,
+                "closed passage: %d ones, %d bits of nonzero weight or term, voided %d", ones, weighted,
+                int(bench.comb.voided()));
+
+  // The amplitude sum runs on while the passage is closed, so the first open bit has the full weight
+  const size_t next = kPreambleBits + kTelegramBits;
+  uint32_t sum = 0;
+  for (size_t k = 0; k < next; ++k) sum = sum - sum / 16 + uint32_t(std::abs(int(levels[k])));
+  const CombOutput reopened = bench.comb.bit({levels[next]});
+  checker.check(bench.comb.amplitude() == sum - sum / 16 + uint32_t(std::abs(int(levels[next]))) &&
+                    reopened.weight == int(sum / 16) && reopened.weight > 0,
+                "weight %d at the first open bit, expected %u", reopened.weight, sum / 16);
 }
 
 // Soft streams of one channel for the framer's soft-bit mode
