@@ -274,8 +274,8 @@ Over both offsets the two-repeat rate of 7.9·10⁻⁵ is the theory of differen
 BPSK at 8.92 dB, 0.29 dB short of ideal combining and inside the target of 2.8·10⁻⁴ (the theory at
 8.2 dB). The rate reaches 2.8·10⁻⁴ at 5.52 dB per repeat (5.40 to 5.66 dB within one standard
 error), 0.38 dB inside the limit of 5.9 dB that the model must show. The single copies here are
-valid less often than the independent-error figure of the specification's introduction, because
-the loops lose part of the first telegram to acquisition.
+valid less often than the theoretical figure of the specification's introduction, because their
+rate of 5.1·10⁻³ is the theory at 5.93 dB, a loss of 0.27 dB that the loss target allows.
 
 .. list-table:: Reception at 6.2 dB, depth 4, six telegrams after onset, 100 passages (``make combine-model``)
    :header-rows: 1
