@@ -42,7 +42,8 @@ struct Record {
   unsigned outlier() const { return static_cast<unsigned>(words.at(0) >> 17) & 0x7; }
   unsigned prelock() const { return static_cast<unsigned>(words.at(0) >> 14) & 0x7; }
   unsigned stamp_apart() const { return static_cast<unsigned>(words.at(0) >> 11) & 0x7; }
-  uint32_t reserved() const { return static_cast<uint32_t>(words.at(0) & 0x7FF); }
+  unsigned combined() const { return static_cast<unsigned>(words.at(0) >> 8) & 0x7; }
+  uint32_t reserved() const { return static_cast<uint32_t>(words.at(0) & 0xFF); }
   bool stamp_untrusted() const { return (flags() >> 1) & 1u; }
 
   bool is_telegram() const { return type() == 1 || type() == 2; }
@@ -53,6 +54,8 @@ struct Record {
   unsigned sync_errors(int channel) const {
     return static_cast<unsigned>(words.at(1) >> (2 * channel)) & 0x3;
   }
+  // Repeats in the channel's copy: 1 single, 2 to 8 combined, 0 when the channel did not join
+  unsigned depth(int channel) const { return static_cast<unsigned>(words.at(1) >> (16 + 4 * channel)) & 0xF; }
   uint64_t fused_stamp() const { return words.at(2); }
   uint64_t channel_stamp(int channel) const { return words.at(3 + channel); }
   unsigned quality(int channel) const {

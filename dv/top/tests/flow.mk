@@ -24,6 +24,10 @@ FLOW_RANDOM_PARTS := 0 1 2 3 4 5 6 7
 TOP_TESTS += $(addprefix flow_random.,$(FLOW_RANDOM_PARTS))
 $(foreach p,$(FLOW_RANDOM_PARTS),$(eval flow_random.$(p)_ARGS := +part=$(p)))
 
+# A random scene with repeat combining at depth 4
+TOP_TESTS += flow_random.8
+flow_random.8_ARGS := +part=8 +depth=4
+
 FLOW_FAULT_PARTS := 0 1 2 3 4 5 6 7 8 9 10 11
 TOP_TESTS += $(addprefix flow_faults.,$(FLOW_FAULT_PARTS))
 $(foreach p,$(FLOW_FAULT_PARTS),$(eval flow_faults.$(p)_ARGS := +part=$(p)))

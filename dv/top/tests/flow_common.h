@@ -111,7 +111,7 @@ struct Scene {
     return (generator->boundary_ns(bit) + uncompensated_ns[channel]) / kTickNs - double(time_offset);
   }
 
-  tlm::Prediction predict(const tlm::VoteRules& rules = {}) const {
+  tlm::Prediction predict(const tlm::VoteRules& rules = {}, const tlm::FramerRules& framer_rules = {}) const {
     std::array<tlm::ChannelBits, tlm::kChannels> channels;
     for (int c = 0; c < kChannels; ++c) {
       if (first_bit[c] < 0) continue;
@@ -123,7 +123,7 @@ struct Scene {
       }
       channels[c].stopped = stopped[c];
     }
-    return tlm::predict(channels, rules);
+    return tlm::predict(channels, rules, framer_rules);
   }
 };
 
@@ -179,7 +179,7 @@ class Invariants {
     const unsigned type = record.type();
     const unsigned sequence = record.sequence();
     checker.check(type >= 1 && type <= 5, "record %u: type %u", sequence, type);
-    checker.check(record.reserved() == 0, "record %u: reserved header bits 0x%04X", sequence, record.reserved());
+    checker.check(record.reserved() == 0, "record %u: reserved header bits 0x%02X", sequence, record.reserved());
 
     // Sequence numbers run without a gap unless records were dropped
     if (last_sequence_) {
@@ -202,6 +202,33 @@ class Invariants {
                     record.member(), record.crc_ok(), record.agree(), record.repeat(), record.outlier(),
                     record.prelock());
       checker.check((record.flags() >> 2) == 0, "record %u: telegram flags 0x%02X", sequence, record.flags());
+
+      // A joined channel's copy has 1 to 8 repeats and the others none. The combined mask holds the
+      // members whose copy has two or more, so an outlier's depth stays out of it.
+      if (record.words.size() > 1) {
+        const unsigned joined = record.member() | record.outlier();
+        unsigned deep = 0;
+        for (int c = 0; c < kChannels; ++c) {
+          const unsigned depth = record.depth(c);
+          const bool in_range = (joined >> c & 1u) ? depth >= 1 && depth <= unsigned(tlm::kCombMaxDepth) : depth == 0;
+          checker.check(in_range, "record %u: channel %d depth %u with joined %s", sequence, c, depth,
+                        mask_text(joined).c_str());
+          if ((record.member() >> c & 1u) && depth >= 2) deep |= 1u << c;
+        }
+        checker.check(record.combined() == deep, "record %u: combined %s, members with depth 2 or more %s", sequence,
+                      mask_text(record.combined()).c_str(), mask_text(deep).c_str());
+
+        // A valid single copy and a valid combined copy that differ, as one agrees and the other does
+        // not, put the group in conflict, and then two valid single copies must carry the telegram
+        const unsigned single = record.crc_ok() & record.member() & ~deep & 7u;
+        const unsigned merged = record.crc_ok() & deep;
+        const unsigned agree = record.agree();
+        const bool conflict = ((single & agree) && (merged & ~agree)) || ((single & ~agree) && (merged & agree));
+        checker.check(!conflict || popcount(single & agree) >= 2,
+                      "record %u: valid single copies %s and combined copies %s differ, but agree %s is not two "
+                      "single copies",
+                      sequence, mask_text(single).c_str(), mask_text(merged).c_str(), mask_text(agree).c_str());
+      }
       const bool self_test = (record.words.size() > 10) && (record.words[10] >> 60) == 0xF;
       checker.check((type == tlm::kRecSelfTest) == self_test, "record %u: type %u for header 0x%04X", sequence, type,
                     static_cast<unsigned>(record.words.size() > 10 ? record.words[10] >> 48 : 0));
@@ -245,9 +272,11 @@ class Invariants {
       checker.check(record.words.size() == tlm::kPassageRecordWords, "record %u: %zu words", sequence,
                     record.words.size());
       checker.check(record.crc_ok() == 0 && record.repeat() == 0 && record.outlier() == 0 && record.prelock() == 0 &&
-                        record.stamp_apart() == 0,
-                    "record %u: passage header with crc_ok %u repeat %u outlier %u prelock %u stamp_apart %u", sequence,
-                    record.crc_ok(), record.repeat(), record.outlier(), record.prelock(), record.stamp_apart());
+                        record.stamp_apart() == 0 && record.combined() == 0,
+                    "record %u: passage header with crc_ok %u repeat %u outlier %u prelock %u stamp_apart %u "
+                    "combined %u",
+                    sequence, record.crc_ok(), record.repeat(), record.outlier(), record.prelock(),
+                    record.stamp_apart(), record.combined());
       if (type != tlm::kRecPassExit)
         checker.check(record.flags() == 0 && record.agree() == 0 && record.passage_centre() == 0,
                       "record %u: entry or stopped record with flags %u agree %u", sequence, record.flags(),
@@ -315,6 +344,146 @@ class Invariants {
   std::optional<uint64_t> last_telegram_stamp_;
   std::array<std::optional<uint64_t>, 3> last_passage_stamp_;
 };
+
+// Record integrity against the stimulus
+
+// A held locked stamp lies on its candidate: within half a candidate of the boundary, plus the one
+// tick of a noise-free stamp. Any other stamp of a member lies within the join tolerance.
+constexpr double kHeldStampTicks = 21.0;
+constexpr double kMemberStampTicks = QF_VOTE_CFG_JOIN_TOLERANCE_RESET;
+
+// What a telegram record vouches for, as found on the stimulus
+struct Provenance {
+  bool judged = false;
+  int64_t repeat = -1;   // repeat whose sync word the fused stamp marks
+  int content = -1;      // first entry of the stimulus' telegrams with the record's payload
+  std::array<int64_t, kChannels> member_repeat{-1, -1, -1};
+};
+
+// Repeat whose sync word lies nearest a block-time stamp of a channel, and the stamp's distance
+// from that sync boundary in ticks
+inline int64_t repeat_of_stamp(const stim::Generator& generator, int64_t time_offset, double delay_ns, uint64_t stamp,
+                               double* error_ticks) {
+  const double t_ns = double(static_cast<int64_t>(stamp) + time_offset) * kTickNs - delay_ns;
+  const double period = generator.bit_period_ns() * stim::kTelegramBits;
+  const int64_t guess = std::llround((t_ns - generator.sync_ns(0)) / period);
+  int64_t best = guess;
+  for (int64_t k = guess - 1; k <= guess + 1; ++k)
+    if (std::fabs(t_ns - generator.sync_ns(k)) < std::fabs(t_ns - generator.sync_ns(best))) best = k;
+  if (error_ticks) *error_ticks = (t_ns - generator.sync_ns(best)) / kTickNs;
+  return best;
+}
+
+inline bool same_telegram(const Record& record, const stim::Payload& payload) {
+  return record.payload() == payload && record.received_crc() == stim::payload_crc(payload);
+}
+
+// Check that a telegram record vouches only for what was on air. Every agreeing member's stamp must
+// mark a sync word sent inside the field, held locked stamps within half a candidate of it, and the
+// payload must have been sent in one of the member's own repeats: the `depth` repeats that end with
+// the one its stamp marks.
+inline Provenance check_integrity(Harness& tb, const stim::Generator& generator, int64_t time_offset,
+                                  const std::array<double, kChannels>& delay_ns, const Record& record) {
+  Provenance out;
+  if (!record.is_telegram() || record.words.size() != tlm::kTelegramRecordWords) return out;
+  Checker& checker = tb.checker();
+  const unsigned seq = record.sequence();
+  out.judged = true;
+
+  const std::vector<stim::Payload>& sent = generator.setup().telegrams;
+  for (size_t t = 0; t < sent.size() && out.content < 0; ++t)
+    if (same_telegram(record, sent[t])) out.content = static_cast<int>(t);
+  checker.check(out.content >= 0, "record %u: payload with header 0x%04X and CRC 0x%08X was never sent", seq,
+                static_cast<unsigned>(record.words[10] >> 48), record.received_crc());
+
+  // Place the repeats that the field reached
+  const double field_on = generator.field_on_ns();
+  const double field_off = generator.field_off_ns();
+  const int64_t sync_bits = tlm::kSyncBits;
+  const int64_t first_sync = generator.setup().preamble ? stim::kPreambleBits : 0;
+  auto on_air = [&](int64_t repeat) {
+    return repeat >= 0 && generator.sync_ns(repeat) < field_off && generator.sync_ns(repeat + 1) > field_on;
+  };
+  auto sync_sent = [&](int64_t repeat) {
+    const double end = generator.boundary_ns(first_sync + repeat * stim::kTelegramBits + sync_bits);
+    return repeat >= 0 && generator.sync_ns(repeat) >= field_on && end <= field_off;
+  };
+
+  const unsigned kept = record.agree() & ~record.prelock() & ~record.stamp_apart() & 7u;
+  std::array<double, kChannels> truth{};
+  for (int c = 0; c < kChannels; ++c) {
+    if (!(record.agree() >> c & 1u)) continue;
+    double error = 0.0;
+    const int64_t repeat = repeat_of_stamp(generator, time_offset, delay_ns[c], record.channel_stamp(c), &error);
+    out.member_repeat[c] = repeat;
+    truth[c] = double(record.channel_stamp(c)) - error;
+    const bool held = kept >> c & 1u;
+    const double limit = held ? kHeldStampTicks : kMemberStampTicks;
+    checker.check(std::fabs(error) <= limit, "record %u: channel %d %s stamp %+.1f ticks from the sync of repeat %lld",
+                  seq, c, held ? "held locked" : "unheld", error, static_cast<long long>(repeat));
+    checker.check(sync_sent(repeat), "record %u: channel %d stamp marks repeat %lld, whose sync word was not on air",
+                  seq, c, static_cast<long long>(repeat));
+
+    // The copy holds content of its own repeats only
+    const unsigned depth = record.depth(c);
+    bool found = false;
+    for (int64_t j = repeat; j > repeat - int64_t(depth) && !found; --j)
+      found = on_air(j) && same_telegram(record, generator.payload_of(j));
+    checker.check(found, "record %u: channel %d copy of depth %u at repeat %lld holds content not sent in repeats "
+                  "%lld to %lld",
+                  seq, c, depth, static_cast<long long>(repeat), static_cast<long long>(repeat - int64_t(depth) + 1),
+                  static_cast<long long>(repeat));
+  }
+
+  // The fused stamp marks the members' repeat, and a trusted one lies on its candidate
+  const uint8_t from = tlm::record_fused_from(static_cast<uint8_t>(record.agree()),
+                                              static_cast<uint8_t>(record.prelock()),
+                                              static_cast<uint8_t>(record.stamp_apart()));
+  std::vector<double> fused_truths;
+  for (int c = 0; c < kChannels; ++c)
+    if (from >> c & 1u) fused_truths.push_back(truth[c]);
+  std::sort(fused_truths.begin(), fused_truths.end());
+  double fused_error = 0.0;
+  out.repeat = repeat_of_stamp(generator, time_offset, 0.0, record.fused_stamp(), nullptr);
+  if (!fused_truths.empty()) {
+    const double centre = fused_truths.size() == 2 ? 0.5 * (fused_truths[0] + fused_truths[1])
+                                                   : fused_truths[fused_truths.size() / 2];
+    fused_error = double(record.fused_stamp()) - centre;
+  }
+  const double fused_limit = record.stamp_untrusted() ? kMemberStampTicks : kHeldStampTicks + 0.5;
+  checker.check(std::fabs(fused_error) <= fused_limit, "record %u: %s fused stamp %+.1f ticks from its members' sync",
+                seq, record.stamp_untrusted() ? "untrusted" : "trusted", fused_error);
+  for (int c = 0; c < kChannels; ++c)
+    if (out.member_repeat[c] >= 0)
+      checker.check(out.member_repeat[c] == out.repeat, "record %u: channel %d stamp marks repeat %lld, W2 repeat %lld",
+                    seq, c, static_cast<long long>(out.member_repeat[c]), static_cast<long long>(out.repeat));
+
+  checker.progress("record %u: repeat %lld, telegram %d of the stimulus, agree %s, depths %u/%u/%u, combined %s", seq,
+                   static_cast<long long>(out.repeat), out.content, mask_text(record.agree()).c_str(), record.depth(0),
+                   record.depth(1), record.depth(2), mask_text(record.combined()).c_str());
+  return out;
+}
+
+inline Provenance check_integrity(Harness& tb, const Scene& scene, const Record& record) {
+  return check_integrity(tb, *scene.generator, scene.time_offset, scene.uncompensated_ns, record);
+}
+
+// Write the combiner configuration and apply it. Apply it before a field opens a passage, because
+// the load waits for the passage to end.
+inline void set_combining(Harness& tb, unsigned depth, unsigned distance = QF_COMB_CFG_DISTANCE_RESET,
+                          unsigned step_thresh = QF_COMB_CFG_STEP_THRESH_RESET) {
+  const uint32_t value = (depth << QF_COMB_CFG_DEPTH_LSB & QF_COMB_CFG_DEPTH_MASK) |
+                         (distance << QF_COMB_CFG_DISTANCE_LSB & QF_COMB_CFG_DISTANCE_MASK) |
+                         (step_thresh << QF_COMB_CFG_STEP_THRESH_LSB & QF_COMB_CFG_STEP_THRESH_MASK);
+  write_reg(tb, QF_COMB_CFG_OFFSET, value);
+  tb.checker().check(apply_config(tb), "combiner configuration not applied");
+  const uint32_t shadow = tb.apb_read(QF_COMB_CFG_OFFSET);
+  const bool match = tb.apb_read(QF_CFG_STATUS_OFFSET) & QF_CFG_STATUS_MATCH_MASK;
+  tb.checker().check(shadow == value && match, "COMB_CFG reads 0x%08X after writing 0x%08X, match %d", shadow, value,
+                     match);
+  tb.checker().progress("combining at depth %u, distance %u, step threshold %u from cycle %llu", depth, distance,
+                        step_thresh, static_cast<unsigned long long>(tb.cycle()));
+}
 
 // Comparison of telegram records with the model
 
@@ -396,6 +565,8 @@ inline void compare_telegrams(Harness& tb, const Scene& scene, const std::vector
                   mask_text(record.agree()).c_str(), mask_text(record.repeat()).c_str(),
                   mask_text(record.outlier()).c_str(), mask_text(want.member).c_str(), mask_text(want.crc_ok).c_str(),
                   mask_text(want.agree).c_str(), mask_text(want.repeat).c_str(), mask_text(want.outlier).c_str());
+    checker.check(record.combined() == want.combined, "record %u: combined %s, expected %s", seq,
+                  mask_text(record.combined()).c_str(), mask_text(want.combined).c_str());
 
     // Leave out the W1 pre-lock bits (10:8) where the model has no timing-lock flags
     const uint64_t word1_unknown = vote.prelock_known ? 0 : uint64_t(7) << 8;

@@ -547,8 +547,10 @@ QF_TEST(flow_selftest_header) {
                      "self-test-outside cause not latched");
 }
 
-// Random scenes on fixed seeds: offset, entry, skew, one faulted channel, noise and backpressure
+// Random scenes on fixed seeds: offset, entry, skew, one faulted channel, noise and backpressure.
+// A +depth argument above 1 combines repeats, and every record must then vouch only for what was sent.
 QF_TEST(flow_random) {
+  const unsigned depth = static_cast<unsigned>(tb.args().value("depth", 1));
   std::mt19937_64 rng(tb.args().seed * 7777 + static_cast<uint64_t>(tb.args().part));
   auto uniform = [&](double low, double high) { return std::uniform_real_distribution<double>(low, high)(rng); };
   const double offset = uniform(-5000.0, 5000.0);
@@ -589,6 +591,7 @@ QF_TEST(flow_random) {
   scene.start(tb);
   tb.set_ready_probability(ready);
   tb.reset();
+  if (depth != 1) set_combining(tb, depth);
   scene.time_offset = measure_time_offset(tb);
   Invariants invariants(tb);
   scene.decide_all(bits_end);
@@ -596,6 +599,8 @@ QF_TEST(flow_random) {
 
   // A stamp nearer the next carrier candidate than the right one is wrong
   Outcome outcome = run_scene(tb, scene, invariants, {}, noisy ? 20.0 : 1.0);
+  if (depth != 1)
+    for (const Record& record : outcome.records) check_integrity(tb, scene, record);
   check_vote_counts(tb, outcome.prediction, outcome.compare);
   check_crc_counts(tb, outcome.prediction);
   check_disagree_counts(tb, outcome.prediction);
