@@ -6,7 +6,8 @@ COV_DUMP := dv/coverage/qf_coverage_dump.sv $(abspath dv/coverage/coverage_dump.
 COV_EXCLUDE := dv/coverage/exclusions.txt
 COV_RECORD_POINTS := dv/coverage/qf_cover_record.sv
 COV_COMBINER_POINTS := dv/coverage/qf_cover_combiner.sv
-COV_POINTS := dv/coverage/qf_cover_points.sv $(COV_RECORD_POINTS) $(COV_COMBINER_POINTS)
+COV_VOTER_POINTS := dv/coverage/qf_cover_voter.sv
+COV_POINTS := dv/coverage/qf_cover_points.sv $(COV_RECORD_POINTS) $(COV_COMBINER_POINTS) $(COV_VOTER_POINTS)
 COV_DEPS := dv/coverage/qf_coverage_dump.sv dv/coverage/coverage_dump.cpp $(COV_POINTS)
 
 # The test plan cover points bind into every build whose top is the receiver. A unit names the

@@ -102,14 +102,6 @@ module qf_cover_points
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       vote_decide && qf_top.u_voter.accept && qf_top.u_voter.selftest);
 
-  c_vote_conflict_accepted :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      qf_top.vote_result.valid && qf_top.vote_result.conflict && qf_top.vote_result.accepted);
-
-  c_vote_conflict_rejected :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      qf_top.vote_result.valid && qf_top.vote_result.conflict && !qf_top.vote_result.accepted);
-
   // Framer
   c_framer_coasted :
   cover property (@(posedge clk_i) disable iff (!rst_ni) |framer_coast);
