@@ -380,12 +380,12 @@ the whole plan. DR-14 to DR-18 are its findings.
      - At 6.2 dB and depth 4 the first telegram at an unconfirmed phase fails its single CRC, as over 97% do. The framer hunts again, ignores the phase for a period and restarts the accumulation, and the same happens at every later sync, so no combined copy ever forms and reception stays near 16% against 95%. A confirmed phase also drops to hunt after two single failures.
      - high
      - A valid combined copy confirms a phase. An unconfirmed phase whose next sync is found is held for up to depth failed repeats, a repeat counts as a failure only when neither copy is valid, and a capture that finds the same phase again restarts nothing. The false-sync escape of DR-3 takes at most depth + 1 telegram periods.
-     - ``top-combine_weak.plus``, ``.minus``, ``top-combine_false_sync``, ``unit-framer_combining``, ``unit-comb_chain_noise``
+     - ``top-combine_weak.plus``, ``.minus``, ``top-combine_false_sync``, ``top-flow_random.8``, ``unit-framer_combining``, ``unit-comb_chain_noise``, ``unit-comb_chain_phase``
    * - DR-15
      - At 12 dB and depth 4 the field ends, the framer coasts a period on noise, and the accumulator still holds one to three copies, so every channel delivers a valid old copy and a record leaves stamped 2 ms after the field ended. The same happens after a self-test (a self-test telegram outside a self-test and a latched fault) and with a channel that turns to noise (a record vouched by one receiving channel).
      - high
      - A combined copy is delivered only for a repeat whose own sync word was found, with carrier lock, timing lock and the channel's open passage held through it, no restart cause in it, and its own decoded bits within the content distance of the combined ones. The weight is zero while the channel's own passage is closed (its envelope held below the exit threshold). A rule on single envelope samples was tried in the double-precision model and voided nearly every repeat at 6.2 dB, so it was not used.
-     - ``top-combine_exit``, ``top-combine_selftest``, ``top-combine_lone``, ``unit-comb_chain_coast``, ``unit-comb_chain_drops``, ``unit-combiner_causes``, assertion ``a_combined_has_sync``
+     - ``top-combine_exit``, ``.weak``, ``top-combine_coast``, ``top-combine_selftest``, ``top-combine_lone``, ``unit-comb_chain_coast``, ``unit-comb_chain_drops``, ``unit-combiner_causes``, assertion ``a_combined_has_sync``
    * - DR-16
      - A switchable transponder changes its telegram from A to B at 6.2 dB and depth 4. Accumulators holding 2A + B or 3A + B give a valid A with the stamp of a B repeat on every channel. Where one channel is at 12 dB, its valid single B disagrees with the accepted A, which is the monitor's most serious fault. The first plan compared coherent signs, which a single changed bit inverts from there on.
      - high

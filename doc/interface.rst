@@ -1721,6 +1721,13 @@ hold, and with its depth: 1 for the single copy and n for the combined one. A co
 vouches only for content that was sent within its repeats, and its depth tells the reader how many
 repeats that spans.
 
+When the transponder changes its content, the first repeat of the new content trips the content
+rule if it differs in more than ``distance`` bits, so the new content is combined from the next
+repeat on. A change within ``distance`` bits cannot be told from noise at the operating level, and
+the depth restart clears the old content at the latest, so every channel combines the new content
+alone within D repeats of the change (D the effective depth). A valid single copy of the new
+content restarts the accumulation at once and outranks combined copies in the vote.
+
 Restarts
 ~~~~~~~~
 

@@ -29,6 +29,11 @@ timing and the framer and changed only comments, sizes and simulation checks els
 parts run again on the current RTL (``top-targets_stamp.0``, ``_stamp_exact.0``,
 ``_stamp_winding.1``, ``_slip.0``, ``_loss.0``, ``_acquisition.0`` and ``_centre.3``) printed
 the same raw sums, digit for digit, as on the earlier RTL. The other parts were not run again.
+Since then repeat combining has been added, and the monitor's overdue and leak timers now take
+their limits as they arrive. No target part has run on that RTL. At the reset configuration
+(depth 1) the receive path behaves as before, which every release 1.0 test shows in
+``make test``, but the figures below are those of the release 1.0 RTL until the parts run again.
+The combining targets have not been measured on the RTL yet.
 
 .. list-table::
    :header-rows: 1
@@ -64,6 +69,15 @@ the same raw sums, digit for digit, as on the earlier RTL. The other parts were 
    * - Locked sync stamps on their candidate, one channel at 6.2 dB and at 12 dB (not a stated target)
      - none off
      - ``make top-stamp_truth_weak.long0`` to ``.long5``, ``top-stamp_truth.long_plus``, ``.long_minus`` and ``top-stamp_truth_masked.long`` pass on the current RTL, and so do ``top-stamp_truth_ramp.plus`` and ``.minus``.
+   * - Combined-copy loss, two repeats at 6.2 dB, ±5 kHz, Pb at most 2.8·10⁻⁴ over 300,000 combined bits
+     - not measured on the RTL
+     - The double-precision model predicts 7.9·10⁻⁵ pooled over 709,280 bits, and reaches the limit at 5.52 dB per repeat, 0.38 dB inside the required margin (``make combine-model``). The RTL part of ``make targets`` is not built yet.
+   * - Reception at 6.2 dB, depth 4, six telegrams, 95% of 100 passages, with the single-copy rate
+     - not measured on the RTL
+     - The model accepts 100 of 100 passages, and 8 of 100 on single copies alone (``make combine-model``). On the RTL, ``top-combine_weak.plus`` and ``.minus`` each run one such passage and accept the right telegram. The 100-passage part is not built yet.
+   * - Integrity, no accepted telegram other than one sent within its members' repeats
+     - checked on every record of the combining tests
+     - The top-level combining tests check every record with the integrity rule, and so does the depth-4 part of ``top-flow_random``. The release 1.0 flow tests and the target parts do not apply it yet.
 
 Planted test bugs
 -----------------
@@ -79,7 +93,10 @@ lines of the stamp comparison, the stamp count, the hold of the locked mark and 
 M48 is proved equivalent, because its loop only adds a write past the last group. An edit above
 the line of M09 had moved it, so that the copy of its text nearest the recorded line was another
 reset, and the row now points at the interrupt reset it was drawn on again (killed by
-``unit-apb_regs``). The line of M50 was reformatted, and its text in the table follows.
+``unit-apb_regs``). The line of M50 was reformatted, and its text in the table follows. Row M05 left
+the table because its line went with the split of the voter, where the record writer's fetch is
+now gated by its own active flag. No rows have been drawn yet on the combiner or on the lines that
+combining changed in the framer, voter and monitor.
 
 Cover points
 ------------
@@ -96,8 +113,18 @@ Features not built
 
    * - Feature
      - State
-   * - None
-     - Every feature of the requirements is built.
+   * - Repeat combining
+     - Built and tested at the unit and top level. Its sign-off (the combining targets, layout of the
+       combiner with its RAM macros, equivalence, planted test bugs, the formal proof of delivery)
+       has not been done.
+   * - A 1 Mbit/s uplink mode
+     - Not built.
+   * - A tele-powering carrier generator with closed-loop amplitude regulation
+     - Not built.
+   * - Rejection of adjacent-track transponders from profile shape and channel amplitudes
+     - Not built.
+   * - Continuous cable-loop reception
+     - Not built.
 
 Weaknesses
 ----------
@@ -174,3 +201,15 @@ Weaknesses
      - ``make ci`` was not timed on 8 cores on the current tree. A clean-clone run passed in 75 minutes pinned to 2 cores and in 47 minutes on 6 cores, side by side on one machine, and took 8,772 s of processor time, which puts an 8-core run near half an hour. To keep it there, the longer parts of the stamp comparison and chain ramp scenes and the ``step_shift`` 2 chain cases run in ``make release-tests`` before a release, and not on every landing. This concerns the time and reach of the checks only, not the block.
    * - Simulation
      - The team simulator runs the full top level at about 13,000 cycles per second, against 150,000 for Verilator, so the top-level tests and target runs use Verilator. This concerns only the tools that run the tests, and the same RTL is simulated either way.
+   * - Combiner
+     - After ``depth`` repeats the next repeat is written, so at a constant field one repeat in every ``depth`` + 1 gives no combined copy, and at 6.2 dB its own single copy is seldom valid. The other repeats still deliver, so this delays a record by at most one telegram and never alters one.
+   * - Combiner
+     - A 180° carrier slip in an added repeat costs that repeat's combined copy, and a slip in the first repeat after a restart costs the combined copies of the next two repeats, as the specification states. At 12 dB the content rule restarts the accumulation instead of the correction, because the next single copy is valid. The slipped copies fail their CRC or are not delivered, so this costs copies and never a wrong record.
+   * - Combiner and framer
+     - A content change of fewer bits than ``distance`` between repeats whose single copies fail can be delivered as a CRC-valid combined copy of the old content with the stamp of a new repeat, on every channel at once. The specification states that a combined copy vouches only for content sent within its repeats, and the record carries each member's depth, so the telegram is one that was sent, and a valid single copy of the new content outranks it in the vote.
+   * - Voter
+     - A group with a valid single copy, a combined copy equal to it and a combined copy of other content is in conflict and is decided on single copies, so it is rejected although two copies agree. This is a rejection on the safe side, and the next repeat normally settles it.
+   * - Synthesis
+     - With combining added, ``make synth`` gives 334,864 cells and a setup slack of +10.1 ps with ideal clocks (+97 ps by the layout estimate) at the slow corner, against +52.1 ps and +171 ps on the release 1.0 RTL. The clock is met, with less margin. The layout of the combiner and of the changed units has not been run.
+   * - Safety monitor
+     - The leak step now compares the configured period as it arrives, which leaves the monitor alone with +35.1 ps of setup slack against its unit constraints (input delay of 1,250 ps on ``cfg_i``). At the top the configuration comes from a register, and no monitor path is among the 200 worst. The unit's layout has not been run again.

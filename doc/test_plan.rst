@@ -220,6 +220,28 @@ Unit tests
        15: lock flags cleared before, on and after the H-th hard 1, inside and after the sync word,
        data with too few reversals, sync errors, coasted captures, the limit of 1,023, a change of
        ``watch_log2`` between captures, and restarts and bit gaps after a held mark
+   * - ``unit-framer_combining``
+     - The framer with its combined input driven by the testbench: each delivery path (single copy
+       valid, combined copy valid at depth 2 or more, combined copy refused at depth 1, voided,
+       coasted and over the content distance), the content rule, an unconfirmed phase held for D
+       failed repeats and then hunt with the ignored position, a confirmed phase kept by combined
+       copies, two repeats in a row with neither copy valid, ``same_phase`` at the old and at a new
+       phase, the bank choice with a held bank, ``repeat_match`` of a combined copy, and the cycles
+       of the pulses to the combiner
+   * - ``unit-combiner``, ``unit-combiner_causes``, ``_slip``, ``_polarity``, ``_scale``,
+       ``_content``, ``_weight``, ``_reset``, ``_depth1``, ``_random``
+     - The combiner against its bit-true model, every combined bit in value and cycle, depth,
+       voided and every status field: each restart cause and its count, the written first repeat,
+       the sync-word polarity, depth 8 at full scale, a 180° slip in the first and in a later
+       repeat with the correction, a second correction, the change-point tie, a content change of
+       one bit and of many, zero weight, reset in the middle of a repeat, depth 1 with no count
+       changing, and random noisy repeats on eight seeds
+   * - ``unit-comb_chain``, ``unit-comb_chain_noise``, ``_carrier``, ``_content``, ``_coast``,
+       ``_drops``, ``_timeout``, ``_distance``, ``_phase``
+     - The framer and the combiner wired as at the top, fed with noisy soft bits of repeated
+       telegrams: every completion (cycle, copy, depth, bank words, ``repeat_match``) and both
+       status structs against the model, with carrier steps, a content change, coasted repeats,
+       lock and passage drops, time-outs, the content distance and the phase rules
    * - ``unit-voter``
      - Every record word, rejection and status field against the bit-true voter model, with
        skew, outliers, corrupted and CRC-invalid copies, self-test headers, backpressure and reset.
@@ -385,6 +407,36 @@ invariants listed further below.
      - A frozen channel, a noise-only channel, or both at once, on every channel
    * - ``top-flow_random.0`` to ``.7``
      - Random scenes: offset, entry, skew, one faulted channel, noise and backpressure
+   * - ``top-flow_random.8``
+     - A random scene as above at depth 4, every record also under the integrity check
+   * - ``top-combine_off``
+     - A clean flow at the reset configuration (depth 1): every combining status register reads
+       zero counts and every record carries depth 1
+   * - ``top-combine_weak.plus``, ``.minus``
+     - 6.2 dB on every channel at ±5 kHz, depth 4, six telegrams of constant field: an accepted
+       record of the right telegram with combined members (the second with backpressure)
+   * - ``top-combine_false_sync``
+     - The false sync of ``top-flow_false_sync`` at depth 4: the false groups are rejected and the
+       true telegram is accepted within D + 1 telegram periods of the first false capture
+   * - ``top-combine_exit``, ``top-combine_exit.weak``
+     - Depth 4 at 12 dB and at 6.2 dB: no record stamped after the field ends
+   * - ``top-combine_coast``
+     - Three carrier steps in one channel's sync word give a coasted capture at depth 3, which
+       delivers no combined copy
+   * - ``top-combine_selftest``
+     - A self-test of three repeats at depth 4: no self-test record outside it and no fault after it
+   * - ``top-combine_lone``
+     - One channel disabled and another turned to noise in mid-passage at depth 4: no record
+       vouched by one receiving channel
+   * - ``top-combine_switch.many``, ``.one``, ``.many_strong``, ``.one_strong``
+     - Content switched from A to B between repeats, by many bits and by one, at 6.2 dB on every
+       channel and with one channel at 12 dB: no record of content not sent within its members'
+       repeats, no content fault against the channel with the valid single copy, B accepted within
+       the bound of the specification, and a group in conflict in ``.one_strong``
+   * - ``top-combine_step.weak``, ``.strong``
+     - A 180° carrier step in the first repeat after a restart and in a later one, depth 8, at
+       6.2 dB and 12 dB: the step and correction counts, valid combined copies again within the
+       stated number of repeats, and no record with a wrong payload
    * - ``top-regs_spec``
      - The register header against the register tables of the interface specification
    * - ``top-regs_reset``, ``top-regs_access``
@@ -689,6 +741,16 @@ The cases are those of the design review. A finding whose fix is not built is li
        ``unit-framer`` (hold of the locked mark), ``unit-voter`` (held members),
        ``top-stamp_truth_ramp.plus``, ``.minus``, ``top-stamp_compare*``
      -
+   * - DR-14 to DR-17
+     - The tests named for each in the design review's table of repeat combining: the
+       ``top-combine_*`` tests, ``top-flow_random.8``, ``unit-framer_combining``,
+       ``unit-combiner*``, ``unit-comb_chain*``, ``unit-voter``, ``unit-monitor``, and the top's
+       assertion ``a_combined_has_sync``
+     - The coasted rule is reached inside the field (``top-combine_coast``), because after a field
+       exit the fade and time-out rules end every coasted capture before it completes
+   * - DR-18
+     - ``make combine-model``
+     - The combining targets have not run on the RTL (see the known-issues list)
 
 Cover points
 ------------
@@ -696,7 +758,10 @@ Cover points
 The cover points are ``cover property`` statements in ``dv/coverage/qf_cover_points.sv``, which is
 bound into ``qf_top`` in every coverage build whose top is the receiver (the top-level tests and
 ``unit-perf``). The record builder's points are in ``dv/coverage/qf_cover_record.sv``, which is
-bound into ``qf_record_builder`` in those builds and in ``unit-record_path``. Each point is sampled
+bound into ``qf_record_builder`` in those builds and in ``unit-record_path``. In the same way the
+combiner's points (``dv/coverage/qf_cover_combiner.sv``) are bound into ``qf_combiner`` in those
+builds and in the ``unit-combiner*`` and ``unit-comb_chain*`` runs, and the voter's
+(``dv/coverage/qf_cover_voter.sv``) into ``qf_voter`` there and in ``unit-voter``. Each point is sampled
 on the rising clock edge while the internal reset is released. A point that is never hit fails
 ``make coverage`` unless ``dv/coverage/exclusions.txt`` lists it as ``cover:<name>`` with a reason.
 The report lists every point with its hit count.
@@ -801,6 +866,24 @@ The report lists every point with its hit count.
    * - ``c_adc_clipping``
      - Clipping fault raised on any channel
      - Front-end status
+   * - ``c_vote_conflict_accepted``, ``c_vote_conflict_rejected``
+     - A group in conflict accepted on two single copies, and one rejected
+     - Voter result (bound into ``qf_voter``)
+   * - ``c_comb_restart_frame`` to ``c_comb_restart_depth``
+     - A counted restart of each of the eight causes
+     - Combiner status (bound into ``qf_combiner``)
+   * - ``c_comb_delivered``, ``c_comb_delivered_full_depth``
+     - A combined copy delivered, and one of depth 8
+     - Combiner control inputs at a finish
+   * - ``c_comb_refused_voided``, ``c_comb_content_trip``
+     - A voided repeat at depth 2 or more closes, and the content rule trips
+     - Combiner control inputs at a finish
+   * - ``c_comb_correction``
+     - The accumulation corrected at a change point
+     - Combiner status
+   * - ``c_comb_full_scale``
+     - A decision at depth 8 with the accumulation beyond a quarter of its range
+     - Combiner bit pipeline
 
 The formal harnesses carry cover properties of their own (a written bank that is then held, a
 record that reaches the stream, the stall bound reached, a full buffer that drops a record).

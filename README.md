@@ -29,8 +29,15 @@ clock.
    +-----------+------------+                      |
                | soft bits, raw stamps             |
    +-----------v------------+                      |
+   | repeat combiner        |  accumulator per     |
+   | sync polarity, weight, |  bit position in a   |
+   | step window            |  992-word RAM        |
+   +-----------+------------+                      |
+               | soft and combined bits            |
+   +-----------v------------+                      |
    | detector and framer    |                      |
-   | sync, CRC-32, 2 banks  |                      |
+   | sync, 2 x CRC-32,      |                      |
+   | 4 banks, delivery      |                      |
    +-----------+------------+                      |
                |                                   |
         latency compensation (raw stamp - path latency - analog delay)
@@ -72,6 +79,15 @@ clock.
 - Framing with a two-error sync correlator, a 1,024-bit flywheel, confirmed and unconfirmed
   frame phases, CRC-32, a repeat check, a capture time-out on a bit gap, a fade or a restart,
   and a hold of the sync stamp's locked mark over the reversals that follow it.
+- Repeat combining per channel (configured depth 1 to 8, off at the reset value): the coherent
+  soft bits of the telegram's repeats are added by maximal ratio into an accumulator per bit
+  position, turned to one polarity at each sync word and kept aligned through carrier slips by a
+  step window with a correction of the accumulation. The framer decodes the combined bits beside
+  the repeat's own and delivers the combined copy only when the single copy fails and the repeat
+  carried the telegram itself (its own sync word, lock and open passage held, no restart, content
+  within a set distance). Channels are never combined with each other, so the vote still rests on
+  two independent channels, and a valid single copy outranks combined ones. Every record carries
+  each member's depth.
 - A 2-out-of-3 voter that accepts a telegram only from two identical CRC-valid copies,
   with a median-based join tolerance, content classification of self-test telegrams, a
   comparison of the members' locked stamps that leaves out or marks a stamp that disagrees, and a
@@ -94,11 +110,16 @@ clock.
   keep their bit through a clear while they persist, a watchdog on the delivered telegram
   records, passage and overdue checks, health masking of the vote, and a safe-state output.
 
-This is release 1.0 of the block, whose VERSION register reads major 1 and minor 0 and which the
-interface specification (`doc/interface.rst`) describes. Every feature of the requirements is
-built, every stated target is met, and no test fails. The known-issues list
+The block is release 1.0, whose VERSION register reads major 1 and minor 0, with repeat combining
+added. Every feature of the first release is built and every stated target of it was met on the
+release 1.0 RTL. Repeat combining, the first feature of the later work, is built and passes its
+unit and top-level tests, but it is not yet signed off: its targets (combined-copy loss,
+reception at 6.2 dB, integrity), its layout and its planted test bugs have not been run, and the
+VERSION register still reads minor 0. The other later features are not built. The interface
+specification (`doc/interface.rst`) describes the block as it is. The known-issues list
 (`doc/known_issues.rst`) keeps the remaining weaknesses, each with the reason why it is neither
-data corruption nor a hang, and the limits of the verification.
+data corruption nor a hang, the figures not yet measured again on the current RTL, and the limits
+of the verification.
 
 ## Layout
 
@@ -144,7 +165,10 @@ processor time (8,772 s in the 2-core run). A run on 8 cores was not timed on th
 Each figure below was measured by the make target named beside it. Figures from `make test`
 come from its run on the committed tree, and so do the coverage, formal and planted test bug
 figures of `make ci`. Synthesis, layout and target figures come from separate runs, as noted,
-and are not repeated by `make ci`.
+and are not repeated by `make ci`. Those separate runs, and the target parts, ran on the release
+1.0 RTL and have not run again since repeat combining was added, so they describe release 1.0.
+At the reset configuration (depth 1) the block behaves as release 1.0 did, which every release 1.0
+test shows again in `make test`.
 
 | Result | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
