@@ -136,7 +136,9 @@ test-top: $(addprefix top-,$(TOP_TESTS))
 # tests, in the order of their times on the build they use, down to about a minute and a half.
 LONG_TOP_TESTS := monitor_edges cover_sources_together flow_overflow stamp_compare.minus0 stamp_compare.plus0 \
   monitor_stall selftest_real_abort selftest_abort \
-  cover_one_profile flow_stopped flow_false_sync selftest_reset selftest_clean monitor_noise
+  cover_one_profile flow_stopped flow_false_sync selftest_reset selftest_clean monitor_noise \
+  combine_weak.minus combine_switch.many combine_step.weak combine_switch.one combine_switch.one_strong \
+  combine_selftest
 ALL_TEST_TARGETS := $(addprefix top-,$(filter $(TOP_TESTS),$(LONG_TOP_TESTS)) \
   $(filter-out $(LONG_TOP_TESTS),$(TOP_TESTS))) $(addprefix unit-,$(UNIT_TESTS))
 test:

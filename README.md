@@ -154,11 +154,12 @@ of some scenes) and then the target measurements of the specification, and `make
 `make pnr` and `make gate` (see Synthesis and layout in `syn/README.rst`). The tools and their
 versions are listed in `tools/README.rst`.
 
-A clean-clone run of `.ci/run` with an empty HOME passed in 75 minutes (4,509 s) pinned to
-2 cores (`taskset -c 6,7`), and in 47 minutes (2,832 s) on 6 cores (`taskset -c 0-5`), the two
-side by side with equivalence proofs and target runs on the same machine, on this tree apart from
-the documents brought up to date with their figures. It takes about 2.4 hours of
-processor time (8,772 s in the 2-core run). A run on 8 cores was not timed on this tree.
+A clean-clone run of `.ci/run` with an empty HOME passed in 29 minutes (1,753 s) on 8 cores on
+this tree, with repeat combining, apart from the documents brought up to date with its figures.
+Release 1.0 passed in 75 minutes (4,509 s) pinned to 2 cores (`taskset -c 6,7`) and in 47 minutes
+(2,832 s) on 6 cores, side by side with other runs. The 2-core time was not measured again. The
+39 tests added with repeat combining and the monitor fixes took 1,796 of the 7,783 seconds that
+the tests of `make test` summed in the 8-core run.
 
 ## Measured results
 
@@ -174,7 +175,7 @@ test shows again in `make test`.
 | --- | --- | --- | --- |
 | Lint of the shipped build, Verilator `-Wall` and slang | no warning | 2 passed, 0 failed | `make lint` |
 | Elaboration by synthesis, chip rules | no latch, loop, undriven or multiply driven net | 1 passed, 0 failed | `make elab` |
-| Unit and top-level tests, fixed seeds, assertions on, random initial state | every test passes | 168 tests (53 unit, 115 top-level), all passing | `make test` |
+| Unit and top-level tests, fixed seeds, assertions on, random initial state | every test passes | 207 tests (76 unit, 131 top-level), all passing | `make test` |
 | Filter image rejection, ±1.5 MHz around 8 and 16 MHz | at least 60 dB | 75.9 dB worst | `make unit-frontend_fir` |
 | Filter passband flatness to 1 MHz | within 0.1 dB | 0.0015 dB | `make unit-frontend_fir` |
 | Carrier lock at 10 dB, -5, 0 and +5 kHz, 30 passages each | (part of acquisition) | 95th percentile 41 to 44 bits | `make unit-carrier_lock` |
@@ -209,12 +210,16 @@ test shows again in `make test`.
 | Passage centre, 40 to 400 km/h at 12 dB | 0.5% of contact RMS | 0.150% RMS over 100 passages (25 parts, 0.047% to 0.263% each) | `make top-targets_centre.0` to `.24`, `make targets-total` |
 | Self-test modulator in-band SNR, 3 to 5 MHz | order-2 shaping | 70.6 dB at amplitude 4,096 and 86.0 dB at 24,575, within 0.1 dB of the prediction | `make unit-dsm` |
 | First and last envelope samples of a self-test with the offset ramp (80 cycles a step) | no rise above the steady envelope (design review SR-7) | no first or last sample above the steady envelope on three DAC and coupler models (at most 0.68 dB below it), against up to 3.24 dB above it without the ramp | `make unit-dsm` |
+| Combined copies of two repeats at 6.2 dB, ±5 kHz, double-precision model | Pb at most 2.8·10⁻⁴, the model 0.3 dB inside | Pb 7.9·10⁻⁵ over 709,280 bits, the limit reached at 5.52 dB per repeat (0.38 dB inside); the RTL target part has not run | `make combine-model` |
+| Reception at 6.2 dB, depth 4, six telegrams, double-precision model | 95% of 100 passages | 100 of 100, and 8 of 100 on single copies alone; the RTL target part has not run | `make combine-model` |
+| Repeat combining at the top level, one or more tests per design-review finding | every test passes, no record of content not sent within its members' repeats | all pass: an accepted record at 6.2 dB on every channel with combined members, no record after field exit or a self-test, none vouched by one channel, content switches without a wrong record or content fault, carrier steps corrected as stated | `make top-combine_weak.plus` and the other `top-combine_*` tests, `top-flow_random.8` |
+| Combiner and framer-combiner chain against the bit-true model | every combined bit, completion and status field | all 19 tests pass | `make unit-combiner`, `unit-combiner_*`, `unit-comb_chain`, `unit-comb_chain_*` |
 | Formal proofs | | bank hold proved by induction at depth 4, and record order, record stream and vote agreement hold to bounded depths 16, 24 and 40 (vote data narrowed to 8 bits), 8 of 8 tasks | `make formal` |
-| Planted test bugs | 30, at most two waived | 47 rows: 38 killed, 8 proved equivalent, 1 waived | `make mutants-ci` |
-| Full-design synthesis, slow corner | 320 MHz | 294,808 cells, +171 ps estimated slack after layout, +52.1 ps on ideal clocks | `make synth` |
-| Synthesized netlist from X through reset, and top-level tests on it | every control output known after reset, one top-level test passes | 60 of 60 checks, every control output known from the first cycle after reset; `regs_reset`, `regs_access` and `flow_first_cycle` pass on the netlist of the current RTL | `make gate` |
-| Line and branch coverage | 90% | 98.3% of lines and 97.1% of branches over the unit tests and the top-level tests chosen for counting, 40 of 40 cover points hit | `make coverage` |
-| Layout unit by unit, WC and BC corners, and equivalence of each routed netlist | no violation, no negative slack, equal to the RTL | all eleven unit tops routed with no DRC, slew or capacitance violation and positive setup and hold at both corners (worst setup +249.1 ps WC in the voter, worst hold +5.1 ps BC in the front end), each proved equal to the current RTL from reset. The per-unit table and the RTL of each run are in `syn/README.rst` | `make pnr-unit UNIT=<unit>` |
+| Planted test bugs | 30, at most two waived | 46 rows: 37 killed, 8 proved equivalent, 1 waived; no rows drawn yet on the combiner or the lines that combining changed | `make mutants-ci` |
+| Full-design synthesis, slow corner | 320 MHz | with repeat combining: 334,864 cells, +97 ps estimated slack after layout, +10.1 ps on ideal clocks (release 1.0 RTL: 294,808 cells, +171 ps and +52.1 ps) | `make synth` |
+| Synthesized netlist from X through reset, and top-level tests on it | every control output known after reset, one top-level test passes | 60 of 60 checks, every control output known from the first cycle after reset; `regs_reset`, `regs_access` and `flow_first_cycle` pass on the netlist of the release 1.0 RTL (not run with combining) | `make gate` |
+| Line and branch coverage | 90% | 98.4% of lines and 97.4% of branches over the unit tests and the top-level tests chosen for counting, 58 of 58 cover points hit (47 of the test plan and 11 of the formal harnesses) | `make coverage` |
+| Layout unit by unit, WC and BC corners, and equivalence of each routed netlist | no violation, no negative slack, equal to the RTL | all eleven unit tops routed with no DRC, slew or capacitance violation and positive setup and hold at both corners (worst setup +249.1 ps WC in the voter, worst hold +5.1 ps BC in the front end), each proved equal to the release 1.0 RTL from reset. The combiner and the units that combining changed (framer, voter, monitor, host, self-test injector) have not been laid out again. The per-unit table and the RTL of each run are in `syn/README.rst` | `make pnr-unit UNIT=<unit>` |
 
 The layout runs unit by unit from one configuration and one constraint file, because the full
 design has about 295,000 cells (`syn/README.rst`). The equivalence proofs treat an unknown value
