@@ -1910,8 +1910,31 @@ Model figures
 
 The double-precision model of the combiner (``make combine-model``) runs the front end, loops and
 symbol timing in floating point on the same stimulus as the testbench and combines the repeats
-by the rules above. Its figures, which set the reset values of ``distance`` and ``step_thresh``,
-are listed in the design notes of the combiner.
+by the rules above. Its figures set the reset values of ``distance`` and ``step_thresh``, and
+the design notes of the combiner give them in full.
+
+.. list-table:: Model figures at 6.2 dB per repeat, ±5 kHz (``make combine-model``)
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Figure
+     - Model
+   * - Pb of the combined bits of two repeats
+     - 7.9·10⁻⁵ over 709,280 bits (2.8·10⁻⁴ is reached at 5.52 dB per repeat)
+   * - Reception at depth 4, six telegrams, 100 passages
+     - 100 accepted, 8 on single copies alone
+   * - Content distance of an unchanged telegram
+     - mean about 5 bits, none above 20, probability above 32 of 2.9·10⁻⁸ per repeat
+   * - Content distance of a changed telegram of random content
+     - 307 or more
+   * - False polarity steps at ``step_thresh`` 9 to 16
+     - none over 709,280 added bits
+   * - Declaration of a 180° step at ``step_thresh`` 12
+     - all 45 declared, a median of 11 and at most 12 bits after the step
+
+The reset value 32 of ``distance`` keeps false content trips below 10⁻⁶ per repeat down to
+5.7 dB per repeat, while a changed telegram trips at once. The reset value 12 of ``step_thresh``
+declares a step within 12 bits and keeps false steps below 10⁻⁶ per repeat down to about 1 dB.
 
 Voter
 -----
