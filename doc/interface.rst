@@ -1934,7 +1934,7 @@ the design notes of the combiner give them in full.
 
 The reset value 32 of ``distance`` keeps false content trips below 10⁻⁶ per repeat down to
 5.7 dB per repeat, while a changed telegram trips at once. The reset value 12 of ``step_thresh``
-declares a step within 12 bits and keeps false steps below 10⁻⁶ per repeat down to about 1 dB.
+declares a step within 12 bits and keeps false steps below 10⁻⁶ per repeat down to about 1.5 dB.
 
 Voter
 -----
