@@ -8,10 +8,10 @@
 #include <map>
 #include <optional>
 #include <random>
-#include <stdexcept>
 #include <string>
 #include <vector>
 
+#include "../combiner/comb_bench.h"
 #include "Vtb_comb_chain_top.h"
 #include "tb_check.h"
 #include "tlm/qf_tlm_framer.h"
@@ -19,6 +19,11 @@
 #include "verilated.h"
 
 namespace tlm = qf::tlm;
+using qf::comb::depth_config;
+using qf::comb::Flags;
+using qf::comb::repeat_start;
+using qf::comb::soft_source;
+using qf::comb::ull;
 
 namespace {
 
@@ -26,15 +31,7 @@ constexpr int kWatchLog2 = 5;
 constexpr uint64_t kCycleLimit = 600000000;
 constexpr int kQuietCycles = 12;  // the framer's state settles 9 cycles after a bit
 
-unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
-
 unsigned saturated(uint64_t count) { return unsigned(std::min<uint64_t>(count, 0xFFFF)); }
-
-struct Flags {
-  bool carrier_lock = true;
-  bool timing_lock = true;
-  bool open = true;
-};
 
 // A stream of soft bits with actions that run before chosen bits
 struct Stream {
@@ -70,20 +67,10 @@ struct SeenCtl {
   bool content = false;
 };
 
-class Chain {
+class Chain : public qf::comb::CombBench<Vtb_comb_chain_top> {
  public:
-  Chain(int argc, char** argv, const std::string& name)
-      : checker_(name.c_str()), rng_(qf::plusarg(argc, argv, "seed", 1)) {
-    context_.commandArgs(argc, argv);
-    dut_ = new Vtb_comb_chain_top(&context_);
-  }
-  ~Chain() {
-    dut_->final();
-    delete dut_;
-  }
+  using CombBench::CombBench;
 
-  qf::Checker& checker() { return checker_; }
-  std::mt19937_64& rng() { return rng_; }
   const tlm::Framer& model() const { return model_; }
   const std::vector<tlm::FrameDone>& log() const { return log_; }
 
@@ -137,13 +124,7 @@ class Chain {
     }
     dut_->hold_i = hold_;
 
-    dut_->bit_valid_i = 1;
-    dut_->bit_level_i = static_cast<uint16_t>(level);
-    dut_->bit_stamp_i = stamp_;
-    dut_->bit_locked_i = flags.timing_lock;
-    dut_->carrier_lock_i = flags.carrier_lock;
-    dut_->timing_lock_i = flags.timing_lock;
-    dut_->open_i = flags.open;
+    drive_bit(level, flags, stamp_);
 
     tlm::SoftBit in;
     in.level = level;
@@ -168,10 +149,7 @@ class Chain {
     stamp_ += 640 + rng_() % 3;
     ++bits_;
     tick();
-    dut_->bit_valid_i = 0;
-    dut_->carrier_lock_i = 1;
-    dut_->timing_lock_i = 1;
-    dut_->open_i = 1;
+    end_bit();
   }
 
   // The next bit comes this many cycles after the last one, so the gap rule may fire
@@ -232,11 +210,8 @@ class Chain {
                 dut_->combined_count_o == want.combined_count && dut_->step_count_o == want.step_count &&
                 dut_->correct_count_o == want.correct_count && dut_->comb_depth_o == comb.depth() &&
                 bool(dut_->comb_voided_o) == comb.voided();
-    std::array<unsigned, tlm::kCombCauses> restarts{};
-    for (int k = 0; k < tlm::kCombCauses; ++k) {
-      restarts[k] = (dut_->restart_count_o[k / 2] >> (16 * (k % 2))) & 0xFFFFu;
-      same = same && restarts[k] == want.restart_count[k];
-    }
+    const std::array<unsigned, tlm::kCombCauses> restarts = restart_counts();
+    for (int k = 0; k < tlm::kCombCauses; ++k) same = same && restarts[k] == want.restart_count[k];
     checker_.check(same,
                    "cycle %llu %s: combiner depth %u/%d flip %u/%d combined %u/%u steps %u/%u corrections %u/%u "
                    "restarts %u,%u,%u,%u,%u,%u,%u,%u/%u,%u,%u,%u,%u,%u,%u,%u voided %u/%d",
@@ -299,25 +274,13 @@ class Chain {
     }
   }
 
-  void drive_config() {
-    dut_->cfg_depth_i = config_.depth & 0xF;
-    dut_->cfg_distance_i = config_.distance & 0xFF;
-    dut_->cfg_step_thresh_i = config_.step_thresh & 0x1F;
-  }
-
   void drive_inputs_idle() {
     drive_config();
     dut_->watch_log2_i = kWatchLog2;
     dut_->framer_restart_i = 0;
     dut_->loop_restart_i = 0;
     dut_->apply_i = 0;
-    dut_->carrier_lock_i = 1;
-    dut_->timing_lock_i = 1;
-    dut_->open_i = 1;
-    dut_->bit_valid_i = 0;
-    dut_->bit_level_i = 0;
-    dut_->bit_stamp_i = 0;
-    dut_->bit_locked_i = 1;
+    drive_bit_idle();
     dut_->hold_i = 0;
     dut_->read_enable_i = 0;
     dut_->read_bank_i = 0;
@@ -347,12 +310,7 @@ class Chain {
 
   void tick() {
     drive_reads();
-    dut_->clk_i = 0;
-    dut_->eval();
-    dut_->clk_i = 1;
-    dut_->eval();
-    ++cycle_;
-    if (cycle_ > kCycleLimit) throw std::runtime_error("cycle limit reached");
+    clock(kCycleLimit);
     check_outputs();
   }
 
@@ -464,17 +422,8 @@ class Chain {
     uint64_t expect;
   };
 
-  VerilatedContext context_;
-  Vtb_comb_chain_top* dut_ = nullptr;
-  qf::Checker checker_;
-  std::mt19937_64 rng_;
   tlm::Framer model_;
-  tlm::CombConfig config_;
-  uint64_t cycle_ = 0;
-  uint64_t bits_ = 0;
   uint64_t stamp_ = 5000;
-  std::optional<uint64_t> last_bit_;
-  uint64_t last_event_ = 0;
   uint64_t last_ctl_ = 0;
   uint8_t hold_ = 0;
   uint64_t release_bit_ = 0;
@@ -495,12 +444,6 @@ class Chain {
   uint64_t words_compared_ = 0;
   uint64_t ctl_compared_ = 0;
 };
-
-tlm::CombConfig depth_config(int depth, int distance = 32, int step = 12) {
-  return tlm::CombConfig{depth, distance, step};
-}
-
-size_t repeat_start(int r, size_t first = tlm::kPreambleBits) { return first + size_t(r) * tlm::kTelegramBits; }
 
 // Noise, a preamble and repeats of a telegram at one Eb/N0
 Stream passage(const tlm::Telegram& telegram, int repeats, tlm::SoftSource& source, int noise_bits = 0) {
@@ -543,6 +486,14 @@ void report(Chain& chain, const char* what) {
                            s.restart_count[7]);
 }
 
+// Reset to a configuration, run a stream until the chain is at rest, and report it
+void run_stream(Chain& chain, const tlm::CombConfig& config, const Stream& stream, const char* what) {
+  chain.reset(config);
+  chain.run(stream);
+  chain.drain();
+  report(chain, what);
+}
+
 // Clean passages at 12 dB and passages at 6.2 dB, with and without holds
 void test_basic(Chain& chain) {
   qf::Checker& checker = chain.checker();
@@ -550,13 +501,8 @@ void test_basic(Chain& chain) {
   const tlm::Telegram telegram = tlm::make_telegram(0x0301, rng);
 
   checker.progress("12 dB passage at depth 4, no holds");
-  tlm::SoftSource source(223);
-  source.set_amplitude(6000);
-  source.set_ebn0(12.0);
-  chain.reset(depth_config(4));
-  chain.run(passage(telegram, 10, source, 150));
-  chain.drain();
-  report(chain, "12 dB");
+  tlm::SoftSource source = soft_source(223, 6000, 12.0);
+  run_stream(chain, depth_config(4), passage(telegram, 10, source, 150), "12 dB");
   const Tally clean = tally(chain.log());
   checker.check(clean.completions == 10 && clean.valid == 10 && clean.combined == 0 && clean.repeats == 9,
                 "12 dB passage: every single copy valid");
@@ -564,10 +510,7 @@ void test_basic(Chain& chain) {
   checker.progress("6.2 dB passage at depth 4, holds at times");
   source.set_ebn0(6.2);
   chain.set_holds(50, 3000);
-  chain.reset(depth_config(4));
-  chain.run(passage(telegram, 16, source, 200));
-  chain.drain();
-  report(chain, "6.2 dB");
+  run_stream(chain, depth_config(4), passage(telegram, 16, source, 200), "6.2 dB");
   const Tally noisy = tally(chain.log());
   checker.check(noisy.combined >= 6, "6.2 dB passage: %d combined copies delivered", noisy.combined);
 }
@@ -579,14 +522,9 @@ void test_noise(Chain& chain) {
   for (int depth : {2, 8, 5, 1}) {
     const tlm::Telegram telegram = tlm::make_telegram(uint16_t(0x0310 + depth), rng);
     checker.progress("6.2 dB passage at depth %d", depth);
-    tlm::SoftSource source(229 + uint64_t(depth));
-    source.set_amplitude(4000 + 1000 * depth);
-    source.set_ebn0(6.2);
+    tlm::SoftSource source = soft_source(229 + uint64_t(depth), 4000 + 1000 * depth, 6.2);
     chain.set_holds(30, 5000);
-    chain.reset(depth_config(depth));
-    chain.run(passage(telegram, 24, source, 300 + 50 * depth));
-    chain.drain();
-    report(chain, "6.2 dB");
+    run_stream(chain, depth_config(depth), passage(telegram, 24, source, 300 + 50 * depth), "6.2 dB");
     // One repeat in D is written after a depth restart, and about one single copy in seven is valid
     const Tally t = tally(chain.log());
     checker.check(t.combined * 2 * depth >= (depth - 1) * t.completions, "depth %d: %d of %d completions combined",
@@ -605,9 +543,7 @@ void test_carrier(Chain& chain) {
 
   for (double ebn0 : {6.2, 12.0}) {
     checker.progress("carrier steps down 12 dB and back at %.1f dB", ebn0);
-    tlm::SoftSource source(239);
-    source.set_amplitude(8000);
-    source.set_ebn0(ebn0);
+    tlm::SoftSource source = soft_source(239, 8000, ebn0);
     const double sigma = tlm::noise_sigma(8000, ebn0);
     Stream stream;
     stream.add(source.levels(tlm::air_sequence(telegram, 3)));
@@ -620,15 +556,10 @@ void test_carrier(Chain& chain) {
         stream.add({source.next(air[size_t(i)])});
       }
     }
-    chain.reset(depth_config(4));
-    chain.run(stream);
-    chain.drain();
-    report(chain, "carrier step");
+    run_stream(chain, depth_config(4), stream, "carrier step");
 
     checker.progress("180 degree slips at %.1f dB", ebn0);
-    tlm::SoftSource slipping(241);
-    slipping.set_amplitude(7000);
-    slipping.set_ebn0(ebn0);
+    tlm::SoftSource slipping = soft_source(241, 7000, ebn0);
     Stream slips;
     const tlm::Bits air = tlm::air_sequence(telegram, 10);
     std::vector<int16_t> levels;
@@ -637,10 +568,7 @@ void test_carrier(Chain& chain) {
       levels.push_back(slipping.next(air[k]));
     }
     slips.add(levels);
-    chain.reset(depth_config(8));
-    chain.run(slips);
-    chain.drain();
-    report(chain, "slips");
+    run_stream(chain, depth_config(8), slips, "slips");
     const tlm::CombStatus status = chain.model().combiner().status();
     checker.check(status.step_count >= 1, "slips declare steps: %u", status.step_count);
   }
@@ -658,19 +586,14 @@ void test_content(Chain& chain) {
 
   for (double ebn0 : {12.0, 6.2}) {
     checker.progress("content change of one bit and of many at %.1f dB", ebn0);
-    tlm::SoftSource source(257);
-    source.set_amplitude(6000);
-    source.set_ebn0(ebn0);
+    tlm::SoftSource source = soft_source(257, 6000, ebn0);
     // Three repeats first, so that each change meets an accumulation of three or four
     Stream stream = passage(telegram, 3, source, 100);
     const std::vector<const tlm::Telegram*> changes = {&one_bit, &one_bit, &one_bit, &one_bit,
                                                        &other,   &other,   &other,   &other};
     for (const tlm::Telegram* next : changes) stream.add(source.levels(next->air_bits()));
     chain.set_holds(40, 2000);
-    chain.reset(depth_config(4));
-    chain.run(stream);
-    chain.drain();
-    report(chain, "content");
+    run_stream(chain, depth_config(4), stream, "content");
     const tlm::CombStatus status = chain.model().combiner().status();
     // At 6.2 dB the first repeat after a one-bit change can fail its single copy while the combined
     // copy still holds the old telegram within the distance, which is then delivered
@@ -691,9 +614,7 @@ void test_coast(Chain& chain) {
   const tlm::Telegram telegram = tlm::make_telegram(0x0340, rng);
   for (double ebn0 : {6.2, 12.0}) {
     checker.progress("coasted repeats at %.1f dB", ebn0);
-    tlm::SoftSource source(269);
-    source.set_amplitude(6000);
-    source.set_ebn0(ebn0);
+    tlm::SoftSource source = soft_source(269, 6000, ebn0);
     Stream stream = passage(telegram, 12, source, 80);
     const size_t first = 80 + tlm::kPreambleBits;
     for (int r : {4, 7, 8, 9})
@@ -701,10 +622,7 @@ void test_coast(Chain& chain) {
         int16_t& level = stream.levels[repeat_start(r, first) + size_t(b)];
         level = int16_t(-level);
       }
-    chain.reset(depth_config(4));
-    chain.run(stream);
-    chain.drain();
-    report(chain, "coast");
+    run_stream(chain, depth_config(4), stream, "coast");
     const Tally t = tally(chain.log());
     checker.check(t.coasted >= 2, "coasted completions: %d", t.coasted);
     for (const tlm::FrameDone& done : chain.log())
@@ -718,9 +636,7 @@ void test_drops(Chain& chain) {
   qf::Checker& checker = chain.checker();
   std::mt19937_64 rng(271);
   const tlm::Telegram telegram = tlm::make_telegram(0x0350, rng);
-  tlm::SoftSource source(277);
-  source.set_amplitude(6000);
-  source.set_ebn0(6.2);
+  tlm::SoftSource source = soft_source(277, 6000, 6.2);
   Stream stream = passage(telegram, 14, source, 60);
   const size_t first = 60 + tlm::kPreambleBits;
   stream.flags[repeat_start(2, first) + 400].carrier_lock = false;
@@ -732,10 +648,7 @@ void test_drops(Chain& chain) {
 
   checker.progress("lock and passage drops at 6.2 dB, depth 4");
   chain.set_holds(50, 1500);
-  chain.reset(depth_config(4));
-  chain.run(stream);
-  chain.drain();
-  report(chain, "drops");
+  run_stream(chain, depth_config(4), stream, "drops");
   const tlm::CombStatus status = chain.model().combiner().status();
   checker.check(status.restart_count[tlm::kCauseLock] >= 2 && status.restart_count[tlm::kCausePassage] >= 2,
                 "lock restarts %u, passage restarts %u", status.restart_count[tlm::kCauseLock],
@@ -747,9 +660,7 @@ void test_timeout(Chain& chain) {
   qf::Checker& checker = chain.checker();
   std::mt19937_64 rng(281);
   const tlm::Telegram telegram = tlm::make_telegram(0x0360, rng);
-  tlm::SoftSource source(283);
-  source.set_amplitude(6000);
-  source.set_ebn0(6.2);
+  tlm::SoftSource source = soft_source(283, 6000, 6.2);
   Stream stream = passage(telegram, 16, source, 40);
   const size_t first = 40 + tlm::kPreambleBits;
 
@@ -770,10 +681,7 @@ void test_timeout(Chain& chain) {
 
   checker.progress("time-outs, restarts and loads at 6.2 dB");
   chain.set_holds(30, 800);
-  chain.reset(depth_config(4));
-  chain.run(stream);
-  chain.drain();
-  report(chain, "time-outs");
+  run_stream(chain, depth_config(4), stream, "time-outs");
   const tlm::CombStatus status = chain.model().combiner().status();
   checker.check(chain.model().counters().timeout >= 3 && status.restart_count[tlm::kCauseFrame] >= 2 &&
                     status.restart_count[tlm::kCauseLoop] >= 1 && status.restart_count[tlm::kCauseConfig] >= 1,
@@ -794,29 +702,21 @@ void test_distance(Chain& chain) {
   };
 
   checker.progress("valid single copy one bit from the combined copy");
-  tlm::SoftSource source(307);
-  source.set_amplitude(6000);
+  tlm::SoftSource source = soft_source(307, 6000);
   Stream wrong_end = passage(telegram, 6, source, 50);
   const size_t first = 50 + tlm::kPreambleBits;
   for (int r = 0; r < 3; ++r) invert_last(wrong_end, first, r, 6000);
-  chain.reset(depth_config(4));
-  chain.run(wrong_end);
-  chain.drain();
-  report(chain, "distance 1, valid single copy");
+  run_stream(chain, depth_config(4), wrong_end, "distance 1, valid single copy");
   const std::vector<tlm::FrameDone> held = chain.log();
   checker.check(held.size() == 6 && held[3].single_ok && held[3].distance == 1 && held[3].content,
                 "content rule trips at distance 1 with a valid single copy");
 
   for (int limit : {1, 0}) {
     checker.progress("failed single copy one bit from a valid combined copy, distance limit %d", limit);
-    tlm::SoftSource weak_source(311);
-    weak_source.set_amplitude(6000);
+    tlm::SoftSource weak_source = soft_source(311, 6000);
     Stream weak_end = passage(telegram, 5, weak_source, 50);
     invert_last(weak_end, first, 2, 1500);
-    chain.reset(depth_config(4, limit));
-    chain.run(weak_end);
-    chain.drain();
-    report(chain, "distance 1, failed single copy");
+    run_stream(chain, depth_config(4, limit), weak_end, "distance 1, failed single copy");
     const std::vector<tlm::FrameDone> log = chain.log();
     const bool ok = log.size() == 5 && !log[2].single_ok && log[2].merged_ok && log[2].distance == 1 &&
                     log[2].combined == (limit == 1) && log[2].content == (limit == 0);
@@ -833,16 +733,11 @@ void test_phase(Chain& chain) {
     checker.progress("sync-like pattern in the data, entry before it, depth %d", depth);
     tlm::Telegram planted = tlm::make_telegram(uint16_t(0x0380 + depth), rng);
     tlm::plant_bits(planted, 500, tlm::kSyncWord ^ 0x00010000u, tlm::kSyncBits);
-    tlm::SoftSource source(317);
-    source.set_amplitude(6000);
-    source.set_ebn0(12.0);
+    tlm::SoftSource source = soft_source(317, 6000, 12.0);
     const tlm::Bits repeated = tlm::air_sequence(planted, depth + 5, 0);
     Stream stream;
     stream.add(source.levels(tlm::Bits(repeated.begin() + 300, repeated.end())));
-    chain.reset(depth_config(depth));
-    chain.run(stream);
-    chain.drain();
-    report(chain, "false sync");
+    run_stream(chain, depth_config(depth), stream, "false sync");
     std::optional<uint64_t> found;
     for (const tlm::FrameDone& done : chain.log())
       if (done.crc_ok && !found) found = done.index;
@@ -852,17 +747,12 @@ void test_phase(Chain& chain) {
 
   checker.progress("one bit too many in the fourth repeat");
   const tlm::Telegram telegram = tlm::make_telegram(0x0390, rng);
-  tlm::SoftSource source(331);
-  source.set_amplitude(6000);
-  source.set_ebn0(12.0);
+  tlm::SoftSource source = soft_source(331, 6000, 12.0);
   Stream stream = passage(telegram, 10, source, 20);
   const size_t extra = 20 + repeat_start(3) + 500;
   stream.levels.insert(stream.levels.begin() + long(extra), stream.levels[extra]);
   stream.flags.push_back(Flags{});
-  chain.reset(depth_config(4));
-  chain.run(stream);
-  chain.drain();
-  report(chain, "bit slip");
+  run_stream(chain, depth_config(4), stream, "bit slip");
   checker.check(chain.model().combiner().status().restart_count[tlm::kCauseFrame] >= 1,
                 "the new phase restarts the accumulation");
 }

@@ -7,11 +7,11 @@
 #include <functional>
 #include <optional>
 #include <random>
-#include <stdexcept>
 #include <string>
 #include <vector>
 
 #include "Vtb_combiner_top.h"
+#include "comb_bench.h"
 #include "tb_check.h"
 #include "tlm/qf_tlm_combiner.h"
 #include "tlm/qf_tlm_framer.h"
@@ -19,6 +19,11 @@
 #include "verilated.h"
 
 namespace tlm = qf::tlm;
+using qf::comb::depth_config;
+using qf::comb::Flags;
+using qf::comb::repeat_start;
+using qf::comb::soft_source;
+using qf::comb::ull;
 
 namespace {
 
@@ -26,14 +31,6 @@ constexpr int kFinishDelay = tlm::kDoneLatency;
 constexpr int kMinSpacing = 10;
 constexpr int kPulseGap = 8;  // a pulse comes this many cycles after a bit and before the next one
 constexpr uint64_t kCycleLimit = 400000000;
-
-unsigned long long ull(uint64_t value) { return static_cast<unsigned long long>(value); }
-
-struct Flags {
-  bool carrier_lock = true;
-  bool timing_lock = true;
-  bool open = true;
-};
 
 struct Expected {
   uint64_t due = 0;
@@ -63,20 +60,10 @@ struct RepeatResult {
   bool finished = false;
 };
 
-class Bench {
+class Bench : public qf::comb::CombBench<Vtb_combiner_top> {
  public:
-  Bench(int argc, char** argv, const std::string& name)
-      : checker_(name.c_str()), rng_(qf::plusarg(argc, argv, "seed", 1)) {
-    context_.commandArgs(argc, argv);
-    dut_ = new Vtb_combiner_top(&context_);
-  }
-  ~Bench() {
-    dut_->final();
-    delete dut_;
-  }
+  using CombBench::CombBench;
 
-  qf::Checker& checker() { return checker_; }
-  std::mt19937_64& rng() { return rng_; }
   const tlm::Combiner& model() const { return model_; }
   const tlm::CombConfig& config() const { return config_; }
   uint64_t bits_sent() const { return bits_; }
@@ -148,13 +135,7 @@ class Bench {
       idle_tick();
     }
 
-    dut_->bit_valid_i = 1;
-    dut_->bit_level_i = static_cast<uint16_t>(level);
-    dut_->bit_locked_i = flags.timing_lock;
-    dut_->bit_stamp_i = 1000 + 640 * bits_;
-    dut_->carrier_lock_i = flags.carrier_lock;
-    dut_->timing_lock_i = flags.timing_lock;
-    dut_->open_i = flags.open;
+    drive_bit(level, flags, 1000 + 640 * bits_);
     tlm::CombInput in;
     in.level = level;
     in.carrier_lock = flags.carrier_lock;
@@ -166,10 +147,7 @@ class Bench {
     last_event_ = cycle_;
     ++bits_;
     tick();
-    dut_->bit_valid_i = 0;
-    dut_->carrier_lock_i = 1;
-    dut_->timing_lock_i = 1;
-    dut_->open_i = 1;
+    end_bit();
     return out;
   }
 
@@ -181,29 +159,15 @@ class Bench {
   void start(bool coasted, bool same_phase) {
     const int delay = 6 + int(rng_() % 4);
     wait_until(std::max(cycle_, *last_bit_ + uint64_t(std::min(delay, spacing_low_ - 1))));
-    dut_->ctl_start_i = 1;
-    dut_->ctl_coasted_i = coasted;
-    dut_->ctl_same_phase_i = same_phase;
     model_.start(coasted, same_phase, cycle_);
-    last_event_ = cycle_;
-    tick();
-    dut_->ctl_start_i = 0;
-    dut_->ctl_coasted_i = 0;
-    dut_->ctl_same_phase_i = 0;
+    ctl_pulse(dut_->ctl_start_i, dut_->ctl_coasted_i, coasted, dut_->ctl_same_phase_i, same_phase);
   }
 
   // ctl_i.finish in the cycle of the framer's completion
   void finish(bool combined, bool content) {
     wait_until(std::max(cycle_, *last_bit_ + kFinishDelay));
-    dut_->ctl_finish_i = 1;
-    dut_->ctl_combined_i = combined;
-    dut_->ctl_content_i = content;
     model_.finish(combined, content, cycle_);
-    last_event_ = cycle_;
-    tick();
-    dut_->ctl_finish_i = 0;
-    dut_->ctl_combined_i = 0;
-    dut_->ctl_content_i = 0;
+    ctl_pulse(dut_->ctl_finish_i, dut_->ctl_combined_i, combined, dut_->ctl_content_i, content);
   }
 
   // The sync word from `first`, the start, the 992 positions and the finish, deciding the copies
@@ -264,11 +228,8 @@ class Bench {
     bool same = dut_->depth_o == want.depth && bool(dut_->flip_o) == want.flip &&
                 dut_->combined_count_o == want.combined_count && dut_->step_count_o == want.step_count &&
                 dut_->correct_count_o == want.correct_count;
-    std::array<unsigned, tlm::kCombCauses> restarts{};
-    for (int k = 0; k < tlm::kCombCauses; ++k) {
-      restarts[k] = (dut_->restart_count_o[k / 2] >> (16 * (k % 2))) & 0xFFFFu;
-      same = same && restarts[k] == want.restart_count[k];
-    }
+    const std::array<unsigned, tlm::kCombCauses> restarts = restart_counts();
+    for (int k = 0; k < tlm::kCombCauses; ++k) same = same && restarts[k] == want.restart_count[k];
     same = same && dut_->comb_depth_o == model_.depth() && bool(dut_->comb_voided_o) == model_.voided();
     if (!checker_.check(same,
                         "cycle %llu %s: depth %u/%d flip %u/%d combined %u/%u steps %u/%u corrections %u/%u "
@@ -289,22 +250,10 @@ class Bench {
   uint64_t compared() const { return compared_; }
 
  private:
-  void drive_config() {
-    dut_->cfg_depth_i = config_.depth & 0xF;
-    dut_->cfg_distance_i = config_.distance & 0xFF;
-    dut_->cfg_step_thresh_i = config_.step_thresh & 0x1F;
-  }
-
   void idle_inputs() {
     dut_->restart_i = 0;
     dut_->apply_i = 0;
-    dut_->carrier_lock_i = 1;
-    dut_->timing_lock_i = 1;
-    dut_->open_i = 1;
-    dut_->bit_valid_i = 0;
-    dut_->bit_locked_i = 1;
-    dut_->bit_level_i = 0;
-    dut_->bit_stamp_i = 0;
+    drive_bit_idle();
     dut_->ctl_start_i = 0;
     dut_->ctl_coasted_i = 0;
     dut_->ctl_same_phase_i = 0;
@@ -318,6 +267,18 @@ class Bench {
   void pulse_slot() {
     const uint64_t at = std::max({cycle_, last_bit_ ? *last_bit_ + kPulseGap : 0, last_event_ + 1});
     wait_until(at);
+  }
+
+  // A strobe on ctl_i with its two fields, for one cycle
+  void ctl_pulse(CData& strobe, CData& first, bool first_value, CData& second, bool second_value) {
+    strobe = 1;
+    first = first_value;
+    second = second_value;
+    last_event_ = cycle_;
+    tick();
+    strobe = 0;
+    first = 0;
+    second = 0;
   }
 
   void step_pulse() {
@@ -339,12 +300,7 @@ class Bench {
   }
 
   void tick() {
-    dut_->clk_i = 0;
-    dut_->eval();
-    dut_->clk_i = 1;
-    dut_->eval();
-    ++cycle_;
-    if (cycle_ > kCycleLimit) throw std::runtime_error("cycle limit reached");
+    clock(kCycleLimit);
     check_outputs();
   }
 
@@ -376,16 +332,7 @@ class Bench {
     }
   }
 
-  VerilatedContext context_;
-  Vtb_combiner_top* dut_ = nullptr;
-  qf::Checker checker_;
-  std::mt19937_64 rng_;
   tlm::Combiner model_;
-  tlm::CombConfig config_;
-  uint64_t cycle_ = 0;
-  uint64_t bits_ = 0;
-  std::optional<uint64_t> last_bit_;
-  uint64_t last_event_ = 0;
   uint64_t last_pulse_ = 0;
   int spacing_low_ = 630;
   int spacing_high_ = 650;
@@ -396,10 +343,6 @@ class Bench {
   uint64_t compared_ = 0;
 };
 
-tlm::CombConfig depth_config(int depth, int distance = 32, int step = 12) {
-  return tlm::CombConfig{depth, distance, step};
-}
-
 // A configuration with every field drawn, depth and step threshold beyond their limits too
 tlm::CombConfig random_config(std::mt19937_64& rng) {
   tlm::CombConfig config;
@@ -408,8 +351,6 @@ tlm::CombConfig random_config(std::mt19937_64& rng) {
   config.step_thresh = int(rng() % 32);
   return config;
 }
-
-size_t repeat_start(int r, size_t preamble = tlm::kPreambleBits) { return preamble + size_t(r) * tlm::kTelegramBits; }
 
 tlm::Bits positions_of(const tlm::Telegram& telegram) {
   const tlm::Bits air = telegram.air_bits();
@@ -425,10 +366,7 @@ int differing(const tlm::Bits& a, const tlm::Bits& b) {
 // Levels of a preamble and repeats of one telegram
 std::vector<int16_t> stream_levels(const tlm::Telegram& telegram, int repeats, uint64_t seed, double amplitude,
                                    double ebn0_db, int preamble = tlm::kPreambleBits) {
-  tlm::SoftSource source(seed);
-  source.set_amplitude(amplitude);
-  if (ebn0_db < 90) source.set_ebn0(ebn0_db);
-  return source.levels(tlm::air_sequence(telegram, repeats, preamble));
+  return soft_source(seed, amplitude, ebn0_db).levels(tlm::air_sequence(telegram, repeats, preamble));
 }
 
 // Clean repeats at 640-cycle spacing: written first repeat, depth restarts, combined finishes, and a
@@ -644,9 +582,7 @@ void test_slip(Bench& bench) {
   };
   for (const Case& c : cases) {
     checker.progress("%s at position %d", c.name, c.position);
-    tlm::SoftSource source(131);
-    source.set_amplitude(7000);
-    if (c.ebn0 < 90) source.set_ebn0(c.ebn0);
+    tlm::SoftSource source = soft_source(131, 7000, c.ebn0);
     const tlm::Bits air = tlm::air_sequence(telegram, repeats);
     std::vector<int16_t> levels;
     for (size_t k = 0; k < air.size(); ++k) {
@@ -676,8 +612,7 @@ void test_slip(Bench& bench) {
   // A disagreeing bit two before the slip ties the splits before it and at the slip, so the second
   // repeat's change point is the earlier one and the third repeat's differs from it
   checker.progress("slip with a tie of change points");
-  tlm::SoftSource source(137);
-  source.set_amplitude(7000);
+  tlm::SoftSource source = soft_source(137, 7000);
   const tlm::Bits air = tlm::air_sequence(telegram, repeats);
   std::vector<int16_t> levels;
   const size_t slip = repeat_start(0) + tlm::kSyncBits + 300;
@@ -750,8 +685,7 @@ void test_scale(Bench& bench) {
 
   for (int polarity : {1, -1}) {
     checker.progress("depth 8 at full scale, reference polarity %+d", polarity);
-    tlm::SoftSource source(139);
-    source.set_amplitude(tlm::kSoftLimit);
+    tlm::SoftSource source = soft_source(139, tlm::kSoftLimit);
     source.set_polarity(polarity);
     std::vector<int16_t> levels = source.levels(tlm::air_sequence(telegram, repeats, preamble));
 
@@ -791,9 +725,7 @@ void test_content(Bench& bench) {
   one_bit.seal();
   const tlm::Telegram other = tlm::make_telegram(0x0128, rng);
 
-  tlm::SoftSource source(151);
-  source.set_amplitude(6000);
-  source.set_ebn0(12.0);
+  tlm::SoftSource source = soft_source(151, 6000, 12.0);
   std::vector<int16_t> levels = source.levels(tlm::air_sequence(telegram, 3));
   const std::vector<const tlm::Telegram*> changes = {&one_bit, &one_bit, &one_bit, &other, &other, &telegram};
   for (const tlm::Telegram* next : changes) {
