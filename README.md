@@ -168,8 +168,9 @@ come from its run on the committed tree, and so do the coverage, formal and plan
 figures of `make ci`. Synthesis, layout and target figures come from separate runs, as noted,
 and are not repeated by `make ci`. Those separate runs, and the target parts, ran on the release
 1.0 RTL and have not run again since repeat combining was added, so they describe release 1.0.
-At the reset configuration (depth 1) the block behaves as release 1.0 did, which every release 1.0
-test shows again in `make test`.
+At the reset configuration (depth 1) the block behaves as release 1.0 did, apart from the
+monitor's overdue and leak timers, which now take a changed limit in the cycle it arrives, and
+every release 1.0 test passes again in `make test`.
 
 | Result | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
