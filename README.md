@@ -154,11 +154,11 @@ of some scenes) and then the target measurements of the specification, and `make
 `make pnr` and `make gate` (see Synthesis and layout in `syn/README.rst`). The tools and their
 versions are listed in `tools/README.rst`.
 
-A clean-clone run of `.ci/run` with an empty HOME passed in 29 minutes (1,753 s) on 8 cores on
+A clean-clone run of `.ci/run` with an empty HOME passed in 30 minutes (1,789 s) on 8 cores on
 this tree, with repeat combining, apart from the documents brought up to date with its figures.
 Release 1.0 passed in 75 minutes (4,509 s) pinned to 2 cores (`taskset -c 6,7`) and in 47 minutes
 (2,832 s) on 6 cores, side by side with other runs. The 2-core time was not measured again. The
-39 tests added with repeat combining and the monitor fixes took 1,796 of the 7,783 seconds that
+39 tests added with repeat combining and the monitor fixes took 1,500 of the 7,213 seconds that
 the tests of `make test` summed in the 8-core run.
 
 ## Measured results
