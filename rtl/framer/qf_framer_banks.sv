@@ -74,10 +74,12 @@ module qf_framer_banks #(
   end
 
   // Lay out the CRC word with the received CRC in its high half
-  assign single_data = last_i ? {single_word_i[CrcBits-1:0], {(WordWidth - CrcBits) {1'b0}}} :
-      single_word_i;
-  assign combined_data = last_i ? {combined_word_i[CrcBits-1:0], {(WordWidth - CrcBits) {1'b0}}} :
-      combined_word_i;
+  function automatic logic [WordWidth-1:0] bank_word(logic [WordWidth-1:0] word, logic last);
+    return last ? {word[CrcBits-1:0], {(WordWidth - CrcBits) {1'b0}}} : word;
+  endfunction
+
+  assign single_data = bank_word(single_word_i, last_i);
+  assign combined_data = bank_word(combined_word_i, last_i);
 
   // Write the single word, then the combined word in the next cycle
   assign word_write = write_i || second_q;
