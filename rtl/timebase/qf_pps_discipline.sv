@@ -35,6 +35,9 @@ module qf_pps_discipline
   localparam int unsigned ValidPulses = 4;
   localparam int unsigned ReseedOutliers = 3;
   localparam int unsigned Stages = 14;
+  // A pulse enters this stage only with the enable set in the stage before it (cycle j + 16 of an
+  // edge sampled in cycle j), and then runs to the end of the pipeline
+  localparam int unsigned TakenStage = 11;
 
   // The clamp is 1000 ppm of one tick per cycle in units of 2^-32 tick
   localparam logic signed [ScaledWidth-1:0] IncrementLimit = ScaledWidth'(4_294_967);
@@ -384,8 +387,10 @@ module qf_pps_discipline
       end
 
       // Ignore the pin when disabled and seed again later
+      // The enable in stage 10 decides a pulse: one that has passed it still updates both the
+      // integral and the increment, so only the stages up to the decision are emptied.
       if (!enable) begin
-        stage_q <= '0;
+        stage_q <= {stage_q[Stages-2:TakenStage], {(TakenStage + 1) {1'b0}}};
         seeded_q <= 1'b0;
         holdover_q <= 1'b0;
         pps_valid_q <= 1'b0;
@@ -461,6 +466,17 @@ module qf_pps_discipline
   ) == clamp_increment(
       $past(integral_q - proportional_q)
   ));
+
+  // A pulse that updates the integral also updates the increment, even if the enable is cleared
+  a_integral_with_increment :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_q[TakenStage] && (accepted_q || zero_phase_q) |->
+      ##2 stage_q[TakenStage+2] && (accepted_q || zero_phase_q));
+
+  // Only the enable set in the decision stage lets a pulse into the completing stages
+  a_taken_when_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_q[TakenStage] |-> $past(stage_q[TakenStage-1] && enable));
 
   // One pulse in the pipeline at a time
   a_one_pulse :
