@@ -77,7 +77,8 @@ Clock, reset and timing of the ports
 
 Every input is sampled on the rising edge of ``clk_i``, and every output changes only after it.
 ``pps_i`` and ``odo_pulse_i`` are synchronized inside the block and may change at any time.
-A pulse on either must stay high and then low for at least three clock cycles each.
+A pulse on either must stay high for at least two cycles and low for at least two cycles between
+edges.
 
 While ``rst_ni`` is low, and for two cycles after it rises, the block is in reset:
 ``pready_o``, ``tvalid_o``, ``irq_o`` and ``dac_en_o`` are low, ``safe_state_o`` is high,
@@ -189,7 +190,9 @@ and is zero beyond.
 The transponder starts its preamble at ``x = -0.5 m``, where the field steps from zero to a quarter of the plateau.
 The contact duration is ``1 m / v``, and the true passage centre is the time at ``x = 0``.
 Eb/N0 figures for passages refer to the plateau ``A_p``.
-Acquisition figures refer to the level held from onset.
+Acquisition figures refer to the level held from onset, and assume no field in the 512 bits before
+onset. A field that arrives sooner can meet a channel still locked to the last one (see Symbol
+timing) and can lose its first copy on that channel.
 
 Timestamps
 ----------
@@ -369,9 +372,9 @@ A window is 4,096 accepted samples, counted from reset. ``stuck_mask``, ``frozen
 sample of a window, and hold the result of the last completed window. A bit counts as changed
 when it took both values in the window.
 
-``ev_fault`` is high for one cycle when a window ends with a stuck bit, ``frozen`` or
-``clip_fault`` that was not set in the previous result, and in the cycle after a dropped
-strobe. When both happen in the same cycle, one pulse is given.
+``ev_fault`` is high for one cycle, in the cycle in which the window results change, when a
+window ends with a stuck bit, ``frozen`` or ``clip_fault`` that was not set in the previous result,
+and in the cycle after a dropped strobe. When both happen in the same cycle, one pulse is given.
 
 Reset
 ~~~~~
@@ -2176,7 +2179,9 @@ Timing
 
 With ``rec_ready_i`` high a vote takes about 75 cycles from its start to the
 last record word (73 in the unit test), and it always ends within 4,500
-cycles, not counting cycles in which a record word waits for ready. While a
+cycles, not counting cycles in which a record word waits for ready. A rejected
+group's ``ev_reject`` is high in cycle s + 29, where s is the first cycle of its
+vote. While a
 record waits, the voter keeps its holds and starts no other vote.
 
 Status
@@ -2484,8 +2489,7 @@ LatPps and LatOdometer
 Let cycle j be the cycle at whose closing clock edge the pin is first sampled high after being
 sampled low. The edge's stamp is ``time_o`` in cycle j + 3 minus ``LatPps`` (3) for the 1PPS, or
 minus ``LatOdometer`` (3) for the odometer. ``odo_o.count`` (edges since reset) and ``odo_o.stamp``
-change together in cycle j + 6. Each pin must stay high for at least two cycles and low for at
-least two cycles between edges.
+change together in cycle j + 6.
 
 1PPS rules
 ~~~~~~~~~~
@@ -2500,16 +2504,19 @@ last accepted pulse.
   not used.
 - Outliers form a chain while each lies within N ± W of the previous outlier. The third outlier
   of a chain (still counted as an outlier) re-seeds the phase reference at itself and adds 1 to
-  ``reseed_count``.
-- A pulse within 14 cycles of the previous one (after compensation) is an outlier.
+  ``reseed_count``. A good pulse ends the chain.
+- A pulse within 14 cycles of the last pulse not rejected by this rule is an outlier that joins
+  no chain.
 - The phase error e is the sum of I - N over good pulses (I - 2N for a missing pulse) since the
   last seed, saturated at ±(2^31 - 1). With L the bit length of N and s = min(32 - L, 20), the
   loop sets integral = clamp(integral - ((e·2^s) >>> ki_shift)) and
   d = clamp(integral - ((e·2^s) >>> kp_shift)), both clamps at ±4,294,967. It runs for each good
   pulse, and with e = 0 for each seed and re-seed. The time is never stepped.
 - A good pulse whose edge is sampled in cycle j updates the integral only if ``pps_enable`` is
-  still set in cycle j + 16. Clearing it earlier drops the pulse. While ``pps_enable`` is clear,
-  d holds, and the seed after it is set again makes d equal to the integral.
+  still set in cycle j + 16. Clearing it earlier drops the pulse. A good pulse changes d in cycle
+  j + 20, and ``time_o`` grows by the new step from cycle j + 23. A pulse taken in cycle j + 16
+  still changes d when ``pps_enable`` is cleared after that cycle. Otherwise d holds while
+  ``pps_enable`` is clear, and the seed after it is set again makes d equal to the integral.
 - ``holdover`` is set, with ``ev_pps_fault``, when no pulse has been accepted (good, seeding or
   re-seeding) for N + floor(N/2) cycles. It rises in cycle j + 14 + N + floor(N/2), where j
   belongs to the last accepted pulse. d then holds. The next good pulse or a re-seed clears it.
@@ -2646,7 +2653,7 @@ The builder overwrites ``seq_num`` in the first word of every record (16 bits st
 Slots and overflow
 ~~~~~~~~~~~~~~~~~~
 
-A slot holds one record of up to 32 words. The decision to keep or drop a record is made in the cycle its first word is accepted. If all eight slots then hold complete records that the stream has not released, the record is dropped. Its words are still accepted and discarded, BUF_STATUS.OVERFLOW and IRQ_STATUS.OVERFLOW are set, and BUF_STATUS.LOST rises. A record is complete, and counts as a held slot, from the second cycle after the cycle its last word was accepted. A slot is released at the edge that ends the cycle of its TLAST handshake, so it is free from the next cycle. A slot released by a TLAST handshake in the same cycle as a record's first word is not yet free for that record. IRQ_STATUS.RECORD is set when a record is completed.
+A slot holds one record of up to 32 words. The decision to keep or drop a record is made in the cycle its first word is accepted. If all eight slots then hold complete records that the stream has not released, the record is dropped. Its words are still accepted and discarded, BUF_STATUS.OVERFLOW and IRQ_STATUS.OVERFLOW read 1 and BUF_STATUS.LOST has risen from the second cycle after the cycle of its first word. A record is complete, and counts as a held slot, from the second cycle after the cycle its last word was accepted. A slot is released at the edge that ends the cycle of its TLAST handshake, so it is free from the next cycle. A slot released by a TLAST handshake in the same cycle as a record's first word is not yet free for that record. IRQ_STATUS.RECORD is set when a record is completed.
 
 A slot becomes visible to the egress only when its record is complete. A slot is written only while it is invisible and is reused only after its TLAST handshake, so a read and a write never address one RAM row in the same cycle. Words of a record beyond the 32nd are discarded and an assertion reports the overrun. No source produces such a record (telegram records have 25 words and passage records 8).
 
@@ -2736,7 +2743,8 @@ IRQ_STATUS holds one latched bit per cause. A bit is set at the clock edge that 
      - Event
    * - 0
      - RECORD
-     - A record was completed in the record buffer
+     - A record was completed in the record buffer, two cycles before its first word is offered on
+       an idle stream
    * - 1
      - OVERFLOW
      - A record was dropped because all eight slots were full
@@ -4498,6 +4506,10 @@ When the abort is caused by a real telegram alone (no channel reached ``inj.abor
 the loops described below, because the channels already hold that transponder and its next sync
 word follows at once, so a restart would lose the next telegram on every channel.
 
+A real transponder that stays below ``pass.entry_thresh`` and brings no accepted telegram does not
+abort a self-test. While the injector sends it is not received, and the self-test can fail on
+every channel.
+
 After any other abort, and after ``ev_done``, every framer returns to ``FrameHunt`` in the next
 cycle, exactly as at its time-out, so a capture in progress is dropped and counted in its
 ``timeout_count``. Without this, a framer that confirmed the test telegram's phase would
@@ -5116,8 +5128,8 @@ telegram, so its counts below their limits stay until its fault bit is cleared.
 
 While ``leak_telegrams`` is 0 the counts leak on time instead, and every ``leak_period`` bit
 periods is a leak cycle of every channel. Counting cycles n = 0, 1, 2, ...
-from the first cycle in which ``rst_ni`` is high, a bit tick falls in every cycle with
-n mod 640 = 639. A leak counter adds 1 at each bit tick, and at the tick where it reaches
+from the first cycle after reset, a bit tick falls in every cycle with
+n mod 640 = 639. A leak counter adds 1 at each bit tick, and at the tick where it reaches or passes
 ``leak_period`` it returns to 0 and that cycle is a leak cycle. With a constant ``leak_period``
 of P, the leak cycles are n = 640·P·k - 1 for k = 1, 2, 3, ... A ``leak_period`` of 0 holds the
 leak counter at 0.
@@ -5219,7 +5231,7 @@ masked channel that stays enabled therefore cannot hold back the timer while two
 channels pass (design review SR-10), and a self-test that fewer than two healthy channels pass
 never restarts it. Note that the injector's ``pass_count`` counts by its own rule, over every
 enabled channel. Let V be ``overdue_time``. This timer is stated in update cycles, and cycle 0 (the first
-cycle in which ``rst_ni`` is high) is its first restart. It also restarts in the update cycle of
+cycle after reset) is its first restart. It also restarts in the update cycle of
 every passed self-test (one cycle after its ``ev_done``) and in every cycle in which it expires.
 It expires in the first cycle u after the last restart r for which u - r is a multiple of 640 and
 at least 640·V, provided that no passed self-test has its update cycle in r + 1 to u. FaultOverdue
