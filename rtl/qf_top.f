@@ -10,4 +10,5 @@
 -f rtl/host/host.f
 -f rtl/selftest/selftest.f
 -f rtl/monitor/monitor.f
+-f rtl/top/top.f
 rtl/top/qf_top.sv

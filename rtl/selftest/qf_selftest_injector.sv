@@ -24,6 +24,8 @@ module qf_selftest_injector
     output logic                            active_o,
     output logic                            dac_en_o,
     output logic          [   DacUnits-1:0] dac_unit_o,
+    output logic                            framer_restart_o,
+    output logic                            loop_restart_o,
     output status_t                         status_o
 );
 
@@ -402,6 +404,16 @@ module qf_selftest_injector
 
   // Drive the outputs
   assign active_o = active;
+
+  // Restart every framer when a self-test ends, so that a real transponder is framed afresh
+  // An abort by an accepted real telegram restarts nothing, because the channels already hold that
+  // transponder and its next sync follows at once.
+  assign framer_restart_o = ev_done_q || (ev_abort_q && !ev_abort_telegram_q);
+
+  // Restart the carrier and timing loops while a self-test builds its telegram and when it ends
+  // A loop still locked to the last field, or falsely to noise, would meet the next preamble with
+  // its tracking gains and could miss the sync.
+  assign loop_restart_o = framer_restart_o || state_q == InjPrepare;
 
   always_comb begin
     status_o = '0;

@@ -48,17 +48,11 @@ module qf_top
   qf_bit_t [NumChannels-1:0] st_bit;
   qf_frame_done_t [NumChannels-1:0] fr_done_raw;
   qf_frame_done_t [NumChannels-1:0] fr_done;
-  qf_frame_done_t [NumChannels-1:0] sync_payload;
-  logic [NumChannels-1:0] sync_valid;
-  qf_time_t [NumChannels-1:0] sync_stamp;
   qf_bank_read_t [NumChannels-1:0] bank_read;
   logic [NumChannels-1:0][WordWidth-1:0] bank_read_data;
   logic [NumChannels-1:0][NumBanks-1:0] bank_hold;
   qf_pass_event_t [NumChannels-1:0] pass_event_raw;
   qf_pass_event_t [NumChannels-1:0] pass_event;
-  qf_pass_event_t [NumChannels-1:0] pass_payload;
-  logic [NumChannels-1:0] pass_valid;
-  qf_time_t [NumChannels-1:0] pass_stamp;
 
   qf_env_level_t [NumChannels-1:0] env_level;
   qf_expect_read_t expect_read;
@@ -80,11 +74,18 @@ module qf_top
   qf_rec_word_t pass_rec;
   logic pass_rec_ready;
 
-  // Reset release
-  qf_reset_sync u_reset_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
+  logic [NumChannels-1:0][15:0] analog_delay;
+
+  // Reset release and event compensation
+  qf_glue u_glue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .rst_no        (rst_n),
+      .analog_delay_i(analog_delay),
+      .done_i        (fr_done_raw),
+      .done_o        (fr_done),
+      .event_i       (pass_event_raw),
+      .event_o       (pass_event)
   );
 
   // Time base, 1PPS discipline and odometer
@@ -168,27 +169,7 @@ module qf_top
         .status_o    (status.fr[c])
     );
 
-    // Refer the sync stamp to the antenna plane
-    qf_event_comp #(
-        .payload_t  (qf_frame_done_t),
-        .PathLatency(LatBoundary)
-    ) u_sync_comp (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_n),
-        .analog_delay_i(cfg.chan[c].analog_delay),
-        .req_valid_i   (fr_done_raw[c].valid),
-        .req_stamp_i   (fr_done_raw[c].stamp),
-        .req_payload_i (fr_done_raw[c]),
-        .rsp_valid_o   (sync_valid[c]),
-        .rsp_stamp_o   (sync_stamp[c]),
-        .rsp_payload_o (sync_payload[c])
-    );
-
-    always_comb begin
-      fr_done[c] = sync_payload[c];
-      fr_done[c].valid = sync_valid[c];
-      fr_done[c].stamp = sync_stamp[c];
-    end
+    assign analog_delay[c] = cfg.chan[c].analog_delay;
 
     qf_passage_chan u_passage_chan (
         .clk_i     (clk_i),
@@ -201,27 +182,6 @@ module qf_top
         .level_o   (env_level[c]),
         .event_o   (pass_event_raw[c])
     );
-
-    qf_event_comp #(
-        .payload_t  (qf_pass_event_t),
-        .PathLatency(LatEnvelope)
-    ) u_passage_comp (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_n),
-        .analog_delay_i(cfg.chan[c].analog_delay),
-        .req_valid_i   (pass_event_raw[c].valid),
-        .req_stamp_i   (pass_event_raw[c].stamp),
-        .req_payload_i (pass_event_raw[c]),
-        .rsp_valid_o   (pass_valid[c]),
-        .rsp_stamp_o   (pass_stamp[c]),
-        .rsp_payload_o (pass_payload[c])
-    );
-
-    always_comb begin
-      pass_event[c] = pass_payload[c];
-      pass_event[c].valid = pass_valid[c];
-      pass_event[c].stamp = pass_stamp[c];
-    end
   end
 
   // Telegram vote and record
@@ -293,32 +253,23 @@ module qf_top
       .ev_drop_o        (record_drop)
   );
 
-  // Restart every framer when a self-test ends, so that a real transponder is framed afresh
-  // An abort by an accepted real telegram restarts nothing, because the channels already hold that
-  // transponder and its next sync follows at once.
-  assign framer_restart = status.inj.ev_done
-      || (status.inj.ev_abort && !status.inj.ev_abort_telegram);
-
-  // Restart the carrier and timing loops while a self-test builds its telegram and when it ends
-  // A loop still locked to the last field, or falsely to noise, would meet the next preamble with
-  // its tracking gains and could miss the sync.
-  assign loop_restart = framer_restart || status.inj.state == InjPrepare;
-
   // Self-test injector
   qf_selftest_injector u_injector (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .cfg_i        (cfg.inj),
-      .chan_enable_i(cfg.chan_enable),
-      .request_i    (host_ctrl.selftest_request),
-      .level_i      (env_level),
-      .expect_read_i(expect_read),
-      .expect_data_o(expect_data),
-      .result_i     (vote_result),
-      .active_o     (selftest_active),
-      .dac_en_o     (dac_en_o),
-      .dac_unit_o   (dac_unit_o),
-      .status_o     (status.inj)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg.inj),
+      .chan_enable_i   (cfg.chan_enable),
+      .request_i       (host_ctrl.selftest_request),
+      .level_i         (env_level),
+      .expect_read_i   (expect_read),
+      .expect_data_o   (expect_data),
+      .result_i        (vote_result),
+      .active_o        (selftest_active),
+      .dac_en_o        (dac_en_o),
+      .dac_unit_o      (dac_unit_o),
+      .framer_restart_o(framer_restart),
+      .loop_restart_o  (loop_restart),
+      .status_o        (status.inj)
   );
 
   // Safety monitor

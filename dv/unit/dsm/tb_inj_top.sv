@@ -64,19 +64,21 @@ module tb_inj_top
   end
 
   qf_selftest_injector u_injector (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (cfg),
-      .chan_enable_i(chan_enable_i),
-      .request_i    (request_i),
-      .level_i      (level),
-      .expect_read_i(expect_read),
-      .expect_data_o(expect_data),
-      .result_i     (result),
-      .active_o     (active_o),
-      .dac_en_o     (dac_en_o),
-      .dac_unit_o   (dac_unit_o),
-      .status_o     (status)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg),
+      .chan_enable_i   (chan_enable_i),
+      .request_i       (request_i),
+      .level_i         (level),
+      .expect_read_i   (expect_read),
+      .expect_data_o   (expect_data),
+      .result_i        (result),
+      .active_o        (active_o),
+      .dac_en_o        (dac_en_o),
+      .dac_unit_o      (dac_unit_o),
+      .framer_restart_o(),
+      .loop_restart_o  (),
+      .status_o        (status)
   );
 
   assign state_o = status.state;

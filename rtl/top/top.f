@@ -1,0 +1,1 @@
+rtl/top/qf_glue.sv
