@@ -24,3 +24,10 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
+
+# Widen the host's die for its pins
+# Its status input and configuration output hold about 2,950 pins, and with the rest they need more
+# than the edge of a die at 40 % utilisation takes.
+ifeq ($(DESIGN_NAME),qf_host_if)
+export CORE_UTILIZATION = 36
+endif
