@@ -4,7 +4,7 @@ LAYPNR ?= $(shell command -v laypnr)
 EQCHECK ?= eqcheck
 PNR_DIR = $(abspath $(BUILD)/pnr)
 PNR_CONFIG := $(abspath syn/config.mk)
-PNR_UNITS := host timebase frontend carrier timing framer voter passage qf_passage_fusion selftest monitor
+PNR_UNITS := host timebase frontend carrier timing combiner framer voter passage qf_passage_fusion selftest monitor glue
 
 # Run the flow on the netlist of synth-unit
 # The check runs under the same settings, so it reads the corners and results of the layout.
