@@ -4343,6 +4343,14 @@ Ports
      - out
      - ``logic [14:0]``
      - Unit-element controls, all zero while ``dac_en_o`` is low
+   * - ``framer_restart_o``
+     - out
+     - ``logic``
+     - Restart of every framer (see Abort)
+   * - ``loop_restart_o``
+     - out
+     - ``logic``
+     - ``restart_i`` of every carrier recovery, symbol timing and combiner (see Abort)
    * - ``status_o``
      - out
      - ``status_t`` (``qf_inj_status_t``)
@@ -4510,16 +4518,17 @@ A real transponder that stays below ``pass.entry_thresh`` and brings no accepted
 abort a self-test. While the injector sends it is not received, and the self-test can fail on
 every channel.
 
-After any other abort, and after ``ev_done``, every framer returns to ``FrameHunt`` in the next
-cycle, exactly as at its time-out, so a capture in progress is dropped and counted in its
+After any other abort, and after ``ev_done``, ``framer_restart_o`` is high for one cycle, with
+the event, and every framer returns to ``FrameHunt`` in the next cycle, exactly as at its time-out, so a capture in progress is dropped and counted in its
 ``timeout_count``. Without this, a framer that confirmed the test telegram's phase would
 capture the next real telegrams at that phase, fail their CRC twice and only then hunt, which
 loses the first two telegrams of a transponder that caused the abort.
 
 The carrier recovery and the symbol timing of every channel restart in the same way, through
 their ``restart_i`` inputs (see the Restart subsection of Carrier recovery and the status rules of
-Symbol timing). ``restart_i`` is high in the cycle in which ``ev_done`` pulses, in the cycle in
-which ``ev_abort`` pulses without ``ev_abort_telegram``, and in every cycle in ``InjPrepare``. Each self-test preamble and the first real field after a
+Symbol timing). ``restart_i`` is ``loop_restart_o``, which is high in the cycle in which ``ev_done`` pulses, in
+the cycle in which ``ev_abort`` pulses without ``ev_abort_telegram``, and in every cycle in
+``InjPrepare``. Each self-test preamble and the first real field after a
 self-test are therefore acquired from the acquisition state, with empty frequency integrators. A
 loop that was still locked to the last field, or locked falsely to noise, would otherwise meet
 the next preamble with its tracking gains and narrow crossing window and could miss the sync.
