@@ -5,6 +5,8 @@
 #include <algorithm>
 #include <cstdint>
 #include <optional>
+#include <utility>
+#include <vector>
 
 namespace qf::tlm {
 
@@ -13,6 +15,7 @@ constexpr int64_t kIncrementLimit = 4294967;  // 1000 ppm of a tick in 2^-32 uni
 constexpr int kPpsCaptureDelay = 3;           // LatPps
 constexpr int kHoldoverDelay = 14;
 constexpr uint64_t kMinPulseSpacing = 14;
+constexpr uint64_t kPpsDecisionDelay = 16;  // a good edge sampled in cycle j needs pps_enable set in j + 16
 
 struct PpsRules {
   uint64_t second = kNominalSecond;
@@ -29,7 +32,7 @@ struct PpsRules {
   }
 };
 
-enum class PpsVerdict { Seed, Good, Missing, Outlier, Reseed };
+enum class PpsVerdict { Seed, Good, Missing, Outlier, Reseed, Ignored, Dropped };
 
 struct PpsStatus {
   bool holdover = false;
@@ -45,7 +48,21 @@ class PpsSupervisor {
  public:
   explicit PpsSupervisor(PpsRules rules = {}) : rules_(rules) {}
 
+  // Schedule the active pps_enable from a cycle on, in cycle order and ahead of the edges it
+  // decides, because a good edge looks 16 cycles ahead
+  void set_enable(uint64_t cycle, bool enable) { enable_changes_.push_back({cycle, enable}); }
+
+  bool enabled(uint64_t cycle) const {
+    bool enable = true;
+    for (const auto& change : enable_changes_)
+      if (change.first <= cycle) enable = change.second;
+    return enable;
+  }
+
   PpsVerdict edge(uint64_t stamp, uint64_t cycle) {
+    advance(cycle);
+    if (!enabled(cycle)) return PpsVerdict::Ignored;
+
     const int64_t window = int64_t(rules_.window());
     const int64_t second = int64_t(rules_.second);
     const bool crowded = last_edge_ && stamp - *last_edge_ < kMinPulseSpacing;
@@ -79,8 +96,25 @@ class PpsSupervisor {
     return PpsVerdict::Outlier;
   }
 
-  // Holdover after one and a half seconds without an accepted pulse
+  // Follow the enable changes up to a cycle, then the holdover timer
   void advance(uint64_t cycle) {
+    for (; next_change_ < enable_changes_.size() && enable_changes_[next_change_].first <= cycle; ++next_change_) {
+      const auto& change = enable_changes_[next_change_];
+      check_holdover(change.first);
+      if (!change.second) disable();
+    }
+    check_holdover(cycle);
+  }
+
+  const PpsStatus& status() const { return status_; }
+  int64_t increment() const { return status_.increment; }
+  int64_t integral() const { return integral_; }
+
+ private:
+  static int64_t clamp(int64_t value) { return std::clamp<int64_t>(value, -kIncrementLimit, kIncrementLimit); }
+
+  // Holdover after one and a half seconds without an accepted pulse
+  void check_holdover(uint64_t cycle) {
     if (accepted_cycle_ && cycle >= *accepted_cycle_ + kHoldoverDelay + rules_.second + rules_.second / 2 &&
         !status_.holdover) {
       status_.holdover = true;
@@ -89,11 +123,18 @@ class PpsSupervisor {
     }
   }
 
-  const PpsStatus& status() const { return status_; }
-  int64_t increment() const { return status_.increment; }
-
- private:
-  static int64_t clamp(int64_t value) { return std::clamp<int64_t>(value, -kIncrementLimit, kIncrementLimit); }
+  // Forget the phase reference while d, the integral and the counters hold. The holdover timer
+  // restarts only at the next accepted pulse, as after reset.
+  void disable() {
+    reference_.reset();
+    last_outlier_.reset();
+    accepted_cycle_.reset();
+    chain_ = 0;
+    run_ = 0;
+    error_ = 0;
+    status_.valid = false;
+    status_.holdover = false;
+  }
 
   void loop(int64_t error) {
     const int64_t scaled = error * (int64_t(1) << rules_.error_shift());
@@ -112,6 +153,7 @@ class PpsSupervisor {
   }
 
   PpsVerdict good(uint64_t stamp, uint64_t cycle, int64_t deviation, bool missing) {
+    if (!enabled(cycle + kPpsDecisionDelay)) return PpsVerdict::Dropped;
     if (missing) ++status_.missing;
     reference_ = stamp;
     accepted_cycle_ = cycle;
@@ -136,6 +178,8 @@ class PpsSupervisor {
   std::optional<uint64_t> last_edge_;
   std::optional<uint64_t> last_outlier_;
   std::optional<uint64_t> accepted_cycle_;
+  std::vector<std::pair<uint64_t, bool>> enable_changes_;
+  size_t next_change_ = 0;
   int chain_ = 0;
   int run_ = 0;
   int64_t error_ = 0;

@@ -18,6 +18,10 @@ flow_pps.jump_ARGS := +part=1
 flow_pps.stop_ARGS := +part=2
 flow_pps.fast_ARGS := +part=3
 
+# pps_enable cleared in every cycle from j + 13 to j + 20 after a good 1PPS edge
+TOP_TESTS += flow_pps.enable_clear
+flow_pps.enable_clear_ARGS := +part=4
+
 TOP_TESTS += regs_spec regs_reset regs_access regs_shadow regs_clamp regs_latch regs_irq
 
 FLOW_RANDOM_PARTS := 0 1 2 3 4 5 6 7

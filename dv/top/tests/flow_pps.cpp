@@ -1,6 +1,7 @@
 // 1PPS supervision at the top level
 
 #include <cmath>
+#include <cstdio>
 #include <vector>
 
 #include "tests/flow_common.h"
@@ -68,9 +69,183 @@ Replay replay(const tlm::PpsRules& rules, const std::vector<uint64_t>& pulses, u
   return state;
 }
 
-// Parts: 0 one missing pulse, 1 a jump of 0.4 s, 2 pulses stop, 3 a source 500 ppm fast
+// pps_enable cleared around the decision cycle of a good pulse
+
+constexpr uint32_t kShortestSecond = 16384;
+constexpr int kClearKp = 3;
+constexpr int kClearKi = 8;
+constexpr int kPulseWidth = 3;
+
+// A good edge sampled in cycle j shows its new d in TB_INCREMENT from cycle j + 20
+constexpr uint64_t kIncrementArrival = 20;
+
+// The loop by hand for e = 7 on N = 16,384 (bit length 15, so s = 17)
+constexpr int64_t kTakenIntegral = -((int64_t(7) << 17) >> kClearKi);
+constexpr int64_t kTakenIncrement = kTakenIntegral - ((int64_t(7) << 17) >> kClearKp);
+static_assert(kTakenIntegral == -3584 && kTakenIncrement == -118272, "loop figures for e = 7");
+
+struct ClearPulses {
+  uint64_t seed = 1000;
+  uint64_t steady = seed + kShortestSecond;
+  uint64_t good = steady + kShortestSecond + 7;
+  uint64_t restart = good + 400;  // seeds again after the enable returns
+};
+
+uint32_t time_control(bool enable) {
+  return (enable ? QF_TB_CTRL_PPS_ENABLE_MASK : 0u) | uint32_t(kClearKp) << QF_TB_CTRL_KP_SHIFT_LSB |
+         uint32_t(kClearKi) << QF_TB_CTRL_KI_SHIFT_LSB;
+}
+
+// Start a write or read with its setup phase in the given cycle
+void step_to(Harness& tb, uint64_t cycle, const char* what) {
+  if (!tb.checker().check(tb.cycle() <= cycle, "%s: setup wanted in cycle %llu, bus busy until %llu", what,
+                          static_cast<unsigned long long>(cycle), static_cast<unsigned long long>(tb.cycle())))
+    return;
+  tb.step(cycle - tb.cycle());
+}
+
+// Write CTRL.APPLY with its access phase in the given cycle. The request is pending in the next
+// cycle and loads at its closing edge, so the active configuration changes two cycles after the access.
+void apply_at(Harness& tb, uint64_t access, const char* what) {
+  step_to(tb, access - 1, what);
+  write_reg(tb, QF_CTRL_OFFSET, QF_CTRL_APPLY_MASK);
+}
+
+struct ClearModel {
+  int64_t held;      // d while the enable is clear
+  int64_t integral;  // d after the next seed
+  bool taken;
+};
+
+// Run the scene's edges through the model with its enable schedule
+ClearModel model_clear(const ClearPulses& pulses, uint64_t clear, uint64_t restore) {
+  tlm::PpsRules rules;
+  rules.second = kShortestSecond;
+  rules.kp_shift = kClearKp;
+  rules.ki_shift = kClearKi;
+  tlm::PpsSupervisor pps(rules);
+  pps.set_enable(clear, false);
+  pps.set_enable(restore, true);
+
+  tlm::TimeCount count;
+  int64_t increment = 0;
+  ClearModel model{};
+  for (uint64_t pulse : {pulses.seed, pulses.steady, pulses.good, pulses.restart}) {
+    count.run_to(pulse + tlm::kPpsCaptureDelay, increment);
+    const tlm::PpsVerdict verdict = pps.edge(count.time() - tlm::kPpsCaptureDelay, pulse);
+    increment = pps.increment();
+    if (pulse == pulses.good) {
+      model.taken = verdict == tlm::PpsVerdict::Good;
+      model.held = pps.increment();
+    }
+  }
+  model.integral = pps.increment();
+  return model;
+}
+
+// One scene: the enable is clear in the active configuration from cycle j + offset, and
+// TB_INCREMENT is first read with its setup phase in cycle j + probe
+void clear_scene(Harness& tb, const ClearPulses& pulses, uint64_t offset, uint64_t probe) {
+  Checker& check = tb.checker();
+  const uint64_t j = pulses.good;
+  const uint64_t clear = j + offset;
+  const uint64_t restore_access = j + 203;
+  const uint64_t restore = restore_access + 2;
+  const ClearModel model = model_clear(pulses, clear, restore);
+  const bool taken = offset > tlm::kPpsDecisionDelay;
+  check.check(model.taken == taken, "clear at j + %llu: model %s the pulse", static_cast<unsigned long long>(offset),
+              model.taken ? "takes" : "drops");
+  check.check(model.held == (taken ? kTakenIncrement : 0) && model.integral == (taken ? kTakenIntegral : 0),
+              "clear at j + %llu: model d %lld and integral %lld against the loop by hand",
+              static_cast<unsigned long long>(offset), static_cast<long long>(model.held),
+              static_cast<long long>(model.integral));
+  char where[64];
+  std::snprintf(where, sizeof where, "clear at j + %llu", static_cast<unsigned long long>(offset));
+
+  // Reset and configure, checking the load cycle of the apply
+  tb.reset();
+  write_reg(tb, QF_TB_NOMINAL_SECOND_OFFSET, kShortestSecond);
+  write_reg(tb, QF_TB_CTRL_OFFSET, time_control(true));
+  const uint64_t first_access = tb.cycle() + 1;
+  apply_at(tb, first_access, where);
+  const uint32_t pending = tb.apb_read(QF_CFG_STATUS_OFFSET);
+  check.check(pending & QF_CFG_STATUS_APPLY_PENDING_MASK, "%s: apply not pending in the cycle after its write", where);
+  const uint32_t loaded = tb.apb_read(QF_CFG_STATUS_OFFSET);
+  check.check((loaded & QF_CFG_STATUS_APPLY_PENDING_MASK) == 0 && (loaded & QF_CFG_STATUS_MATCH_MASK),
+              "%s: configuration not loaded two cycles after the apply (CFG_STATUS 0x%X)", where, loaded);
+
+  // Seed and one good pulse with e = 0
+  step_to(tb, pulses.steady + 100, where);
+  const int32_t steady = static_cast<int32_t>(tb.apb_read(QF_TB_INCREMENT_OFFSET));
+  check.check(steady == 0, "%s: d %d after a pulse with e = 0", where, steady);
+
+  // Clear the enable around the decision cycle of the pulse with e = 7
+  step_to(tb, j - 200, where);
+  write_reg(tb, QF_TB_CTRL_OFFSET, time_control(false));
+  apply_at(tb, clear - 2, where);
+  auto expect_at = [&](uint64_t cycle) -> int64_t {
+    return taken && cycle >= j + kIncrementArrival ? kTakenIncrement : 0;
+  };
+  int32_t disabled_increment = 0;
+  for (uint64_t setup : {j + probe, j + probe + 2, j + 100}) {
+    step_to(tb, setup, where);
+    const int32_t increment = static_cast<int32_t>(tb.apb_read(QF_TB_INCREMENT_OFFSET));
+    disabled_increment = increment;
+    check.check(increment == expect_at(setup), "%s: d %d in cycle j + %llu, expected %lld", where, increment,
+                static_cast<unsigned long long>(setup - j), static_cast<long long>(expect_at(setup)));
+  }
+  const uint32_t disabled = tb.apb_read(QF_TB_STATUS_OFFSET);
+  check.check((disabled & (QF_TB_STATUS_HOLDOVER_MASK | QF_TB_STATUS_PPS_VALID_MASK)) == 0,
+              "%s: TB_STATUS 0x%X while disabled", where, disabled);
+  const uint32_t cleared = tb.apb_read(QF_CFG_STATUS_OFFSET);
+  check.check((cleared & QF_CFG_STATUS_APPLY_PENDING_MASK) == 0 && (cleared & QF_CFG_STATUS_MATCH_MASK),
+              "%s: clearing apply not loaded (CFG_STATUS 0x%X)", where, cleared);
+
+  // Enable again, then seed
+  step_to(tb, restore_access - 3, where);
+  write_reg(tb, QF_TB_CTRL_OFFSET, time_control(true));
+  apply_at(tb, restore_access, where);
+  tb.step();
+  const uint32_t restored = tb.apb_read(QF_CFG_STATUS_OFFSET);
+  check.check((restored & QF_CFG_STATUS_APPLY_PENDING_MASK) == 0 && (restored & QF_CFG_STATUS_MATCH_MASK),
+              "%s: enabling apply not loaded two cycles after its write (CFG_STATUS 0x%X)", where, restored);
+  const int32_t held = static_cast<int32_t>(tb.apb_read(QF_TB_INCREMENT_OFFSET));
+  check.check(held == model.held, "%s: d %d after enabling and before the seed, expected %lld", where, held,
+              static_cast<long long>(model.held));
+  step_to(tb, pulses.restart + 100, where);
+  const int32_t integral = static_cast<int32_t>(tb.apb_read(QF_TB_INCREMENT_OFFSET));
+  const uint32_t counts = tb.apb_read(QF_TB_PPS_COUNT_OFFSET);
+  const uint32_t reseeds = field(tb.apb_read(QF_TB_RESEED_OFFSET), QF_TB_RESEED_COUNT_MASK, QF_TB_RESEED_COUNT_LSB);
+  check.check(integral == model.integral, "%s: d %d after the seed (the integral), expected %lld", where, integral,
+              static_cast<long long>(model.integral));
+  check.check(counts == 0 && reseeds == 0, "%s: TB_PPS_COUNT 0x%X and %u re-seeds, expected none", where, counts,
+              reseeds);
+  check.progress("%s, first read in j + %llu: pulse %s, d %d while disabled, integral %d", where,
+                 static_cast<unsigned long long>(probe), taken ? "taken" : "dropped", disabled_increment, integral);
+}
+
+// Sweep the clear over j + 13 to j + 20, then place a read on the arrival cycle of each taken pulse
+void enable_clear(Harness& tb) {
+  const ClearPulses pulses;
+
+  // Schedule the pulses once. The harness keeps them across reset and counts cycles from each
+  // reset, so every scene sees the same pulses.
+  for (uint64_t pulse : {pulses.seed, pulses.steady, pulses.good, pulses.restart}) tb.pps_at(pulse, kPulseWidth);
+  tb.checker().progress("loop by hand for e = 7: integral %lld, d %lld", static_cast<long long>(kTakenIntegral),
+                        static_cast<long long>(kTakenIncrement));
+
+  for (uint64_t offset = 13; offset <= 20; ++offset) clear_scene(tb, pulses, offset, kIncrementArrival - 1);
+  for (uint64_t offset = 17; offset <= 20; ++offset) clear_scene(tb, pulses, offset, kIncrementArrival);
+}
+
+// Parts: 0 one missing pulse, 1 a jump of 0.4 s, 2 pulses stop, 3 a source 500 ppm fast,
+// 4 pps_enable cleared around the decision cycle
 QF_TEST(flow_pps) {
   const int part = tb.args().part;
+  if (part == 4) {
+    enable_clear(tb);
+    return;
+  }
   tb.reset();
   write_reg(tb, QF_TB_NOMINAL_SECOND_OFFSET, kShortSecond);
   tb.checker().check(apply_config(tb), "nominal second not applied");

@@ -681,6 +681,32 @@ void test_pps(qf::Checker& checker) {
     checker.check(locking.status().valid == (k == 4), "valid %d after good pulse %d", locking.status().valid, k);
   }
 
+  // Clear the enable at the decision cycle of a good edge and one cycle later
+  for (uint64_t offset : {kPpsDecisionDelay, kPpsDecisionDelay + 1}) {
+    PpsSupervisor cut(rules);
+    cut.set_enable(105010 + offset, false);
+    cut.set_enable(110000, true);
+    cut.edge(5000, 5000);
+    const bool taken = offset > kPpsDecisionDelay;
+    checker.check(cut.edge(105010, 105010) == (taken ? PpsVerdict::Good : PpsVerdict::Dropped) &&
+                      cut.increment() == (taken ? -20800 : 0) && cut.integral() == (taken ? -320 : 0),
+                  "enable cleared at j + %llu: d %lld, integral %lld", static_cast<unsigned long long>(offset),
+                  static_cast<long long>(cut.increment()), static_cast<long long>(cut.integral()));
+    checker.check(cut.edge(107000, 107000) == PpsVerdict::Ignored && cut.status().outliers == 0,
+                  "edge ignored while disabled");
+    checker.check(cut.edge(205010, 205010) == PpsVerdict::Seed && cut.increment() == (taken ? -320 : 0),
+                  "first edge after enabling seeds, d = %lld", static_cast<long long>(cut.increment()));
+  }
+
+  // Clearing the enable drops the lock and forgets the reference
+  locking.set_enable(500000, false);
+  locking.set_enable(550000, true);
+  locking.advance(500000);
+  checker.check(!locking.status().valid, "valid %d after the enable is cleared", locking.status().valid);
+  checker.check(locking.edge(501000, 501000) == PpsVerdict::Ignored &&
+                    locking.edge(601000, 601000) == PpsVerdict::Seed,
+                "edge ignored while disabled, and the first after enabling seeds");
+
   // Time holds zero for three cycles after reset
   TimeCount count;
   count.run_to(3, 0);
