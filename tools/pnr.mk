@@ -50,6 +50,11 @@ pnr-unit: synth-unit
 # value in the netlist, as synthesis reads it.
 EQ_X_KINDS := x|z|undriven|full_case|parallel_case
 
+# The glue clears its own flops from its reset synchronizer, a register that the control rule
+# cannot pair under free registers. Its job drops the rule and requires plain controls instead,
+# so every clear must still come from one input or synchronizer through buffers alone.
+EQ_OWN_RESET_TOPS := qf_glue
+
 eqcheck-unit:
 	@echo "== eqcheck: routed $(UNIT_TOP) against its RTL"
 	@test -s $(ROUTED_NETLIST) || { echo "eqcheck: no routed netlist $(ROUTED_NETLIST)"; exit 1; }
@@ -76,7 +81,9 @@ eqcheck-unit:
 	  echo "clock: ['clk_i']"; \
 	  echo "hints: ['in/stages']"; \
 	  echo "report_json: 'report.json'"; \
-	  echo "budget_wall_s: 1800"; } > $(EQ_DIR)/job.yaml
+	  echo "budget_wall_s: 1800"; \
+	  if [ -n "$(filter $(UNIT_TOP),$(EQ_OWN_RESET_TOPS))" ]; then \
+	    echo "control_rule: off"; echo "controls: plain"; fi; } > $(EQ_DIR)/job.yaml
 	@cd $(EQ_DIR) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; status=$$?; \
 	  grep -o "Verdict: .*" $(EQ_DIR)/eqcheck.log | sed 's/^/eqcheck: /'; \
 	  if [ $$status -eq 0 ]; then echo "eqcheck: 1 passed, 0 failed"; \
