@@ -128,6 +128,22 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Time recovery and removal at each corner
+# The checks above include them. They are printed apart, so that the synchronized reset is seen
+# to be timed.
+set async_pins [all_registers -async_pins]
+foreach corner $::env(CORNERS) {
+  foreach {check label} {max recovery min removal} {
+    set ends [find_timing_paths -path_delay $check -to $async_pins -corner $corner -group_path_count 1]
+    if {[llength $ends] == 0} {
+      verdict 0 "$label slack at $corner: no timed path"
+      continue
+    }
+    set slack [get_property [lindex $ends 0] slack]
+    verdict [expr {$slack >= 0}] [format "%s slack at %s: %.1f ps" $label $corner $slack]
+  }
+}
+
 # Check slews and loads at either corner
 set violators [sta::max_slew_violation_count]
 verdict [expr {$violators == 0}] "max slew violations: $violators"
