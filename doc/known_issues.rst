@@ -29,8 +29,10 @@ timing and the framer and changed only comments, sizes and simulation checks els
 parts run again on the current RTL (``top-targets_stamp.0``, ``_stamp_exact.0``,
 ``_stamp_winding.1``, ``_slip.0``, ``_loss.0``, ``_acquisition.0`` and ``_centre.3``) printed
 the same raw sums, digit for digit, as on the earlier RTL. The other parts were not run again.
-Since then repeat combining has been added, and the monitor's overdue and leak timers now take
-their limits as they arrive. No target part has run on that RTL. At the reset configuration
+Since then repeat combining has been added, the monitor's overdue and leak timers take their
+limits as they arrive, a 1PPS pulse is taken whole when ``pps_enable`` is cleared after its
+decision cycle, and the reset synchronizer and the event compensators moved from the top level
+into the glue unit. No target part has run on that RTL. At the reset configuration
 (depth 1) the receive path behaves as before, which every release 1.0 test shows in
 ``make test``, but the figures below are those of the release 1.0 RTL until the parts run again.
 The combining targets have not been measured on the RTL yet.
@@ -114,9 +116,9 @@ Features not built
    * - Feature
      - State
    * - Repeat combining
-     - Built and tested at the unit and top level. Its sign-off (the combining targets, layout of the
-       combiner with its RAM macros, equivalence, planted test bugs, the formal proof of delivery)
-       has not been done.
+     - Built and tested at the unit and top level. The combiner is laid out with its RAM macros and
+       proved equal to its RTL (``make pnr-unit UNIT=combiner``). The rest of its sign-off (the
+       combining targets, planted test bugs, the formal proof of delivery) has not been done.
    * - A 1 Mbit/s uplink mode
      - Not built.
    * - A tele-powering carrier generator with closed-loop amplitude regulation
@@ -210,6 +212,8 @@ Weaknesses
    * - Voter
      - A group with a valid single copy, a combined copy equal to it and a combined copy of other content is in conflict and is decided on single copies, so it is rejected although two copies agree. This is a rejection on the safe side, and the next repeat normally settles it.
    * - Synthesis
-     - With combining added, ``make synth`` gives 334,864 cells and a setup slack of +10.1 ps with ideal clocks (+97 ps by the layout estimate) at the slow corner, against +52.1 ps and +171 ps on the release 1.0 RTL. The clock is met, with less margin. The layout of the combiner and of the changed units has not been run.
-   * - Safety monitor
-     - The leak step now compares the configured period as it arrives, which leaves the monitor alone with +35.1 ps of setup slack against its unit constraints (input delay of 1,250 ps on ``cfg_i``). At the top the configuration comes from a register, and no monitor path is among the 200 worst. The unit's layout has not been run again.
+     - ``make synth`` gives 334,970 cells and +207 ps of setup slack by the layout estimate at the slow corner, while one endpoint misses by 16.9 ps with ideal clocks (bit 32 of ``product_re_q`` in the slip detector of the channel 2 carrier, built as a ripple chain in the flat run). The carrier synthesized alone has +144.1 ps there, and its layout meets setup at WC by 633.8 ps, so the routed unit meets the clock. The flat run is an estimate before layout and not the sign-off.
+   * - Layout
+     - The top level is not laid out. The units are laid out alone, and their budgets chain only if the top-level layout keeps the stated allowances (30 ps of clock skew between the clock ports of two units, 150 ps for a route between units and 500 ps for the reset tree from the glue). No run here checks the top-level clock tree, routes or reset tree against them. This leaves a sign-off step to the integration of the block, so it is neither data corruption nor a hang.
+   * - Layout
+     - The glue clears its own flops from its reset synchronizer, which the equivalence checker's control rule cannot pair under free registers. Its proof therefore drops the control rule and requires plain controls instead, so every clear of the routed glue comes from one input or synchronizer through buffers alone, and glitches on a clear are left to static timing. This limits the proof of one small unit and is not a known fault.

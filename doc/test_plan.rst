@@ -292,7 +292,8 @@ Unit tests
      - Time step and counter against a 96-bit model, 1PPS lock, missing, early, late and jumping
        pulses, re-seed, holdover and odometer stamps, and ``pps_enable`` cleared at every cycle
        from 0 to 20 after a good edge, with the increment after the next seed checked bit for bit
-       against the loop formula
+       against the loop formula. For clears from j + 13 to j + 20 the integral and d are checked
+       together, and d in every cycle up to 39 cycles after the clear.
    * - ``unit-event_comp``
      - Compensated stamp and fixed latency of the compensation stage, across the wrap below zero
    * - ``unit-apb_regs``
@@ -403,6 +404,10 @@ invariants listed further below.
    * - ``top-flow_pps.missing``, ``.jump``, ``.stop``, ``.fast``
      - 1PPS with one missing pulse, a phase jump of 0.4 s, pulses that stop, and a source
        500 ppm fast, on a short nominal second
+   * - ``top-flow_pps.enable_clear``
+     - ``pps_enable`` cleared by an apply in each cycle from j + 13 to j + 20 around a good pulse,
+       one scene each, with the integral and d checked together against the model, and d read in
+       cycles j + 19 to j + 22 and while the pin stays disabled
    * - ``top-flow_faults.0`` to ``.11``
      - A frozen channel, a noise-only channel, or both at once, on every channel
    * - ``top-flow_random.0`` to ``.7``

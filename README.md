@@ -113,9 +113,9 @@ clock.
 The block is release 1.0, whose VERSION register reads major 1 and minor 0, with repeat combining
 added. Every feature of the first release is built and every stated target of it was met on the
 release 1.0 RTL. Repeat combining, the first feature of the later work, is built and passes its
-unit and top-level tests, but it is not yet signed off: its targets (combined-copy loss,
-reception at 6.2 dB, integrity), its layout and its planted test bugs have not been run, and the
-VERSION register still reads minor 0. The other later features are not built. The interface
+unit and top-level tests, and its combiner is laid out with the other units, but it is not yet
+signed off: its targets (combined-copy loss, reception at 6.2 dB, integrity) and its planted test
+bugs have not been run, and the VERSION register still reads minor 0. The other later features are not built. The interface
 specification (`doc/interface.rst`) describes the block as it is. The known-issues list
 (`doc/known_issues.rst`) keeps the remaining weaknesses, each with the reason why it is neither
 data corruption nor a hang, the figures not yet measured again on the current RTL, and the limits
@@ -217,11 +217,14 @@ every release 1.0 test passes again in `make test`.
 | Combiner and framer-combiner chain against the bit-true model | every combined bit, completion and status field | all 19 tests pass | `make unit-combiner`, `unit-combiner_*`, `unit-comb_chain`, `unit-comb_chain_*` |
 | Formal proofs | | bank hold proved by induction at depth 4, and record order, record stream and vote agreement hold to bounded depths 16, 24 and 40 (vote data narrowed to 8 bits), 8 of 8 tasks | `make formal` |
 | Planted test bugs | 30, at most two waived | 46 rows: 37 killed, 8 proved equivalent, 1 waived; no rows drawn yet on the combiner or the lines that combining changed | `make mutants-ci` |
-| Full-design synthesis, slow corner | 320 MHz | with repeat combining: 334,864 cells, +97 ps estimated slack after layout, +10.1 ps on ideal clocks (release 1.0 RTL: 294,808 cells, +171 ps and +52.1 ps) | `make synth` |
-| Synthesized netlist from X through reset, and top-level tests on it | every control output known after reset, one top-level test passes | 60 of 60 checks, every control output known from the first cycle after reset; `regs_reset`, `regs_access` and `flow_first_cycle` pass on the netlist of the release 1.0 RTL (not run with combining) | `make gate` |
+| Full-design synthesis, slow corner | 320 MHz | 334,970 cells, +207 ps estimated slack after layout; on ideal clocks one endpoint misses by 16.9 ps (a ripple chain in the channel 2 slip detector, which its unit's layout meets by +633.8 ps), see `syn/README.rst` (release 1.0 RTL: 294,808 cells, +171 ps and +52.1 ps) | `make synth` |
+| Synthesized netlist from X through reset, and top-level tests on it | every control output known after reset, one top-level test passes | 60 of 60 checks, every control output known from the first cycle after reset; `regs_reset`, `regs_access` and `flow_first_cycle` pass on the netlist | `make gate` |
 | Line and branch coverage | 90% | 98.4% of lines and 97.4% of branches over the unit tests and the top-level tests chosen for counting, 58 of 58 cover points hit (47 of the test plan and 11 of the formal harnesses) | `make coverage` |
 | Layout unit by unit, WC and BC corners, and equivalence of each routed netlist | no violation, no negative slack, equal to the RTL | all eleven unit tops routed with no DRC, slew or capacitance violation and positive setup and hold at both corners (worst setup +249.1 ps WC in the voter, worst hold +5.1 ps BC in the front end), each proved equal to the release 1.0 RTL from reset. The combiner and the units that combining changed (framer, voter, monitor, host, self-test injector) have not been laid out again. The per-unit table and the RTL of each run are in `syn/README.rst` | `make pnr-unit UNIT=<unit>` |
 
 The layout runs unit by unit from one configuration and one constraint file, because the full
-design has about 295,000 cells (`syn/README.rst`). The equivalence proofs treat an unknown value
-of the RTL as any value, from a reset of two cycles.
+design has about 335,000 cells (`syn/README.rst`). The port budgets of the units chain, so that a
+path between two units is timed by the two unit runs together, given stated allowances for the
+top-level clock skew, routes and reset tree, which the top-level layout must keep. The top level
+itself is not laid out. The equivalence proofs treat an unknown value of the RTL as any value,
+from a reset of two cycles.
