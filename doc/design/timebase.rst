@@ -150,6 +150,12 @@ V = max(floor(N/65536), 4) ticks. It falls when an accepted pulse is more than 4
 holdover, at a re-seed and when the pin is disabled. With ``pps_enable`` low the pin is ignored,
 the seed is forgotten, and the increment and counters hold.
 
+A clear of ``pps_enable`` empties the pipeline only up to stage 10, which holds a pulse in cycle
+j + 16 of its edge. A pulse that has passed stage 10 with the enable set runs on through the
+integral (stage 11) and the increment (stages 12 and 13), so it updates both or neither, and d
+changes in cycle j + 20. Two assertions check that a pulse in stage 11 came from stage 10 with the
+enable set and reaches stage 13.
+
 N must be at least 16,384 ticks so that the window is wider than the cycle quantization of the
 edges. The reset value 320,000,000 gives W = 312,500 ticks (977 µs).
 
