@@ -291,9 +291,9 @@ Unit tests
    * - ``unit-timebase``
      - Time step and counter against a 96-bit model, 1PPS lock, missing, early, late and jumping
        pulses, re-seed, holdover and odometer stamps, and ``pps_enable`` cleared at every cycle
-       from 0 to 20 after a good edge, with the increment after the next seed checked bit for bit
-       against the loop formula. For clears from j + 13 to j + 20 the integral and d are checked
-       together, and d in every cycle up to 39 cycles after the clear.
+       from 0 to 20 after a good edge, with the integral (read as d after the next seed) and d
+       checked together bit for bit against the loop formula, d in every cycle up to 39 cycles
+       after the clear
    * - ``unit-event_comp``
      - Compensated stamp and fixed latency of the compensation stage, across the wrap below zero
    * - ``unit-apb_regs``

@@ -375,56 +375,7 @@ int main(int argc, char** argv) {
   checker.check(bench.odo_outstanding() <= 2, "odometer: %zu pulses not reported", bench.odo_outstanding());
   bench.progress("odometer: %u pulses, count %u", bench.odo_pulses(), dut.odo_count_o);
 
-  // Clear the enable while a good pulse is in flight, then seed again
-  // After the seed d equals the integral, which holds the cut pulse's update only if the enable
-  // was still set in the update cycle.
-  {
-    constexpr int kp = 2;
-    constexpr int ki = 6;
-    constexpr int scale = 17;
-    auto clamp = [](int64_t value) {
-      return std::max<int64_t>(-kIncrementLimit, std::min<int64_t>(kIncrementLimit, value));
-    };
-    for (uint64_t cut = 0; cut <= kIntegralKept + 3; ++cut) {
-      bench.configure(true, kNominal, kp, ki);
-      bench.reset(3);
-      uint64_t first = bench.cycle() + 300;
-      uint64_t second = first + kNominal + 7;
-      uint64_t third = second + kNominal + 3;
-      bench.schedule_one(first);
-      bench.schedule_one(second);
-      bench.schedule_one(third);
-      bench.run_until(second + 100);
-      const auto& records = bench.pps_records();
-      if (!checker.check(records.size() == 2, "cut %llu: %zu pulses recorded", Bench::ull(cut), records.size())) break;
-      int64_t error = static_cast<int64_t>(records[1].stamp - records[0].stamp) - kNominal;
-      int64_t integral_before = clamp(-((error << scale) >> ki));
-      int64_t increment = clamp(integral_before - ((error << scale) >> kp));
-      checker.check(static_cast<int32_t>(dut.increment_o) == increment, "cut %llu: d %d after the good pulse, expected %lld",
-                    Bench::ull(cut), static_cast<int32_t>(dut.increment_o), static_cast<long long>(increment));
-
-      bench.run_until(third + cut);
-      bench.configure(false, kNominal, kp, ki);
-      bench.run_until(third + cut + 40);
-      bench.configure(true, kNominal, kp, ki);
-      uint64_t seed = third + 3000;
-      bench.schedule_one(seed);
-      bench.run_until(seed + 100);
-      if (!checker.check(records.size() == 4, "cut %llu: %zu pulses recorded", Bench::ull(cut), records.size())) break;
-      error += static_cast<int64_t>(records[2].stamp - records[1].stamp) - kNominal;
-      int64_t integral_after = clamp(integral_before - ((error << scale) >> ki));
-      int64_t expected = cut >= kIntegralKept ? integral_after : integral_before;
-      checker.check(static_cast<int32_t>(dut.increment_o) == expected,
-                    "cut %llu cycles after the edge: d %d after the seed, expected %lld (integral %lld before the "
-                    "pulse, %lld after it)",
-                    Bench::ull(cut), static_cast<int32_t>(dut.increment_o), static_cast<long long>(expected),
-                    static_cast<long long>(integral_before), static_cast<long long>(integral_after));
-      bench.progress("enable cleared %llu cycles after a good edge: d %d after the next seed", Bench::ull(cut),
-                     static_cast<int32_t>(dut.increment_o));
-    }
-  }
-
-  // Clear the enable around the decision cycle of a good pulse
+  // Clear the enable at every cycle up to the arrival of d after a good pulse
   // A pulse taken in cycle j + 16 changes both the integral and d, and d in cycle j + 20 even when
   // the enable is cleared before then. A pulse dropped changes neither. d is watched on every cycle
   // while the enable is clear, and the integral is read from d after the next seed.
@@ -435,7 +386,7 @@ int main(int argc, char** argv) {
     auto clamp = [](int64_t value) {
       return std::max<int64_t>(-kIncrementLimit, std::min<int64_t>(kIncrementLimit, value));
     };
-    for (uint64_t cut = kIntegralKept - 4; cut <= kIncrementDue; ++cut) {
+    for (uint64_t cut = 0; cut <= kIncrementDue; ++cut) {
       bench.configure(true, kNominal, kp, ki);
       bench.reset(3);
       uint64_t first = bench.cycle() + 300;
@@ -446,14 +397,14 @@ int main(int argc, char** argv) {
       bench.schedule_one(third);
       bench.run_until(second + 100);
       const auto& records = bench.pps_records();
-      if (!checker.check(records.size() == 2, "pair cut %llu: %zu pulses recorded", Bench::ull(cut), records.size())) {
+      if (!checker.check(records.size() == 2, "cut %llu: %zu pulses recorded", Bench::ull(cut), records.size())) {
         break;
       }
       int64_t error = static_cast<int64_t>(records[1].stamp - records[0].stamp) - kNominal;
       int64_t integral_before = clamp(-((error << scale) >> ki));
       int64_t increment_before = clamp(integral_before - ((error << scale) >> kp));
       checker.check(static_cast<int32_t>(dut.increment_o) == increment_before,
-                    "pair cut %llu: d %d after the good pulse, expected %lld", Bench::ull(cut),
+                    "cut %llu: d %d after the good pulse, expected %lld", Bench::ull(cut),
                     static_cast<int32_t>(dut.increment_o), static_cast<long long>(increment_before));
 
       // Watch d on every cycle from the edge to well after the clear
@@ -468,7 +419,7 @@ int main(int argc, char** argv) {
       uint64_t seed = third + 3000;
       bench.schedule_one(seed);
       bench.run_until(seed + 100);
-      if (!checker.check(records.size() == 4, "pair cut %llu: %zu pulses recorded", Bench::ull(cut), records.size())) {
+      if (!checker.check(records.size() == 4, "cut %llu: %zu pulses recorded", Bench::ull(cut), records.size())) {
         break;
       }
       error += static_cast<int64_t>(records[2].stamp - records[1].stamp) - kNominal;
@@ -481,18 +432,18 @@ int main(int argc, char** argv) {
       bool integral_taken = integral_seen == integral_after && integral_after != integral_before;
       bool increment_taken = seen.back() == increment_after && increment_after != increment_before;
       checker.check(integral_taken == taken && increment_taken == taken,
-                    "pair cut %llu cycles after the edge: integral %s, d %s, both expected %s", Bench::ull(cut),
+                    "cut %llu cycles after the edge: integral %s, d %s, both expected %s", Bench::ull(cut),
                     integral_taken ? "taken" : "not taken", increment_taken ? "taken" : "not taken",
                     taken ? "taken" : "dropped");
       checker.check(integral_seen == (taken ? integral_after : integral_before),
-                    "pair cut %llu: d %lld after the seed, expected the integral %lld", Bench::ull(cut),
+                    "cut %llu: d %lld after the seed, expected the integral %lld", Bench::ull(cut),
                     static_cast<long long>(integral_seen),
                     static_cast<long long>(taken ? integral_after : integral_before));
 
       // d moves in cycle j + 20 and not before, and holds while the enable stays clear
       for (uint64_t offset = 0; offset < seen.size(); ++offset) {
         int64_t expected = (taken && offset >= kIncrementDue) ? increment_after : increment_before;
-        if (!checker.check(seen[offset] == expected, "pair cut %llu: d %d in cycle j + %llu, expected %lld",
+        if (!checker.check(seen[offset] == expected, "cut %llu: d %d in cycle j + %llu, expected %lld",
                            Bench::ull(cut), seen[offset], Bench::ull(offset), static_cast<long long>(expected))) {
           break;
         }
