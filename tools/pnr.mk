@@ -88,3 +88,36 @@ eqcheck-unit:
 	  grep -o "Verdict: .*" $(EQ_DIR)/eqcheck.log | sed 's/^/eqcheck: /'; \
 	  if [ $$status -eq 0 ]; then echo "eqcheck: 1 passed, 0 failed"; \
 	  else echo "eqcheck: exit $$status, see $(EQ_DIR)/eqcheck.log"; echo "eqcheck: 0 passed, 1 failed"; exit 1; fi
+
+# Time the border paths of the assembled units
+# qf_top is synthesized with every unit as a black box, so its netlist holds only the wiring, and
+# the routed netlist and parasitics of each unit are read beneath it. PNR_TOP_FROM names the build
+# folder whose layouts are read.
+PNR_TOP_FROM ?= $(BUILD)
+PNR_TOP_DIR = $(abspath $(BUILD)/pnr-top)
+PNR_TOP_MODULES = $(foreach unit,$(PNR_UNITS),$(or $(UNIT_TOP_$(unit)),$(unit)))
+pnr_top_libs = $(foreach kind,AO_RVT_$(1)_nldm_211120.lib.gz INVBUF_RVT_$(1)_nldm_220122.lib.gz \
+  OA_RVT_$(1)_nldm_211120.lib.gz SEQ_RVT_$(1)_nldm_220123.lib SIMPLE_RVT_$(1)_nldm_211120.lib.gz,$(ASAP7_LIB)/asap7sc7p5t_$(kind)) \
+  $(ASAP7_LIB)/fakeregfile_128x64.lib $(ASAP7_LIB)/fakeram7_256x32.lib
+
+.PHONY: pnr-top
+
+pnr-top:
+	@echo "== pnr-top: qf_top from the routed units of $(PNR_TOP_FROM)"
+	@mkdir -p $(PNR_TOP_DIR)
+	@$(GATESYN) --top qf_top $(addprefix --lib ,$(SYNTH_LIBS_SLOW)) $(addprefix --blackbox ,$(PNR_TOP_MODULES)) \
+	  --threads $(JOBS) -o $(PNR_TOP_DIR)/qf_top.v -f $(RTL_FLIST) > $(PNR_TOP_DIR)/synth.log 2>&1 \
+	  || { tail -20 $(PNR_TOP_DIR)/synth.log; echo "pnr-top: 0 passed, 1 failed"; exit 1; }
+	@$(GATESYN) ref --top qf_top $(addprefix --lib ,$(SYNTH_LIBS_SLOW)) $(addprefix --blackbox ,$(PNR_TOP_MODULES)) \
+	  -o $(PNR_TOP_DIR)/ref.v -f $(RTL_FLIST) > $(PNR_TOP_DIR)/ref.log 2>&1 \
+	  || { tail -20 $(PNR_TOP_DIR)/ref.log; echo "pnr-top: 0 passed, 1 failed"; exit 1; }
+	@PNR_TOP_NETLIST=$(PNR_TOP_DIR)/qf_top.v PNR_TOP_BOXES=$(PNR_TOP_DIR)/ref.v.boxes \
+	  PNR_TOP_RESULTS=$(abspath $(PNR_TOP_FROM)/pnr/results/asap7) PNR_TOP_UNITS="$(PNR_TOP_MODULES)" \
+	  PNR_TOP_SDC=$(abspath $(SYNTH_SDC)) PNR_TOP_REPORTS=$(PNR_TOP_DIR)/reports \
+	  PNR_TOP_WC_LIBS="$(call pnr_top_libs,SS)" PNR_TOP_BC_LIBS="$(call pnr_top_libs,FF)" \
+	  $(LAYPNR) -exit -no_init -no_splash -threads $(JOBS) -log $(PNR_TOP_DIR)/timing.log \
+	  $(abspath syn/top_timing.tcl) > $(PNR_TOP_DIR)/timing.out 2>&1; status=$$?; \
+	  grep -E "^pnr-top:|ERROR|^Error" $(PNR_TOP_DIR)/timing.out; \
+	  grep -qE "^pnr-top: [0-9]+ passed, [0-9]+ failed" $(PNR_TOP_DIR)/timing.out \
+	    || echo "pnr-top: 0 passed, 1 failed"; \
+	  test $$status -eq 0
