@@ -66,18 +66,26 @@ class PpsSupervisor {
     const int64_t window = int64_t(rules_.window());
     const int64_t second = int64_t(rules_.second);
     const bool crowded = last_edge_ && stamp - *last_edge_ < kMinPulseSpacing;
-    last_edge_ = stamp;
 
     // Seed on the first pulse
     if (!reference_) {
+      last_edge_ = stamp;
       reseed(stamp, cycle);
       return PpsVerdict::Seed;
     }
 
+    // Count a crowded pulse and leave the chain and the spacing reference alone, because the
+    // next pulse is measured from the last one this rule let through
+    if (crowded) {
+      ++status_.outliers;
+      return PpsVerdict::Outlier;
+    }
+    last_edge_ = stamp;
+
     // Good on time, or one second late as a missing pulse
     const int64_t interval = int64_t(stamp - *reference_);
-    if (!crowded && std::llabs(interval - second) <= window) return good(stamp, cycle, interval - second, false);
-    if (!crowded && std::llabs(interval - 2 * second) <= window) return good(stamp, cycle, interval - 2 * second, true);
+    if (std::llabs(interval - second) <= window) return good(stamp, cycle, interval - second, false);
+    if (std::llabs(interval - 2 * second) <= window) return good(stamp, cycle, interval - 2 * second, true);
 
     // Outliers a second apart form a chain, and the third re-seeds
     ++status_.outliers;
@@ -88,8 +96,6 @@ class PpsSupervisor {
     last_outlier_ = stamp;
     if (chain_ >= 3) {
       ++status_.reseeds;
-      chain_ = 0;
-      last_outlier_.reset();
       reseed(stamp, cycle);
       return PpsVerdict::Reseed;
     }
@@ -127,9 +133,8 @@ class PpsSupervisor {
   // restarts only at the next accepted pulse, as after reset.
   void disable() {
     reference_.reset();
-    last_outlier_.reset();
     accepted_cycle_.reset();
-    chain_ = 0;
+    end_chain();
     run_ = 0;
     error_ = 0;
     status_.valid = false;
@@ -142,7 +147,13 @@ class PpsSupervisor {
     status_.increment = clamp(integral_ - (scaled >> rules_.kp_shift));
   }
 
+  void end_chain() {
+    chain_ = 0;
+    last_outlier_.reset();
+  }
+
   void reseed(uint64_t stamp, uint64_t cycle) {
+    end_chain();
     reference_ = stamp;
     accepted_cycle_ = cycle;
     error_ = 0;
@@ -155,6 +166,7 @@ class PpsSupervisor {
   PpsVerdict good(uint64_t stamp, uint64_t cycle, int64_t deviation, bool missing) {
     if (!enabled(cycle + kPpsDecisionDelay)) return PpsVerdict::Dropped;
     if (missing) ++status_.missing;
+    end_chain();
     reference_ = stamp;
     accepted_cycle_ = cycle;
     status_.holdover = false;

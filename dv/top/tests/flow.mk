@@ -22,6 +22,10 @@ flow_pps.fast_ARGS := +part=3
 TOP_TESTS += flow_pps.enable_clear
 flow_pps.enable_clear_ARGS := +part=4
 
+# A good pulse ends an outlier chain, and a pulse within 14 cycles joins no chain
+TOP_TESTS += flow_pps.chain_rules
+flow_pps.chain_rules_ARGS := +part=5
+
 TOP_TESTS += regs_spec regs_reset regs_access regs_shadow regs_clamp regs_latch regs_irq
 
 FLOW_RANDOM_PARTS := 0 1 2 3 4 5 6 7

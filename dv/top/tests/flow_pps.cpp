@@ -2,6 +2,7 @@
 
 #include <cmath>
 #include <cstdio>
+#include <utility>
 #include <vector>
 
 #include "tests/flow_common.h"
@@ -46,25 +47,36 @@ struct Replay {
   tlm::TimeCount count;
 };
 
-Replay replay(const tlm::PpsRules& rules, const std::vector<uint64_t>& pulses, uint64_t until) {
+Replay replay(const tlm::PpsRules& rules, const std::vector<uint64_t>& pulses, uint64_t until,
+              const std::vector<std::pair<uint64_t, bool>>& enables = {}) {
   Replay state{tlm::PpsSupervisor(rules), tlm::TimeCount()};
+  for (const auto& change : enables) state.pps.set_enable(change.first, change.second);
+
+  // Count up to a cycle, taking each new increment at its cycle. Changes queue up, because a
+  // pulse can come before the loop delay of the one ahead of it has passed.
   int64_t increment = 0;
+  std::vector<std::pair<uint64_t, int64_t>> changes;
+  size_t next = 0;
+  auto run_to = [&](uint64_t cycle) {
+    for (; next < changes.size() && changes[next].first <= cycle; ++next) {
+      state.count.run_to(changes[next].first, increment);
+      increment = changes[next].second;
+    }
+    state.count.run_to(cycle, increment);
+  };
+
   for (uint64_t pulse : pulses) {
     if (pulse + tlm::kPpsCaptureDelay >= until) break;
-    state.count.run_to(pulse, increment);
+    run_to(pulse);
     state.pps.advance(pulse);
 
     // Stamp the edge, then let the new increment take hold after the loop delay
-    state.count.run_to(pulse + tlm::kPpsCaptureDelay, increment);
+    run_to(pulse + tlm::kPpsCaptureDelay);
     const uint64_t stamp = state.count.time() - tlm::kPpsCaptureDelay;
     state.pps.edge(stamp, pulse);
-    const uint64_t change = pulse + static_cast<uint64_t>(rules.loop_delay);
-    if (change < until) {
-      state.count.run_to(change, increment);
-      increment = state.pps.increment();
-    }
+    changes.push_back({pulse + static_cast<uint64_t>(rules.loop_delay), state.pps.increment()});
   }
-  state.count.run_to(until, increment);
+  run_to(until);
   state.pps.advance(until);
   return state;
 }
@@ -238,12 +250,155 @@ void enable_clear(Harness& tb) {
   for (uint64_t offset = 17; offset <= 20; ++offset) clear_scene(tb, pulses, offset, kIncrementArrival);
 }
 
+// Chain ends and crowded pulses
+
+struct ChainMark {
+  int64_t at;  // read cycle from the seed pulse
+  const char* what;
+  unsigned outliers;
+  unsigned missing;
+  unsigned reseeds;
+  int32_t increment;
+  bool holdover;
+};
+
+struct ChainScene {
+  const char* name;
+  std::vector<uint64_t> pulses;  // from the seed pulse
+  std::vector<ChainMark> marks;
+};
+
+constexpr uint64_t kSceneSpacing = 90000;
+constexpr uint64_t kFirstSeed = 4000;
+constexpr uint64_t kEnableLead = 1000;
+
+// Counts, d and holdover are worked by hand from the 1PPS rules. With N = 16,384 the window W is 16
+// and s is 17, so at kp_shift 4 and ki_shift 10 a first good pulse with e = 3 gives integral -384
+// and d = -24,960, e = -4 gives 512 and 33,280, and e = 2 gives -256 and -16,640. A re-seed sets
+// d to the integral. Holdover rises 24,590 cycles after the last accepted pulse.
+std::vector<ChainScene> chain_scenes() {
+  constexpr uint64_t n = kShortestSecond;
+  std::vector<ChainScene> scenes;
+
+  // Good pulse between the second and third outlier of a one-second rhythm
+  scenes.push_back({"good pulse ends the chain",
+                    {0, 4096, n, n + 4096, 2 * n + 4096, 3 * n + 4096},
+                    {{-100, "before the seed", 0, 0, 0, 0, false},
+                     {4196, "first outlier", 1, 0, 0, 0, false},
+                     {int64_t(n) + 100, "good pulse", 1, 0, 0, 0, false},
+                     {int64_t(2 * n) + 4196, "third outlier in the old rhythm", 3, 0, 0, 0, false},
+                     {int64_t(3 * n) + 3996, "holdover before the new chain completes", 3, 0, 0, 0, true},
+                     {int64_t(3 * n) + 4196, "third outlier after the good pulse", 4, 0, 1, 0, false}}});
+
+  // Pulse counting a missing one between two chained outliers and the third
+  scenes.push_back({"missing pulse ends the chain",
+                    {0, 4096, n + 4096, 2 * n + 3, 2 * n + 4096, 3 * n + 4096, 4 * n + 4096},
+                    {{-100, "before the seed", 0, 0, 0, 0, false},
+                     {int64_t(n) + 4196, "two chained outliers", 2, 0, 0, 0, false},
+                     {int64_t(2 * n) + 103, "missing pulse with e = 3", 2, 1, 0, -24960, false},
+                     {int64_t(2 * n) + 4196, "third outlier in the old rhythm", 3, 1, 0, -24960, false},
+                     {int64_t(3 * n) + 4196, "second of the new chain", 4, 1, 0, -24960, false},
+                     {int64_t(4 * n) + 3996, "holdover before the new chain completes", 4, 1, 0, -24960, true},
+                     {int64_t(4 * n) + 4196, "third of the new chain", 5, 1, 1, -384, false}}});
+
+  // Crowded pulses after an outlier and after a good pulse. The pulse 16 cycles after the early
+  // outlier is good only if the crowded pulse between them is not the spacing reference, and the
+  // pulse 20 cycles after the good pulse starts a chain only if it is not crowded.
+  scenes.push_back({"crowded pulses after an outlier and a good pulse",
+                    {0, n - 20, n - 12, n - 4, n + 4, n + 16, 2 * n + 16, 3 * n + 16},
+                    {{-100, "before the seed", 0, 0, 0, 0, false},
+                     {int64_t(n) + 116, "good pulse past a crowded one, then crowded and ordinary outliers", 4, 0,
+                      0, 33280, false},
+                     {int64_t(2 * n) + 116, "second of the chain", 5, 0, 0, 33280, false},
+                     {int64_t(3 * n) - 84, "holdover before the chain completes", 5, 0, 0, 33280, true},
+                     {int64_t(3 * n) + 116, "third of the chain", 6, 0, 1, 512, false}}});
+
+  // Chain a second apart with a crowded pulse after each of its first two members
+  scenes.push_back({"crowded pulses inside a chain",
+                    {0, 4096, 4104, n + 4096, n + 4106, 2 * n + 4096, 3 * n + 4098},
+                    {{-100, "before the seed", 0, 0, 0, 0, false},
+                     {4204, "first member and a crowded pulse", 2, 0, 0, 0, false},
+                     {int64_t(n) + 4206, "second member and a crowded pulse", 4, 0, 0, 0, false},
+                     {int64_t(2 * n) + 3996, "holdover before the third member", 4, 0, 0, 0, true},
+                     {int64_t(2 * n) + 4196, "third member", 5, 0, 1, 0, false},
+                     {int64_t(3 * n) + 4198, "good pulse with e = 2 from the re-seed", 5, 0, 1, -16640, false}}});
+  return scenes;
+}
+
+uint32_t chain_control(bool enable) {
+  return (enable ? QF_TB_CTRL_PPS_ENABLE_MASK : 0u) | QF_TB_CTRL_KP_SHIFT_RESET << QF_TB_CTRL_KP_SHIFT_LSB |
+         QF_TB_CTRL_KI_SHIFT_RESET << QF_TB_CTRL_KI_SHIFT_LSB;
+}
+
+// Each scene resets the block and keeps the pin disabled until shortly before its seed, because the
+// harness replays the pulses of every earlier scene after a reset
+void chain_rules(Harness& tb) {
+  Checker& check = tb.checker();
+  const std::vector<ChainScene> scenes = chain_scenes();
+  tlm::PpsRules rules;
+  rules.second = kShortestSecond;
+
+  // Schedule every scene's pulses once
+  std::vector<uint64_t> pulses;
+  for (size_t k = 0; k < scenes.size(); ++k)
+    for (uint64_t offset : scenes[k].pulses) pulses.push_back(kFirstSeed + k * kSceneSpacing + offset);
+  for (uint64_t pulse : pulses) tb.pps_at(pulse, kPulseWidth);
+
+  for (size_t k = 0; k < scenes.size(); ++k) {
+    const ChainScene& scene = scenes[k];
+    const uint64_t seed = kFirstSeed + k * kSceneSpacing;
+    check.progress("scene %zu: %s, seed in cycle %llu", k, scene.name, static_cast<unsigned long long>(seed));
+
+    // Reset, set the short second and disable the pin
+    tb.reset();
+    write_reg(tb, QF_TB_NOMINAL_SECOND_OFFSET, kShortestSecond);
+    write_reg(tb, QF_TB_CTRL_OFFSET, chain_control(false));
+    check.check(apply_config(tb), "%s: disabling apply not loaded", scene.name);
+    std::vector<std::pair<uint64_t, bool>> enables{{tb.cycle(), false}};
+
+    // Enable the pin ahead of the seed
+    step_to(tb, seed - kEnableLead, scene.name);
+    write_reg(tb, QF_TB_CTRL_OFFSET, chain_control(true));
+    check.check(apply_config(tb), "%s: enabling apply not loaded", scene.name);
+    enables.push_back({tb.cycle(), true});
+
+    // Read the status at each mark and compare with the model and the hand figures
+    for (const ChainMark& mark : scene.marks) {
+      step_to(tb, uint64_t(int64_t(seed) + mark.at), scene.name);
+      const uint64_t setup = tb.cycle();
+      const TimeStatus got = read_time_status(tb);
+      const tlm::PpsStatus model = replay(rules, pulses, setup, enables).pps.status();
+      const int32_t increment = static_cast<int32_t>(got.increment);
+      check.progress("%s: outliers %u missing %u reseeds %u d %d holdover %d valid %d", mark.what, got.outliers,
+                     got.missing, got.reseeds, increment, got.holdover, got.valid);
+      check.check(model.outliers == mark.outliers && model.missing == mark.missing && model.reseeds == mark.reseeds &&
+                      model.increment == mark.increment && model.holdover == mark.holdover && !model.valid,
+                  "%s, %s: model outliers %u missing %u reseeds %u d %lld holdover %d valid %d, by hand %u %u %u "
+                  "%d %d 0",
+                  scene.name, mark.what, model.outliers, model.missing, model.reseeds,
+                  static_cast<long long>(model.increment), model.holdover, model.valid, mark.outliers, mark.missing,
+                  mark.reseeds, mark.increment, mark.holdover);
+      check.check(got.outliers == model.outliers && got.missing == model.missing && got.reseeds == model.reseeds,
+                  "%s, %s: outliers %u missing %u reseeds %u, model %u %u %u", scene.name, mark.what, got.outliers,
+                  got.missing, got.reseeds, model.outliers, model.missing, model.reseeds);
+      check.check(increment == model.increment, "%s, %s: d %d, model %lld", scene.name, mark.what, increment,
+                  static_cast<long long>(model.increment));
+      check.check(got.holdover == model.holdover && got.valid == model.valid, "%s, %s: holdover %d valid %d, model %d %d",
+                  scene.name, mark.what, got.holdover, got.valid, model.holdover, model.valid);
+    }
+  }
+}
+
 // Parts: 0 one missing pulse, 1 a jump of 0.4 s, 2 pulses stop, 3 a source 500 ppm fast,
-// 4 pps_enable cleared around the decision cycle
+// 4 pps_enable cleared around the decision cycle, 5 chain ends and crowded pulses
 QF_TEST(flow_pps) {
   const int part = tb.args().part;
   if (part == 4) {
     enable_clear(tb);
+    return;
+  }
+  if (part == 5) {
+    chain_rules(tb);
     return;
   }
   tb.reset();

@@ -717,6 +717,74 @@ void test_pps(qf::Checker& checker) {
                 static_cast<unsigned long long>(count.time()));
 }
 
+// Chain ends and the 14-cycle rule on a 16,384-tick second: W = 16 and s = 17, so e = 3 gives
+// integral -384 and d = -24,960, e = -4 gives 512 and 33,280, and e = 2 gives -256 and -16,640
+void test_pps_chain(qf::Checker& checker) {
+  PpsRules rules;
+  rules.second = 16384;
+  checker.check(rules.window() == 16 && rules.error_shift() == 17, "window %llu and error shift %d for N = 16,384",
+                static_cast<unsigned long long>(rules.window()), rules.error_shift());
+
+  // End a chain with a good pulse, so the next chain needs three fresh outliers
+  PpsSupervisor plain(rules);
+  plain.edge(1000, 1000);
+  checker.check(plain.edge(5096, 5096) == PpsVerdict::Outlier, "quarter-second outlier");
+  checker.check(plain.edge(17384, 17384) == PpsVerdict::Good, "good pulse after one outlier");
+  checker.check(plain.edge(21480, 21480) == PpsVerdict::Outlier && plain.edge(37864, 37864) == PpsVerdict::Outlier &&
+                    plain.status().reseeds == 0,
+                "good pulse ended the chain: second and third outlier in its rhythm do not re-seed");
+  checker.check(plain.edge(54248, 54248) == PpsVerdict::Reseed && plain.status().outliers == 4 &&
+                    plain.status().reseeds == 1,
+                "third outlier after the good pulse re-seeds, %u outliers", plain.status().outliers);
+
+  // End a chain with a pulse that counts a missing one
+  PpsSupervisor missing(rules);
+  missing.edge(1000, 1000);
+  missing.edge(5096, 5096);
+  checker.check(missing.edge(21480, 21480) == PpsVerdict::Outlier, "second outlier of a chain");
+  checker.check(missing.edge(33771, 33771) == PpsVerdict::Missing && missing.increment() == -24960 &&
+                    missing.integral() == -384,
+                "two seconds and 3 ticks is a missing pulse, d = %lld", static_cast<long long>(missing.increment()));
+  checker.check(missing.edge(37864, 37864) == PpsVerdict::Outlier && missing.status().reseeds == 0,
+                "outlier one second after the old chain does not re-seed");
+  checker.check(missing.edge(54248, 54248) == PpsVerdict::Outlier, "second outlier of the new chain");
+  checker.check(missing.edge(70632, 70632) == PpsVerdict::Reseed && missing.increment() == -384 &&
+                    missing.status().outliers == 5 && missing.status().missing == 1 && missing.status().reseeds == 1,
+                "third of the new chain re-seeds, d = %lld", static_cast<long long>(missing.increment()));
+
+  // Measure the spacing from the last pulse that was not crowded
+  PpsSupervisor spacing(rules);
+  spacing.edge(1000, 1000);
+  checker.check(spacing.edge(17364, 17364) == PpsVerdict::Outlier, "20 ticks early is an outlier");
+  checker.check(spacing.edge(17372, 17372) == PpsVerdict::Outlier, "pulse 8 after the outlier is crowded");
+  checker.check(spacing.edge(17380, 17380) == PpsVerdict::Good && spacing.increment() == 33280 &&
+                    spacing.integral() == 512,
+                "pulse 16 after the outlier and 8 after the crowded one is good, d = %lld",
+                static_cast<long long>(spacing.increment()));
+  checker.check(spacing.edge(17388, 17388) == PpsVerdict::Outlier, "pulse 8 after a good pulse is crowded");
+  checker.check(spacing.edge(17400, 17400) == PpsVerdict::Outlier && spacing.status().outliers == 4,
+                "pulse 20 after the good pulse and 12 after the crowded one is an ordinary outlier");
+  checker.check(spacing.edge(33784, 33784) == PpsVerdict::Outlier, "second of a chain started 20 after the good pulse");
+  checker.check(spacing.edge(50168, 50168) == PpsVerdict::Reseed && spacing.status().outliers == 6 &&
+                    spacing.status().reseeds == 1 && spacing.increment() == 512,
+                "third of that chain re-seeds, d = %lld", static_cast<long long>(spacing.increment()));
+
+  // Keep crowded pulses out of a chain a second apart
+  PpsSupervisor between(rules);
+  between.edge(1000, 1000);
+  between.edge(5096, 5096);
+  checker.check(between.edge(5104, 5104) == PpsVerdict::Outlier, "pulse 8 after the first of a chain is crowded");
+  checker.check(between.edge(21480, 21480) == PpsVerdict::Outlier, "second of the chain");
+  checker.check(between.edge(21490, 21490) == PpsVerdict::Outlier, "pulse 10 after the second is crowded");
+  checker.check(between.edge(37864, 37864) == PpsVerdict::Reseed && between.status().outliers == 5 &&
+                    between.status().reseeds == 1,
+                "third of the chain re-seeds past two crowded pulses, %u outliers", between.status().outliers);
+  checker.check(between.edge(54250, 54250) == PpsVerdict::Good && between.increment() == -16640 &&
+                    between.integral() == -256,
+                "reference moved to the third, next pulse good with e = 2, d = %lld",
+                static_cast<long long>(between.increment()));
+}
+
 void test_framer_timeout(qf::Checker& checker) {
   std::mt19937_64 rng(23);
   const Telegram telegram = make_telegram(0x0155, rng);
@@ -2133,6 +2201,8 @@ int main() {
   test_predict(checker);
   checker.progress("1PPS supervision");
   test_pps(checker);
+  checker.progress("1PPS chain ends and pulse spacing");
+  test_pps_chain(checker);
   checker.progress("combiner arithmetic and polarity");
   test_comb_arithmetic(checker);
   test_change_point(checker);
