@@ -408,6 +408,10 @@ invariants listed further below.
      - ``pps_enable`` cleared by an apply in each cycle from j + 13 to j + 20 around a good pulse,
        one scene each, with the integral and d checked together against the model, and d read in
        cycles j + 19 to j + 22 and while the pin stays disabled
+   * - ``top-flow_pps.chain_rules``
+     - Outlier chains ended by a good pulse and by a pulse that counts a missing one, pulses within
+       14 cycles after an outlier and after a good pulse, and such pulses inside a chain that
+       still re-seeds at its third member, against the model and hand-worked counts
    * - ``top-flow_faults.0`` to ``.11``
      - A frozen channel, a noise-only channel, or both at once, on every channel
    * - ``top-flow_random.0`` to ``.7``

@@ -21,7 +21,10 @@ struct PpsRules {
   uint64_t second = kNominalSecond;
   int kp_shift = 4;
   int ki_shift = 10;
-  int loop_delay = 14;  // cycles from the edge to the new increment; not fixed by the specification
+  // Cycles from the edge to the first add of TimeCount with the new increment. d changes in
+  // cycle j + 20 and time_o grows by it from j + 23, and TimeCount shows an add one cycle after
+  // its index where the counter shows it three cycles after its cycle.
+  int loop_delay = 22;
 
   uint64_t window() const { return second / 1024; }
   int64_t valid_limit() const { return std::max<int64_t>(int64_t(second / 65536), 4); }
