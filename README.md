@@ -151,7 +151,7 @@ line `N passed, N failed`, and the test plan (`doc/test_plan.rst`) describes the
 
 A release adds `make targets`, which runs the release runs (`make release-tests`, the longer parts
 of some scenes) and then the target measurements of the specification, and `make synth`,
-`make pnr` and `make gate` (see Synthesis and layout in `syn/README.rst`). The tools and their
+`make pnr`, `make pnr-top` and `make gate` (see Synthesis and layout in `syn/README.rst`). The tools and their
 versions are listed in `tools/README.rst`.
 
 A clean-clone run of `.ci/run` with an empty HOME passed in 30 minutes (1,789 s) on 8 cores on
@@ -220,7 +220,8 @@ every release 1.0 test passes again in `make test`.
 | Full-design synthesis, slow corner | 320 MHz | 334,970 cells, +207 ps estimated slack after layout; on ideal clocks one endpoint misses by 16.9 ps (a ripple chain in the channel 2 slip detector, which its unit's layout meets by +633.8 ps), see `syn/README.rst` (release 1.0 RTL: 294,808 cells, +171 ps and +52.1 ps) | `make synth` |
 | Synthesized netlist from X through reset, and top-level tests on it | every control output known after reset, one top-level test passes | 60 of 60 checks, every control output known from the first cycle after reset; `regs_reset`, `regs_access` and `flow_first_cycle` pass on the netlist | `make gate` |
 | Line and branch coverage | 90% | 98.4% of lines and 97.4% of branches over the unit tests and the top-level tests chosen for counting, 58 of 58 cover points hit (47 of the test plan and 11 of the formal harnesses) | `make coverage` |
-| Layout unit by unit, WC and BC corners, and equivalence of each routed netlist | no violation, no negative slack, equal to the RTL | all eleven unit tops routed with no DRC, slew or capacitance violation and positive setup and hold at both corners (worst setup +249.1 ps WC in the voter, worst hold +5.1 ps BC in the front end), each proved equal to the release 1.0 RTL from reset. The combiner and the units that combining changed (framer, voter, monitor, host, self-test injector) have not been laid out again. The per-unit table and the RTL of each run are in `syn/README.rst` | `make pnr-unit UNIT=<unit>` |
+| Layout unit by unit, WC and BC corners, and equivalence of each routed netlist | no violation, no negative slack, equal to the RTL | all 13 units (the combiner and the glue included) routed with no DRC, slew or capacitance violation and positive setup, hold, recovery and removal slack at both corners against budgets that chain between units (worst setup +133.8 ps WC in the voter, worst hold +5.6 ps BC in the front end), each proved equal to the current RTL from reset. The per-unit table and the budgets are in `syn/README.rst` | `make pnr` |
+| Paths across unit borders and the synchronized reset, on the assembled routed units | no negative slack at WC or BC | 33,691 border paths and 33,359 reset pins: setup +592.5 ps WC, hold +16.0 ps BC, recovery +1,638.4 ps WC, removal +60.8 ps BC, with the top-level allowances as uncertainty and no top-level layout | `make pnr-top` |
 
 The layout runs unit by unit from one configuration and one constraint file, because the full
 design has about 335,000 cells (`syn/README.rst`). The port budgets of the units chain, so that a
