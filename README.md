@@ -166,10 +166,12 @@ the tests of `make test` summed in the 8-core run.
 Each figure below was measured by the make target named beside it. Figures from `make test`
 come from its run on the committed tree, and so do the coverage, formal and planted test bug
 figures of `make ci`. Synthesis, layout and target figures come from separate runs, as noted,
-and are not repeated by `make ci`. Those separate runs, and the target parts, ran on the release
-1.0 RTL and have not run again since repeat combining was added, so they describe release 1.0.
-At the reset configuration (depth 1) the block behaves as release 1.0 did, apart from the
-monitor's overdue and leak timers, which now take a changed limit in the cycle it arrives, and
+and are not repeated by `make ci`. The synthesis, gate-level and layout runs (`make synth`,
+`make gate`, `make pnr`, `make pnr-top`) ran on the current RTL. The target parts ran on the
+release 1.0 RTL and have not run again since repeat combining was added, so they describe release
+1.0. At the reset configuration (depth 1) the block behaves as release 1.0 did, apart from the
+monitor's overdue and leak timers, which now take a changed limit in the cycle it arrives, and a
+1PPS pulse that is now taken whole when `pps_enable` is cleared after its decision cycle, and
 every release 1.0 test passes again in `make test`.
 
 | Result | Requirement | Measured | Make target |
