@@ -2506,7 +2506,7 @@ last accepted pulse.
   of a chain (still counted as an outlier) re-seeds the phase reference at itself and adds 1 to
   ``reseed_count``. A good pulse ends the chain.
 - A pulse within 14 cycles of the last pulse not rejected by this rule is an outlier that joins
-  no chain.
+  no chain. A pulse before a clear of ``pps_enable`` does not count here.
 - The phase error e is the sum of I - N over good pulses (I - 2N for a missing pulse) since the
   last seed, saturated at ±(2^31 - 1). With L the bit length of N and s = min(32 - L, 20), the
   loop sets integral = clamp(integral - ((e·2^s) >>> ki_shift)) and
@@ -2653,7 +2653,7 @@ The builder overwrites ``seq_num`` in the first word of every record (16 bits st
 Slots and overflow
 ~~~~~~~~~~~~~~~~~~
 
-A slot holds one record of up to 32 words. The decision to keep or drop a record is made in the cycle its first word is accepted. If all eight slots then hold complete records that the stream has not released, the record is dropped. Its words are still accepted and discarded, BUF_STATUS.OVERFLOW and IRQ_STATUS.OVERFLOW read 1 and BUF_STATUS.LOST has risen from the second cycle after the cycle of its first word. A record is complete, and counts as a held slot, from the second cycle after the cycle its last word was accepted. A slot is released at the edge that ends the cycle of its TLAST handshake, so it is free from the next cycle. A slot released by a TLAST handshake in the same cycle as a record's first word is not yet free for that record. IRQ_STATUS.RECORD is set when a record is completed.
+A slot holds one record of up to 32 words. The decision to keep or drop a record is made in the cycle its first word is accepted. If all eight slots then hold complete records that the stream has not released, the record is dropped. Its words are still accepted and discarded, BUF_STATUS.OVERFLOW and IRQ_STATUS.OVERFLOW read 1 and BUF_STATUS.LOST counts the drop from the second cycle after the cycle of its first word. A record is complete, and counts as a held slot, from the second cycle after the cycle its last word was accepted. A slot is released at the edge that ends the cycle of its TLAST handshake, so it is free from the next cycle. A slot released by a TLAST handshake in the same cycle as a record's first word is not yet free for that record. IRQ_STATUS.RECORD is set when a record is completed.
 
 A slot becomes visible to the egress only when its record is complete. A slot is written only while it is invisible and is reused only after its TLAST handshake, so a read and a write never address one RAM row in the same cycle. Words of a record beyond the 32nd are discarded and an assertion reports the overrun. No source produces such a record (telegram records have 25 words and passage records 8).
 

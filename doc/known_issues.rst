@@ -214,6 +214,6 @@ Weaknesses
    * - Synthesis
      - ``make synth`` gives 334,970 cells and +207 ps of setup slack by the layout estimate at the slow corner, while one endpoint misses by 16.9 ps with ideal clocks (bit 32 of ``product_re_q`` in the slip detector of the channel 2 carrier, built as a ripple chain in the flat run). The carrier synthesized alone has +144.1 ps there, and its layout meets setup at WC by 633.8 ps, so the routed unit meets the clock. The flat run is an estimate before layout and not the sign-off.
    * - Layout
-     - The top level is not laid out. The units are laid out alone, and their budgets chain only if the top-level layout keeps the stated allowances (30 ps of clock skew between the clock ports of two units, 150 ps for a route between units and 500 ps for the reset tree from the glue). ``make pnr-top`` times the assembled routed units with these allowances as uncertainty, but with no parasitics on the top-level nets and the clock at every unit at the same time, so no run here checks a top-level clock tree, route or reset tree. This leaves a sign-off step to the integration of the block, so it is neither data corruption nor a hang.
+     - The top level is not laid out. The units are laid out alone, and their budgets chain only if the top-level layout keeps the stated allowances (30 ps of clock skew between the clock ports of two units, 150 ps for a route between units and 500 ps for the reset tree from the glue). ``make pnr-top`` times the assembled routed units with these allowances as uncertainty, but with no parasitics on the top-level nets and the clock at every unit at the same time, so no run here checks a top-level clock tree, route or reset tree. The budgets of the block ports also hold only when the insertion delay of the top-level tree is balanced against the clock of the logic around the block. This leaves a sign-off step to the integration of the block, so it is neither data corruption nor a hang.
    * - Layout
      - The glue clears its own flops from its reset synchronizer, which the equivalence checker's control rule cannot pair under free registers. Its proof therefore drops the control rule and requires plain controls instead, so every clear of the routed glue comes from one input or synchronizer through buffers alone, and glitches on a clear are left to static timing. This limits the proof of one small unit and is not a known fault.
