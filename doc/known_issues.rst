@@ -200,7 +200,7 @@ Weaknesses
    * - Gate level
      - The top-level tests on the netlist run in two states from a random start, and the run from X uses idle inputs and zero ADC samples only, so TDATA is never checked with TVALID high there. The gate-level simulation is zero-delay, on the synthesized netlist rather than the routed one. This is a limit of the verification of the netlist and not a known fault, because the delays that a zero-delay run leaves out are checked by static timing in synthesis and in the layout of each routed unit.
    * - Per-landing checks
-     - With repeat combining a clean-clone run of ``.ci/run`` passed in 1,789 s on 8 cores, and the tests of ``make test`` summed 7,213 s, of which the 39 new tests took 1,500 s. The run was not timed on 2 cores on this tree. Release 1.0 took 75 minutes pinned to 2 cores with 8,772 s of processor time, and the new tests add about a quarter to the suite's test time, so the 2-core time must be measured again before the release. The longest new tests start with the other long tests, so that the parallel run is not held up by them at its end.
+     - A clean-clone run of ``.ci/run`` passed in 1,829 s on 8 cores on the current tree. With repeat combining it had passed in 1,789 s, and the tests of ``make test`` summed 7,213 s, of which the 39 new tests took 1,500 s. The run was not timed on 2 cores on this tree. Release 1.0 took 75 minutes pinned to 2 cores with 8,772 s of processor time, and the new tests add about a quarter to the suite's test time, so the 2-core time must be measured again before the release. The longest new tests start with the other long tests, so that the parallel run is not held up by them at its end.
    * - Simulation
      - The team simulator runs the full top level at about 13,000 cycles per second, against 150,000 for Verilator, so the top-level tests and target runs use Verilator. This concerns only the tools that run the tests, and the same RTL is simulated either way.
    * - Combiner

@@ -154,8 +154,8 @@ of some scenes) and then the target measurements of the specification, and `make
 `make pnr`, `make pnr-top` and `make gate` (see Synthesis and layout in `syn/README.rst`). The tools and their
 versions are listed in `tools/README.rst`.
 
-A clean-clone run of `.ci/run` with an empty HOME passed in 30 minutes (1,789 s) on 8 cores on
-this tree, with repeat combining, apart from the documents brought up to date with its figures.
+A clean-clone run of `.ci/run` with an empty HOME passed in 30 minutes (1,829 s) on 8 cores on
+this tree, apart from the documents brought up to date with its figures.
 Release 1.0 passed in 75 minutes (4,509 s) pinned to 2 cores (`taskset -c 6,7`) and in 47 minutes
 (2,832 s) on 6 cores, side by side with other runs. The 2-core time was not measured again. The
 39 tests added with repeat combining and the monitor fixes took 1,500 of the 7,213 seconds that
@@ -178,7 +178,7 @@ every release 1.0 test passes again in `make test`.
 | --- | --- | --- | --- |
 | Lint of the shipped build, Verilator `-Wall` and slang | no warning | 2 passed, 0 failed | `make lint` |
 | Elaboration by synthesis, chip rules | no latch, loop, undriven or multiply driven net | 1 passed, 0 failed | `make elab` |
-| Unit and top-level tests, fixed seeds, assertions on, random initial state | every test passes | 207 tests (76 unit, 131 top-level), all passing | `make test` |
+| Unit and top-level tests, fixed seeds, assertions on, random initial state | every test passes | 209 tests (76 unit, 133 top-level), all passing | `make test` |
 | Filter image rejection, ±1.5 MHz around 8 and 16 MHz | at least 60 dB | 75.9 dB worst | `make unit-frontend_fir` |
 | Filter passband flatness to 1 MHz | within 0.1 dB | 0.0015 dB | `make unit-frontend_fir` |
 | Carrier lock at 10 dB, -5, 0 and +5 kHz, 30 passages each | (part of acquisition) | 95th percentile 41 to 44 bits | `make unit-carrier_lock` |
