@@ -17,7 +17,7 @@ UNIT_TOP_glue := qf_glue
 # The glue sits in the top folder and takes the compensation from the time base folder.
 UNIT ?=
 ifneq ($(UNIT),)
-ifeq ($(UNIT),glue)
+ifneq ($(filter $(UNIT),glue $(UNIT_TOP_glue)),)
 UNIT_DIR := top
 UNIT_TOP := $(UNIT_TOP_glue)
 UNIT_FLISTS := rtl/common/common.f rtl/timebase/timebase.f rtl/top/top.f
